@@ -1,0 +1,1086 @@
+.. ============================================================================
+.. interface.rst : Marshal-INT port and register specification
+.. ============================================================================
+
+==============================================
+Marshal-INT Egress Telemetry Pipeline: Datasheet
+==============================================
+
+1. Description
+==============
+
+Marshal-INT is an egress match-action pipeline for an in-band network
+telemetry transit node. It sits between a traffic manager and a pair of
+100GbE MACs, takes one frame per clock cycle at most on a 1,024-bit
+AXI4-Stream bus at 360 MHz, and gives every frame back once and in order.
+On the way each frame is parsed, passes six match-action stages with
+stateful register arrays, may have up to 48 bytes of per-hop metadata
+inserted into its telemetry stack, and has its lengths and checksums
+updated. A flow watch raises change-triggered reports for 65,536 flows,
+which leave on a second 1,024-bit stream towards a collector.
+
+The block runs on one clock (``i_clk``) with one synchronous, active-low
+reset (``i_rst_n``). Time arrives as a 64-bit nanosecond count in the same
+clock domain.
+
+Frame lengths in this document are bus bytes, that is the bytes carried on
+the stream with the FCS excluded, because the MAC appends it.
+
+2. Ports
+========
+
+2.1 Port list
+-------------
+
+The ports of ``mi_top`` are listed in the following table. Widths use the
+package ``mi_pkg`` names with their full-size values.
+
+=====================  =====  =====  ============================================
+Port                   Dir    Width  Description
+=====================  =====  =====  ============================================
+i_clk                  in     1      Clock, 360 MHz
+i_rst_n                in     1      Synchronous reset, active low
+i_time_ns              in     64     Current time in nanoseconds
+i_s_tvalid             in     1      Frame in: valid
+o_s_tready             out    1      Frame in: ready
+i_s_tdata              in     1024   Frame in: data, byte 0 in bits 7:0
+i_s_tkeep              in     128    Frame in: byte keep
+i_s_tlast              in     1      Frame in: last beat
+i_s_sof                in     1      Frame in: start of frame, sideband valid
+i_s_ig_port            in     16     Sideband: ingress port
+i_s_eg_port            in     16     Sideband: egress port
+i_s_qid                in     6      Sideband: queue ID
+i_s_enq_depth          in     21     Sideband: enqueue depth in cells
+i_s_deq_depth          in     21     Sideband: dequeue depth in cells
+i_s_ig_ts              in     48     Sideband: ingress timestamp, ns
+i_s_err                in     1      Sideband: frame errored upstream
+o_m_tvalid             out    1      Frame out: valid
+i_m_tready             in     1      Frame out: ready
+o_m_tdata              out    1024   Frame out: data
+o_m_tkeep              out    128    Frame out: byte keep
+o_m_tlast              out    1      Frame out: last beat
+o_m_sof                out    1      Frame out: start of frame
+o_m_eg_port            out    16     Frame out: egress port, first beat
+o_m_qid                out    6      Frame out: queue ID, first beat
+o_m_err                out    1      Frame out: error, last beat
+o_r_tvalid             out    1      Report out: valid
+i_r_tready             in     1      Report out: ready
+o_r_tdata              out    1024   Report out: data
+o_r_tkeep              out    128    Report out: byte keep
+o_r_tlast              out    1      Report out: last beat
+o_r_sof                out    1      Report out: start of report
+o_r_collector          out    2      Report out: collector number, first beat
+i_axil_awvalid         in     1      AXI4-Lite write address valid
+o_axil_awready         out    1      AXI4-Lite write address ready
+i_axil_awaddr          in     16     AXI4-Lite write address
+i_axil_awprot          in     3      AXI4-Lite write protection, ignored
+i_axil_wvalid          in     1      AXI4-Lite write data valid
+o_axil_wready          out    1      AXI4-Lite write data ready
+i_axil_wdata           in     32     AXI4-Lite write data
+i_axil_wstrb           in     4      AXI4-Lite write strobes
+o_axil_bvalid          out    1      AXI4-Lite write response valid
+i_axil_bready          in     1      AXI4-Lite write response ready
+o_axil_bresp           out    2      AXI4-Lite write response
+i_axil_arvalid         in     1      AXI4-Lite read address valid
+o_axil_arready         out    1      AXI4-Lite read address ready
+i_axil_araddr          in     16     AXI4-Lite read address
+i_axil_arprot          in     3      AXI4-Lite read protection, ignored
+o_axil_rvalid          out    1      AXI4-Lite read data valid
+i_axil_rready          in     1      AXI4-Lite read data ready
+o_axil_rdata           out    32     AXI4-Lite read data
+o_axil_rresp           out    2      AXI4-Lite read response
+o_irq                  out    1      Interrupt, level, active high
+=====================  =====  =====  ============================================
+
+2.2 Cycle convention
+--------------------
+
+Cycles are counted by rising edges of ``i_clk``. A beat is accepted in
+cycle *c* when its ``tvalid`` and ``tready`` are both high at the rising
+edge that ends cycle *c*. Every output of the block is driven from a
+register.
+
+3. Frame Streams
+================
+
+3.1 Input stream and sideband
+-----------------------------
+
+A frame is a run of accepted beats from a beat with ``i_s_sof`` high up to
+and including the next beat with ``i_s_tlast`` high. The sideband inputs
+are sampled on the start-of-frame beat only. Byte *i* of a beat is
+``tdata[8i+7:8i]`` and is present when ``tkeep[i]`` is high. Byte 0 of the
+first beat is the first byte of the Ethernet destination address.
+
+A well-formed frame has every ``tkeep`` bit high on every beat but the
+last, and on the last beat a nonzero run of high bits that starts at bit 0.
+Any other pattern is a malformed keep. The received length of a frame is
+128 bytes for every beat before the last plus the number of high ``tkeep``
+bits of the last beat. This rule is applied to malformed frames as well.
+
+``o_s_tready`` is low while ``i_rst_n`` is low, during the reset sweep
+(section 12), while the delay line is full, and on the first beat of a frame
+while the header-result FIFO has no free entry. It can also be low for up
+to three cycles to make room for a maintenance slot (section 10.3).
+
+The following input cases have a fixed outcome.
+
+============================================  ================================================
+Case                                          Outcome
+============================================  ================================================
+Beat without ``i_s_sof`` outside a frame       Accepted and discarded, counted in RX_DISCARD
+Beat with ``i_s_sof`` inside an open frame     The open frame ends at its previous beat, which
+                                              becomes its last beat with an error (an abort,
+                                              counted in RX_SOF_ABORT). The new beat starts a
+                                              new frame.
+One-beat frame with ``tkeep`` all zero         Discarded whole, counted in RX_RUNT
+Last beat with ``tkeep`` all zero              The frame ends at its previous beat, with a
+                                              malformed keep error
+============================================  ================================================
+
+After reset, mi_rx discards beats until the first beat with ``i_s_sof``
+high, so the tail of a frame cut by the reset is never taken as a frame.
+
+3.2 Receive errors
+------------------
+
+A frame is errored when any of the following holds: ``i_s_err`` was high
+on its first beat, its received length is below RUNT_LIMIT, its received
+length is above GIANT_LIMIT, it has a malformed keep, or it was aborted by a
+start-of-frame beat.
+
+The header slot of a frame (section 4.1) is issued when its second beat is
+accepted, or when its last beat is accepted if it has only one. An error
+known at that point is an early error. An abort known at that point is reported in MD_STATUS as a
+malformed keep. An errored frame with an early error is a bypass frame: it is not parsed, takes no part in table lookups, state
+updates, averages or reports, and leaves unmodified with ``o_m_err`` high on
+its last beat. An error found later (a giant frame longer than 256 bytes, a
+malformed keep after the second beat, an abort after the second beat) is a
+late error. Such a frame is processed exactly as a good frame, including its
+report, and only its last output beat carries ``o_m_err``.
+
+3.3 Output stream
+-----------------
+
+Every accepted frame that is not discarded leaves on the output stream
+once and in arrival order. ``o_m_sof``, ``o_m_eg_port`` and ``o_m_qid`` are
+valid on the first beat, ``o_m_err`` on the last beat. The output keep is
+always well formed: every beat but the last is full, and the last beat
+carries the frame's remaining bytes from byte 0 up. Output data follow the
+received-length rule of section 3.1 even for a malformed input keep.
+
+The output beats of a frame are the input beats with the edits of section 7
+and, when insertion takes place, 4*n* bytes inserted at the stack offset,
+where *n* is the hop word count. The output length is the received length
+plus 4*n*. When the output needs more beats than the input, the extra beat
+follows directly. While frames and their header results are waiting, the
+output presents a new beat in every cycle in which the previous one was
+accepted, so no idle cycle separates two frames.
+
+A frame that is cut by a reset is not completed. The next beat on the
+output after a reset has ``o_m_sof`` high, and the partner must drop a
+frame that is followed by a start-of-frame beat before its last beat. The
+report stream behaves in the same way.
+
+3.4 Header-path length
+----------------------
+
+Every unit that needs a frame length before the last beat has arrived (the
+MTU check, programs through MD_LENGTH, flow watch) uses the header-path
+length, which is defined as follows.
+
+========================================  =====================================  ==========================
+Frame                                     Header-path length                     Flags in MD_STATUS
+========================================  =====================================  ==========================
+Ends within its first 256 bytes            Received length                        none
+Longer, outer header of class IPv4         IPv4 offset + IPv4 total length        len_from_ip
+Longer, outer header of class IPv6         IPv6 offset + 40 + payload length      len_from_ip
+Longer, no IP header                       0                                      len_unknown
+========================================  =====================================  ==========================
+
+The outer IP header is the first header of class IPv4 or IPv6 found by the
+parser.
+
+4. Header Processing
+====================
+
+4.1 Header path
+---------------
+
+For each frame mi_rx issues one header slot that carries the first 256
+bytes of the frame (the window, or the whole frame when it is shorter) and
+its sideband. The slot passes the parser, the six match-action stages and
+the telemetry unit, one slot per cycle, and never waits. Its result is
+placed in the header-result FIFO, and the deparser joins it with the
+frame's beats from the delay line. Slots that carry no frame are empty or
+maintenance slots (section 10).
+
+4.2 Header vector and source space
+----------------------------------
+
+The header vector has 64 containers of 32 bits, filled by the parser from
+the container map and rewritten by the stages. Operands and keys address a
+source space of 128 words. Words 0 to 63 are the containers. Words 64 to 80
+are the metadata words of the following table, and words 81 to 127 read as
+zero. Only the containers and MD_CTRL can be written by a program. Multi-byte
+fields are big-endian, so container bits 31:24 hold the first byte.
+
+============  =====  ===========================================================
+Word          Index  Contents
+============  =====  ===========================================================
+MD_PORTS      64     31:16 ingress port, 15:0 egress port
+MD_QID        65     5:0 queue ID
+MD_ENQ_DEPTH  66     20:0 enqueue depth
+MD_DEQ_DEPTH  67     20:0 dequeue depth
+MD_IG_TS_HI   68     15:0 ingress timestamp bits 47:32
+MD_IG_TS_LO   69     ingress timestamp bits 31:0
+MD_LENGTH     70     13:0 header-path length
+MD_STATUS     71     0 sideband error, 1 runt, 2 malformed keep, 3 truncated,
+                     4 parse error, 5 telemetry block found, 6 len_from_ip,
+                     7 len_unknown, 15:8 final parser state, 16 parse bank,
+                     17 giant
+MD_HDR_VALID  72     15:0 header instance valid bits
+MD_HDR_OFF0   73     Offsets of instances 0 to 3, instance 0 in bits 7:0
+MD_HDR_OFF1   74     Offsets of instances 4 to 7
+MD_HDR_OFF2   75     Offsets of instances 8 to 11
+MD_HDR_OFF3   76     Offsets of instances 12 to 15
+MD_SHIM       77     Shim word as received (zero without a telemetry block)
+MD_TEL0       78     Telemetry header word 0 as received
+MD_TEL1       79     Telemetry header word 1 as received
+MD_CTRL       80     Control word: 7:0 predicates, 9:8 collector,
+                     10 insertion disable, 11 flow watch enable
+============  =====  ===========================================================
+
+The control word is zero when a frame enters the first stage.
+
+4.3 Parse graph
+---------------
+
+The parser runs up to twelve steps, one header per step. Each step has a
+state, a header offset in the window, a key offset and a length offset.
+The first step takes its state and offsets from PRS_INIT at offset 0. A
+step reads the 32-bit lookahead word at header offset + key offset and the
+length byte at header offset + length offset. Bytes past the window, or
+past the end of a frame that ends within the window, read as zero.
+
+The key is the state, two flags and the lookahead word. The port flag is
+set when lookahead bits 15:0 equal PRS_SHIM_PORT. The DSCP flag is set when
+the DSCP of the latest header of class IPv4 or IPv6 already parsed, masked
+by PRS_SHIM_DSCP mask, equals the PRS_SHIM_DSCP value under the same mask.
+The DSCP is bits 7:2 of IPv4 byte 1, or bits 27:22 of the first IPv6 word.
+The 64 entries compare the key under their mask, and the lowest-numbered
+valid entry that matches is taken.
+
+A step applies the following rules in order.
+
+#. If the state is 0 (accept), parsing has ended.
+#. If the header offset is at or past the end of a frame that ended within
+   the window, the frame is truncated.
+#. If the header offset is 256 or more, the frame has a parse error.
+#. If no entry matches, parsing ends and the header is not recorded.
+#. The header length is ``len_base + (((byte & len_mask) >> len_shift) <<
+   len_scale)``. If the header passes the end of a frame that ended within
+   the window, the frame is truncated. Otherwise, if it passes byte 256 or
+   its length is odd, the frame has a parse error.
+#. The entry's instance is recorded as valid with the header offset and
+   the entry's class. A later header with the same instance replaces it.
+#. The next step takes the entry's next state and offsets, at the header
+   offset plus the header length.
+
+If a thirteenth step would be needed (the state is not 0 after twelve
+steps), the frame has a parse error. A truncated or parse-error frame is
+counted, takes no part in lookups, state updates, averages or reports, and
+leaves unmodified with ``o_m_err`` low.
+
+The frame has a telemetry block when the parse recorded a header of class
+shim and, directly behind it, a header of class telemetry. When there is
+more than one header of class shim, the first one counts. The header
+classes are listed in the following table.
+
+=====  ==========  ==============================================
+Code   Class       Use
+=====  ==========  ==============================================
+0      Other       No edits
+1      IPv4        Total length and header checksum updated
+2      IPv6        Payload length updated
+3      UDP         Length and checksum updated
+4      TCP         Checksum updated
+5      Shim        Telemetry shim
+6      Telemetry   Telemetry header
+=====  ==========  ==============================================
+
+4.4 Container map
+-----------------
+
+Container *c* is filled from map entry *c*. When the entry is valid, its
+instance is valid, and its four bytes at instance offset + 4 x word lie
+within the window and the frame, the container holds those bytes with the
+bytes outside the entry's byte mask set to zero, and its location is
+valid. Otherwise the container is zero and has no location. Byte mask bit 3
+stands for the first byte.
+
+4.5 Parse banks
+---------------
+
+The parse graph, the container map and the PRS registers exist in two
+banks. Each frame is parsed with the bank that was active when its slot
+entered the parser, and it carries the container locations it was parsed
+with to the deparser, so a frame is never parsed or written back with a
+mix of banks. Software writes the inactive bank and then requests a switch
+by writing BANK_SWITCH. The switch travels as a maintenance slot. Every
+frame ahead of it uses the old bank, and every frame behind it the new
+one. STATUS.switch_pending is high from the request until the slot leaves
+the header path. A write to the active bank, or to either bank while a
+switch is pending, is refused with SLVERR and has no effect. Reads of both
+banks are allowed at any time.
+
+5. Match-Action Stages
+======================
+
+5.1 Keys
+--------
+
+Each stage builds two 128-bit keys from the header vector as it enters the
+stage, one for exact match and one for ternary match. Each key is the
+concatenation of four source words, the first in bits 127:96, ANDed with a
+128-bit key mask. A disabled stage (STAGE_CTRL.enable low) passes every
+frame unchanged after the same number of cycles, and makes no lookup, no
+state update and no count.
+
+5.2 Exact match
+---------------
+
+The exact-match table holds 4,096 entries in two banks of 512 rows of five
+ways. Bank *b* is indexed by bits 8:0 of a CRC-32 of the masked key with
+polynomial 0x04C11DB7 for bank 0 and 0x1EDC6F41 for bank 1. The CRC starts
+at zero, takes the key from bit 127 down to bit 0 with no reflection and no
+final inversion, and shifts one bit at a time::
+
+    crc = 0
+    for i = 127 downto 0:
+        feedback = crc[31] xor key[i]
+        crc = (crc << 1) xor (feedback ? poly : 0)
+
+A way hits when it is valid and its key equals the masked key. When more
+than one way hits, bank 0 wins over bank 1 and the lower way wins within a
+bank. A way whose read has an uncorrectable ECC error does not hit.
+Software places keys with the cuckoo insert of section 10.4.
+
+5.3 Ternary match
+-----------------
+
+The ternary table holds 64 entries of a 128-bit value and mask. Entry *e*
+hits when it is valid and ``((key xor value) and mask) == 0``. The lowest
+hitting entry wins, and its action number and data come from the ternary
+result table. An uncorrectable error in that read makes the lookup a miss.
+
+5.4 Action selection
+--------------------
+
+An exact-match hit selects the entry's action number and 128-bit action
+data. Otherwise a ternary hit selects the result of the winning entry.
+Otherwise the stage's default action and default data apply. The stage
+counts exact-match hits and misses and ternary hits and misses for every
+lookup, each table on its own.
+
+5.5 Action programs
+-------------------
+
+The action number selects one of 32 programs. A program has 16 operations,
+a stateful ALU enable and a stateful ALU instruction number. All
+operations read the header vector and control word as they entered the
+stage, and their results are written together. When two operations write
+one container, the higher-numbered one wins. Every written container is
+marked dirty, even when its value does not change. A program read with an
+uncorrectable ECC error executes no operation and no stateful ALU
+instruction.
+
+An operation word has the fields of the following table.
+
+=======  =======  ===================================================
+Bits     Field    Meaning
+=======  =======  ===================================================
+3:0      code     Operation code
+9:4      dst      Destination container
+18:10    a        Operand A: bits 8:7 kind, bits 6:0 index
+27:19    b        Operand B: bits 8:7 kind, bits 6:0 index
+31:28    pred     0 always, 1 hit, 2 miss, 8 + *n* predicate bit *n*,
+                  other values never
+=======  =======  ===================================================
+
+An operand of kind 0 is source word *index*, kind 1 is action data word
+*index* bits 1:0 (word 0 is data bits 31:0), kind 2 is the immediate
+*index* (0 to 127) and kind 3 is zero. The operation codes are listed in the
+following table. Arithmetic is unsigned and modulo 2^32.
+
+=====  ======  ====================================================
+Code   Name    Result
+=====  ======  ====================================================
+0      NOP     No write
+1      SET     dst = B
+2      COPY    dst = A
+3      ADD     dst = A + B
+4      SUB     dst = A - B
+5      SHL     dst = A << B[4:0]
+6      SHR     dst = A >> B[4:0]
+7      MIN     dst = min(A, B)
+8      MAX     dst = max(A, B)
+9      CTRL    Control word bits 11:0 = (old and not A) or (B and A)
+=====  ======  ====================================================
+
+Codes 10 to 15 write nothing. A destination at or above the container
+count writes nothing.
+
+5.6 Stateful ALU
+----------------
+
+Each stage has an array of 16,384 registers of 64 bits. When the program
+enables it, the frame's register index is bits 13:0 of the source word
+named by SAL_CTRL, read as the frame entered the stage. The register is
+split into lo (bits 31:0) and hi (bits 63:32). The instruction named by the
+program (one of eight SAL_INSTR registers) computes, with operand values
+taken as for operations:
+
+* the predicate *p* = compare(lo, cmp operand), with compare one of true,
+  equal, not equal, lower, greater or equal, greater, lower or equal, false
+  (unsigned);
+* new lo = update(p ? lo_true : lo_false, lo, lo operand);
+* new hi = update(p ? hi_true : hi_false, hi, hi operand);
+* the output, one of old lo, new lo, old hi and new hi.
+
+The updates are keep, set (operand), add, subtract, minimum, maximum and
+zero. The register is written with new lo and new hi. When SAL_CTRL enables
+them, the output is written to container SAL_CTRL.dst (marked dirty) and
+*p* to predicate bit SAL_CTRL.pred_bit. These writes take effect after the
+operations and win over them.
+
+Frames update the array strictly in arrival order. A frame always reads the
+value left by the frame before it on the same index, whatever the spacing
+of the frames and whatever maintenance or scrub slots pass between them.
+An uncorrectable ECC error on the read is counted, and the raw value is
+used.
+
+6. Telemetry
+============
+
+6.1 Shim and telemetry header
+-----------------------------
+
+The telemetry block is a 4-byte shim, an 8-byte telemetry header and the
+metadata stack. Each hop pushes its words onto the front of the stack,
+directly behind the telemetry header. The shim rides behind a UDP header
+whose destination port equals PRS_SHIM_PORT, or behind a TCP header whose
+IP header has a DSCP matching PRS_SHIM_DSCP. The parse graph program
+decides which of the two it recognizes. The shim has the fields of the
+following table.
+
+=======  ======  =========================================================
+Bits     Field   Meaning
+=======  ======  =========================================================
+31:28    type    1 for a metadata stack, other values are not processed
+27:24    -       Reserved, forwarded unchanged
+23:16    length  Words of shim, header and stack together
+15:0     next    Original destination port or DSCP, forwarded unchanged
+=======  ======  =========================================================
+
+The telemetry header has two words with the fields of the following table.
+
+=====  =======  =======  ====================================================
+Word   Bits     Field    Meaning
+=====  =======  =======  ====================================================
+0      31:28    version  1, other values are not processed
+0      27:26    -        Reserved
+0      25       E        Remaining hop count was zero at a hop
+0      24       M        Insertion would have passed the MTU at a hop
+0      23:13    -        Reserved
+0      12:8     hop_ml   Words each hop adds
+0      7:0      rhc      Remaining hop count
+1      31:16    bitmap   Instruction bitmap
+1      15:0     domain   Forwarded unchanged
+=====  =======  =======  ====================================================
+
+6.2 Metadata words
+------------------
+
+The instruction bitmap selects the hop's words. They are placed in the
+order of the following table, from bit 15 down, and bits 5 to 0 add no
+word, so the all-ones bitmap gives exactly twelve words.
+
+=====  ========  =====  ========================================================
+Bit    Name      Words  Contents
+=====  ========  =====  ========================================================
+15     Node      1      NODE_ID
+14     Ports     1      31:16 ingress port, 15:0 egress port
+13     Latency   1      Hop latency
+12     Queue     1      29:24 queue ID, 23:0 dequeue depth
+11     Ingress   2      Ingress timestamp, bits 47:32 in word 1 bits 15:0,
+                        bits 31:0 in word 2
+10     Egress    2      Egress time bits 47:0, laid out as for bit 11
+9      Qavg      1      Average dequeue depth of the queue, 24.8 fixed point
+8      Util      1      Average bytes per interval of the local port
+7      Enqueue   1      20:0 enqueue depth
+6      User      1      Container TMD_USER_CONT as it leaves the last stage
+5:0    -         0      None
+=====  ========  =====  ========================================================
+
+Reserved bits of a word are zero.
+
+6.3 Time, latency and averages
+------------------------------
+
+A frame's egress time is the value of ``i_time_ns`` at the rising edge that
+ends cycle *A* + 77, where *A* is the cycle in which the beat that issues
+its header slot (section 3.2) was accepted. For a one-beat frame that
+directly follows a one-beat frame aborted by its start-of-frame beat, the
+slot and the sample are one cycle later. The hop latency is the egress time
+minus the ingress timestamp modulo 2^48, saturated to 2^32 - 1. It is
+correct across the wrap of the 48-bit timestamp.
+
+Every frame that is not bypassed, truncated or parse-errored updates the
+average dequeue depth of its queue, in arrival order::
+
+    avg = avg + (((deq_depth << 8) - avg) >>> QAVG_K)
+
+with signed arithmetic wide enough not to overflow and ``>>>`` an
+arithmetic shift (rounding down). The Qavg word carries the average after
+the frame's own update.
+
+The utilization of each of the eight local egress ports (egress port bits
+2:0) is measured on the output stream. Every output beat that is accepted
+adds its number of bytes to the count of its frame's local port. Intervals
+of UTIL_INTERVAL cycles follow each other from the first cycle after reset.
+At the end of each interval every port's average is updated with its count,
+which then restarts from zero::
+
+    util = util + (((count << 8) - util) >>> UTIL_K)
+
+The Util word is bits 39:8 of the average, saturated to 2^32 - 1. A frame
+uses the averages of every interval that ended before the cycle of its
+egress time sample. A change of UTIL_INTERVAL takes effect when the
+current interval ends.
+
+6.4 Insertion decision
+----------------------
+
+The hop word count *n* is the number of words the bitmap gives (section
+6.2). A frame is processed for telemetry when it has a telemetry block,
+the shim type and header version are 1, it is not bypassed, truncated or
+parse-errored, and insertion is not disabled in its control word. Such a
+frame takes the first case of the following table that applies.
+
+====================================================  ===================================  ==============
+Condition                                             Action                               Counter
+====================================================  ===================================  ==============
+hop_ml is not *n*                                     No edit                              TEL_MISMATCH
+rhc is 0                                              Set E, no insertion                  HOP_EXCEEDED
+length + 4\ *n* > MTU of the local port, or shim       Set M, no insertion                  MTU_EXCEEDED
+length + *n* > 255
+otherwise                                             Insert *n* words, rhc - 1,           INSERTED
+                                                      shim length + *n*
+====================================================  ===================================  ==============
+
+The length is the header-path length (section 3.4). A bitmap that gives no
+word is valid, so the hop then decrements rhc and inserts nothing. A frame
+that is not processed for telemetry leaves with its telemetry fields
+unchanged.
+
+7. Header Edits, Lengths and Checksums
+======================================
+
+The deparser edits the frame in the following order, and nothing else in
+the frame changes.
+
+#. Every dirty container with a location is written back at its location
+   under its byte mask, containers in increasing order, so the higher
+   container wins where two overlap.
+#. The shim and telemetry header words are replaced by their new values
+   (section 6.4).
+#. When *n* words are inserted, 4\ *n* is added to the total length of
+   every IPv4 header, the payload length of every IPv6 header and the
+   length of every UDP header that lies before the shim.
+#. The header checksum of every IPv4 header, every nonzero checksum of a
+   UDP header and the checksum of every TCP header are updated
+   incrementally (RFC 1624, equation 3) for every 16-bit word that changed
+   in the bytes they cover, for the inserted words, and for the length
+   change in the pseudo-header. A checksum that was wrong on input stays
+   wrong by the same amount. A UDP checksum that comes out as 0x0000 is
+   sent as 0xFFFF. A UDP checksum of zero on input is left zero.
+#. The *n* words are inserted directly behind the telemetry header.
+
+A checksum covers its own header for IPv4, and for UDP and TCP the
+pseudo-header, the header and everything behind it. The inserted words
+follow the metadata layout of section 6.2 in wire order. Bypass,
+truncated and parse-error frames leave byte for byte as received.
+
+8. Flow Watch
+=============
+
+8.1 Flow records
+----------------
+
+The flow watch tracks 65,536 records. For each frame that is not bypassed,
+truncated or parse-errored, while CTRL.fw_enable is high and the frame's
+control word has its flow watch enable bit set, the flow watch computes a
+CRC-32 (polynomial 0x04C11DB7, as in section 5.2) over the containers named
+by the valid FW_HASH_SEL registers, in register order, 32 bits each, as
+they leave the last stage. Bits 15:0 give the record index and bits 31:16
+the signature. Each record has the layout of the following table.
+
+=======  =============  ==================================================
+Bits     Field          Meaning
+=======  =============  ==================================================
+63       valid          Record in use
+62       refresh_due    Set by the scrub walk when the record grows old
+61:46    signature      Flow signature
+45:38    lat_bucket     Latency bucket at the last report
+37:30    depth_bucket   Depth bucket at the last report
+29:0     time           Report time bits FW_TIME_SHIFT + 29 to FW_TIME_SHIFT
+=======  =============  ==================================================
+
+The latency bucket is the hop latency shifted right by FW_LAT_SHIFT and
+saturated to 255. The depth bucket is the dequeue depth shifted right by
+FW_DEPTH_SHIFT and saturated to 255. *t* is the egress time bits
+FW_TIME_SHIFT + 29 to FW_TIME_SHIFT.
+
+8.2 Report reasons
+------------------
+
+A record that is not valid raises a new flow. A valid record with another
+signature raises an eviction. A valid record with the same signature raises
+a latency or depth bucket change when its bucket differs from the stored
+one by at least FW_LAT_DELTA or FW_DEPTH_DELTA (a delta of zero disables
+that reason), and a refresh when refresh_due is set or ``(t - time) mod
+2^30`` is at least FW_REFRESH. Whenever any of these is raised, the record
+is rewritten with valid set, refresh_due clear, the frame's signature,
+buckets and *t*. Otherwise it is unchanged.
+
+Each of the 64 queues has a hysteresis entry with a high and a low
+threshold of 33 bits, a metric (hop latency saturated to 2^32, or dequeue
+depth), an enable and a state. An enabled entry in the low state whose
+metric reaches the high threshold moves to the high state and raises an
+upward crossing. In the high state a metric at or below the low threshold
+moves it back and raises a downward crossing.
+
+The frame is reported when any reason is raised, to the collector named by
+its control word. Records and hysteresis entries are updated strictly in
+arrival order, like the stateful ALU.
+
+The scrub walk (section 11) sets refresh_due on every valid record whose
+age ``(now - time) mod 2^30`` has reached 2^29. FW_REFRESH must be no more
+than 2^29, and the walk visits every record once per 16,384 scrub slots on
+the flow records, so software chooses FW_TIME_SHIFT and SCRUB_INTERVAL so
+that 2^(29 + FW_TIME_SHIFT) ns exceeds one walk.
+
+9. Reports
+==========
+
+9.1 Report frame
+----------------
+
+A report frame has the layout of the following table.
+
+===========================  ==========  ========================================
+Bytes                        Part        Contents
+===========================  ==========  ========================================
+0 to 41                      Template    Ethernet, IPv4 and UDP headers of the
+                                         collector, from RPT_TEMPLATE
+42 to 57                     Header      Report header
+58 to 58 + 4\ *m* - 1        Metadata    *m* hop metadata words
+then                         Clone       First bytes of the frame as received
+===========================  ==========  ========================================
+
+The metadata words follow the frame's bitmap when it has a telemetry block
+processed for telemetry, and REPORT_BITMAP otherwise. The clone is the
+first min(128, received length) bytes of the frame before any edit. In the
+template, the IPv4 total length is set to the report length minus 14, the
+IPv4 header checksum is computed over bytes 14 to 33, the UDP length is set
+to the report length minus 34 and the UDP checksum is set to zero. The
+report header has the fields of the following table.
+
+=====  =======  ==============================================================
+Word   Bits     Field
+=====  =======  ==============================================================
+0      31:28    Version, 1
+0      23:16    Reasons: 0 latency bucket, 1 depth bucket, 2 new flow,
+                3 eviction, 4 refresh, 5 upward crossing, 6 downward crossing
+0      11:8     Metadata word count *m*
+0      7:0      Clone length in bytes
+1      31:0     Sequence number of the collector
+2      31:0     NODE_ID
+3      29:24    Queue ID
+3      13:0     Header-path length
+=====  =======  ==============================================================
+
+Reserved bits are zero.
+
+9.2 Collectors and rate
+-----------------------
+
+There are four collectors. Each has a template, a sequence number and a
+token bucket. A reported frame takes one token from its collector's bucket
+and its report is placed in the report FIFO with the collector's next
+sequence number, which then increments. When the bucket has no whole token,
+the report FIFO is full, or CTRL.rpt_enable is low, the report is dropped
+and counted by cause. The main path never waits for the report path. Each
+bucket gains RPT_RATE x 2^-32 tokens per nanosecond of ``i_time_ns`` and
+holds at most RPT_BURST tokens. Which reports a bucket or a full FIFO drops
+depends on timing at the output, so a reference model predicts them only
+when neither limit is reached.
+
+10. Table Access
+================
+
+10.1 Indirect access
+--------------------
+
+Table entries are read and written through the indirect registers. Software
+writes the entry's words to TBL_WDATA, its index to TBL_INDEX and the
+command to TBL_CMD. TBL_STATUS.busy is high until the command completes,
+when TBL_RDATA holds the entry (for a read) and TBL_STATUS gives the ECC
+result. A write to TBL_CMD, TBL_INDEX or TBL_WDATA while busy is refused
+with SLVERR. The tables are listed in the following table.
+
+======  ============  =====================  =========================================
+Code    Table         Index                  Data words
+======  ============  =====================  =========================================
+0       Exact match   16 bank, 15:7 row,     0 to 3 key (word 0 bits 31:0), 4 to 7
+                      2:0 way (0 to 4)       action data, 8: 4:0 action, 31 valid
+1       Ternary       5:0 entry              0 to 3 value, 4 to 7 mask, 8: 31 valid
+2       Ternary       5:0 entry              0 to 3 action data, 4: 4:0 action
+        result
+3       Action        4:0 program            0 to 15 operations, 16: 3 SAL enable,
+        program                              2:0 SAL instruction
+4       SAL array     13:0 register          0 lo, 1 hi
+5       Flow record   15:0 record            0 record bits 31:0, 1 bits 63:32
+6       Hysteresis    5:0 queue              0 high threshold 31:0, 1 low threshold
+                                             31:0, 2: 0 high bit 32, 1 low bit 32,
+                                             2 metric (1 depth), 3 enable, 4 state
+======  ============  =====================  =========================================
+
+Codes 0 to 4 need the stage number in TBL_CMD. A command with another code,
+stage or index beyond the table completes at once with TBL_STATUS.error set
+and no access.
+
+10.2 Ordering against frames
+----------------------------
+
+A table command travels through the header path as a maintenance slot
+between two frames and is performed by each unit with the same ports and
+forwarding as a frame. Every frame ahead of the slot sees the old entry and
+every frame behind it sees the new one. An entry is written whole, so no
+frame sees part of a write. A read returns the entry as the frames before
+the slot left it.
+
+10.3 Maintenance slots
+----------------------
+
+A maintenance slot is placed in a cycle that carries no frame slot, so it
+never delays a frame's slot or egress time sample. When a slot has waited
+16 cycles, ``o_s_tready`` is held low for one cycle (three for a scrub of a
+lookup-only table) to make room. Table commands and scrub slots are
+served in request order. Maintenance slots take no header-result FIFO entry.
+
+10.4 Cuckoo insert
+------------------
+
+The exact-match entries are placed by software. A key may sit in either of
+its two rows. To move a key that occupies a way, software first writes it
+to a free way of its other row and only then clears the old way, so a
+frame looking the key up during the move hits one or both copies, which are
+identical. The key order of section 5.2 gives the same result for both.
+
+10.5 Register writes against frames
+-----------------------------------
+
+A configuration register other than a parse bank takes effect in the cycle
+after its write response is sent, in every unit that reads it. A frame in
+the header path at that moment can meet the old value in one unit and the
+new value in a later one. Software changes the stage, telemetry and flow
+watch registers of a running program only with traffic stopped, or accepts
+this mix. Parse banks are switched as in section 4.5.
+
+11. Integrity
+=============
+
+Every table RAM carries SECDED check bits. A single-bit error is corrected
+on the way to the data path, and a double-bit error is reported as section
+5 describes. Both are logged per RAM in ECC_LOG with counts, the last
+address and the last syndrome, and raise IRQ_STATUS bits.
+
+When CTRL.scrub_enable is high, the scrubber issues one scrub slot every
+SCRUB_INTERVAL cycles, walking the tables in turn. On a lookup-only table
+(exact match, ternary result, action program) a scrub slot occupies three
+header-path cycles, reads a word, checks it and writes back the corrected
+word. On the stateful ALU arrays and the flow records a scrub slot is a
+one-cycle read-modify-write that leaves the value unchanged, performed at
+the frames' own read and write points with the same forwarding, so it
+never writes back a value older than a frame's update. On the flow records
+it also applies the ageing of section 8.2.
+
+12. Reset
+=========
+
+A reset clears the whole block: every register returns to its reset value,
+every counter and status bit is cleared, the FIFOs are emptied and frames in
+flight are lost. While ``i_rst_n`` is low, ``o_s_tready``,
+``o_axil_awready``, ``o_axil_wready`` and ``o_axil_arready`` are low and
+``o_m_tvalid``, ``o_r_tvalid``, ``o_axil_bvalid``, ``o_axil_rvalid`` and
+``o_irq`` are low. The AXI4-Lite master must share the reset, so a
+transaction outstanding at reset receives no response.
+
+After reset the reset sweep writes every table RAM with zero data and valid
+check bits, all RAMs together, in 16,384 cycles. STATUS.sweep_busy is high
+and ``o_s_tready`` is low until it ends. The ternary entries and the parse
+banks are cleared by the reset itself. Registers accept accesses from the
+first cycle after reset. A table command issued during the sweep waits
+until the sweep ends.
+
+13. Performance
+===============
+
+13.1 Latency
+------------
+
+A frame's first output beat leaves at most 96 cycles after its first beat
+was accepted, when the output is not backpressured and the frame does not
+wait behind earlier frames. The header path has a fixed length, so the
+latency of such frames differs by at most 2 cycles between programs.
+
+When frames need more than one output beat per cycle (for example
+back-to-back 81-byte frames that grow to 129 bytes), they queue in the
+delay line and the header-result FIFO until ``o_s_tready`` falls. The time a
+frame spends in that queue is not pipeline latency.
+
+13.2 Throughput
+---------------
+
+The output carries one beat per cycle. A frame of *L* output bytes takes
+ceil(*L* / 128) cycles, so the worst case of 129-byte frames carries 214.6
+Gb/s counted as (*L* + 20) x 8 bits per frame.
+
+14. Registers
+=============
+
+14.1 Access rules
+-----------------
+
+The AXI4-Lite slave takes one read and one write at a time. The write
+address and data may arrive in any order. Only full-word writes
+(``wstrb`` = 0xF) take effect, and others are refused with SLVERR. Reads and
+writes of an address outside the map return SLVERR, with read data zero.
+Writes to read-only registers are ignored with OKAY. When a read and a
+write are both ready in one cycle, the write is performed first. Counters
+are 32 bits, wrap, and are cleared by COUNTER_CLEAR.
+
+14.2 Global registers
+---------------------
+
+The global registers are listed in the following table.
+
+=======  ==============  ====  ===========  ===============================================
+Offset   Name            Type  Reset        Fields
+=======  ==============  ====  ===========  ===============================================
+0x0000   ID              RO    0x4D494E54   Block identifier
+0x0004   VERSION         RO    0x00010000   Version
+0x0008   CTRL            RW    0x0          0 fw_enable, 1 rpt_enable, 2 scrub_enable
+0x000C   STATUS          RO    0x0          0 sweep_busy, 1 active parse bank,
+                                            2 switch_pending, 3 table busy
+0x0010   IRQ_STATUS      W1C   0x0          0 ECC corrected, 1 ECC uncorrected,
+                                            2 parse error, 3 truncated,
+                                            4 report dropped, 5 receive error
+0x0014   IRQ_ENABLE      RW    0x0          As IRQ_STATUS
+0x0018   SCRUB_INTERVAL  RW    0x1000       15:0 cycles between scrub slots (minimum 16)
+0x001C   COUNTER_CLEAR   WO    -            0 clear every counter
+0x0020   BANK_SWITCH     WO    -            0 request a parse bank switch
+0x0024   ECC_UNCORR      W1C   0x0          One bit per RAM with an uncorrected error
+0x0100   RUNT_LIMIT      RW    60           13:0 smallest good frame
+0x0104   GIANT_LIMIT     RW    9216         13:0 largest good frame
+=======  ==============  ====  ===========  ===============================================
+
+``o_irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+
+14.3 Table access registers
+---------------------------
+
+The indirect access registers are listed in the following table.
+
+===============  ================  ====  =====================================================
+Offset           Name              Type  Fields
+===============  ================  ====  =====================================================
+0x0300           TBL_CMD           WO    1:0 operation (0 read, 1 write), 7:4 table,
+                                         10:8 stage
+0x0304           TBL_INDEX         RW    16:0 entry index
+0x0308           TBL_STATUS        RO    0 busy, 1 done, 2 ECC corrected, 3 ECC
+                                         uncorrected, 4 error
+0x0340 + 4\ *i*  TBL_WDATA\ *i*    RW    Write data word *i*, *i* = 0 to 16
+0x03A0 + 4\ *i*  TBL_RDATA\ *i*    RO    Read data word *i*, *i* = 0 to 16
+===============  ================  ====  =====================================================
+
+14.4 Telemetry registers
+------------------------
+
+The telemetry registers are listed in the following table.
+
+===============  ==============  ====  ==========  ================================================
+Offset           Name            Type  Reset       Fields
+===============  ==============  ====  ==========  ================================================
+0x0400           NODE_ID         RW    0x0         Node identifier
+0x0404           QAVG_K          RW    0x0         3:0 queue average weight exponent
+0x0408           UTIL_K          RW    0x0         3:0 utilization weight exponent
+0x040C           UTIL_INTERVAL   RW    0x10000     23:0 interval in cycles (0 is read as 1)
+0x0410           TMD_USER_CONT   RW    0x3F        5:0 container of the User word
+0x0414           REPORT_BITMAP   RW    0x0         15:0 bitmap for frames without a block
+0x0420 + 4\ *p*  MTU\ *p*        RW    9216        13:0 largest output frame, port *p*
+===============  ==============  ====  ==========  ================================================
+
+14.5 Flow watch registers
+-------------------------
+
+The flow watch registers are listed in the following table.
+
+===============  ================  ====  ======  ================================================
+Offset           Name              Type  Reset   Fields
+===============  ================  ====  ======  ================================================
+0x0500 + 4\ *i*  FW_HASH_SEL\ *i*  RW    0x0     5:0 container, 31 valid, *i* = 0 to 11
+0x0530           FW_LAT_SHIFT      RW    0x0     5:0 latency bucket shift
+0x0534           FW_DEPTH_SHIFT    RW    0x0     4:0 depth bucket shift
+0x0538           FW_LAT_DELTA      RW    0x0     7:0 latency bucket delta
+0x053C           FW_DEPTH_DELTA    RW    0x0     7:0 depth bucket delta
+0x0540           FW_REFRESH        RW    0x0     29:0 refresh timeout in time units (0 off)
+0x0544           FW_TIME_SHIFT     RW    0x0     4:0 time unit is 2^FW_TIME_SHIFT ns
+===============  ================  ====  ======  ================================================
+
+14.6 Report registers
+---------------------
+
+Collector *c* has the registers of the following table at 0x0600 + 0x40 x
+*c*.
+
+=============  =================  ====  ======  ==============================================
+Offset         Name               Type  Reset   Fields
+=============  =================  ====  ======  ==============================================
+0x00 + 4\ *i*  RPT_TEMPLATE\ *i*  RW    0x0     Template bytes 4\ *i* to 4\ *i* + 3, byte
+                                                4\ *i* in bits 31:24, *i* = 0 to 10
+0x2C           RPT_RATE           RW    0x0     Tokens per ns in units of 2^-32
+0x30           RPT_BURST          RW    0x0     7:0 bucket size in tokens
+0x34           RPT_SEQ            RO    0x0     Next sequence number
+=============  =================  ====  ======  ==============================================
+
+14.7 Counters
+-------------
+
+The counters are listed in the following table. All are read-only.
+
+===============  =================  ======================================================
+Offset           Name               Counts
+===============  =================  ======================================================
+0x0800           RX_FRAMES          Frames accepted, errored ones included
+0x0804           RX_SB_ERR          Frames with the sideband error flag
+0x0808           RX_RUNT            Runt frames and discarded empty frames
+0x080C           RX_GIANT           Giant frames
+0x0810           RX_BAD_KEEP        Frames with a malformed keep
+0x0814           RX_SOF_ABORT       Frames ended by a start-of-frame beat
+0x0818           RX_DISCARD         Beats discarded outside a frame
+0x081C           TRUNCATED          Truncated frames
+0x0820           PARSE_ERR          Frames with a parse error
+0x0824           INSERTED           Frames with metadata inserted
+0x0828           HOP_EXCEEDED       Frames with E set at this hop
+0x082C           MTU_EXCEEDED       Frames with M set at this hop
+0x0830           TEL_MISMATCH       Frames whose hop_ml disagreed with the bitmap
+0x0834           TX_FRAMES          Frames sent
+0x0838           RPT_SENT           Reports placed in the report FIFO
+0x083C           RPT_DROP_TOKEN     Reports dropped for lack of a token
+0x0840           RPT_DROP_FULL      Reports dropped because the FIFO was full
+0x0844           RPT_DROP_OFF       Reports dropped while reports were disabled
+0x0880 + 16\ *s* EM_HIT\ *s*        Exact-match hits of stage *s*
+0x0884 + 16\ *s* EM_MISS\ *s*       Exact-match misses of stage *s*
+0x0888 + 16\ *s* TCM_HIT\ *s*       Ternary hits of stage *s*
+0x088C + 16\ *s* TCM_MISS\ *s*      Ternary misses of stage *s*
+===============  =================  ======================================================
+
+14.8 ECC log
+------------
+
+RAM *r* has the log registers of the following table at 0x0A00 + 16 x *r*.
+Stage *s* owns RAMs 5\ *s* (exact-match bank 0), 5\ *s* + 1 (bank 1),
+5\ *s* + 2 (ternary result), 5\ *s* + 3 (action programs) and 5\ *s* + 4
+(stateful ALU). RAM 30 holds the flow records.
+
+======  ===========  ====  ======================================================
+Offset  Name         Type  Fields
+======  ===========  ====  ======================================================
+0x0     ECC_CORR     RO    Corrected errors
+0x4     ECC_UNCORR   RO    Uncorrected errors
+0x8     ECC_ADDR     RO    15:0 word address of the last error
+0xC     ECC_INFO     RO    9:0 syndrome of the last error, 16 last was uncorrected
+======  ===========  ====  ======================================================
+
+14.9 Stage registers
+--------------------
+
+Stage *s* has the registers of the following table at 0x1000 + 0x100 x *s*.
+
+================  =================  ====  ======  =================================================
+Offset            Name               Type  Reset   Fields
+================  =================  ====  ======  =================================================
+0x00              STAGE_CTRL         RW    0x0     0 enable
+0x04              EM_KEY_SEL         RW    0x0     6:0, 14:8, 22:16, 30:24 source words 0 to 3
+0x08 + 4\ *k*     EM_KEY_MASK\ *k*   RW    0x0     Key mask bits 32\ *k* + 31 to 32\ *k*
+0x18              TCM_KEY_SEL        RW    0x0     As EM_KEY_SEL
+0x1C + 4\ *k*     TCM_KEY_MASK\ *k*  RW    0x0     As EM_KEY_MASK
+0x2C              SAL_CTRL           RW    0x0     6:0 index source word, 21:16 output container,
+                                                   22 output enable, 26:24 predicate bit,
+                                                   27 predicate enable
+0x30              DEFAULT_ACTION     RW    0x0     4:0 action on a miss
+0x34 + 4\ *k*     DEFAULT_DATA\ *k*  RW    0x0     Default action data bits 32\ *k* + 31 to 32\ *k*
+0x80 + 8\ *i*     SAL_INSTR\ *i*     RW    0x0     Instruction *i* bits 31:0
+0x84 + 8\ *i*     SAL_INSTR\ *i*\ H  RW    0x0     Instruction *i* bits 43:32
+================  =================  ====  ======  =================================================
+
+Source word 0 of a key occupies key bits 127:96. A stateful ALU
+instruction has the fields of the following table.
+
+=======  ===========  ========================================================
+Bits     Field        Meaning
+=======  ===========  ========================================================
+8:0      cmp_opnd     Compare operand, as an operation operand
+11:9     cmp          0 true, 1 equal, 2 not equal, 3 lower, 4 greater or
+                      equal, 5 greater, 6 lower or equal, 7 false
+20:12    lo_opnd      Operand of the lo update
+23:21    lo_true      Update of lo when *p*: 0 keep, 1 set, 2 add, 3 subtract,
+                      4 minimum, 5 maximum, 6 zero
+26:24    lo_false     Update of lo when not *p*
+35:27    hi_opnd      Operand of the hi update
+38:36    hi_true      Update of hi when *p*
+41:39    hi_false     Update of hi when not *p*
+43:42    out_sel      0 old lo, 1 new lo, 2 old hi, 3 new hi
+=======  ===========  ========================================================
+
+14.10 Parse bank registers
+--------------------------
+
+Bank *b* is at 0x2000 + 0x1000 x *b* and has the registers of the following
+table.
+
+=================  ==============  ====  ======  ===================================================
+Offset             Name            Type  Reset   Fields
+=================  ==============  ====  ======  ===================================================
+0x000 + 32\ *e*    PG_KEY\ *e*     RW    0x0     Key value lookahead
+0x004 + 32\ *e*    PG_KEYX\ *e*    RW    0x0     7:0 value state, 8 port flag, 9 DSCP flag,
+                                                 31 valid
+0x008 + 32\ *e*    PG_MASK\ *e*    RW    0x0     Key mask lookahead
+0x00C + 32\ *e*    PG_MASKX\ *e*   RW    0x0     7:0 mask state, 8 port flag, 9 DSCP flag
+0x010 + 32\ *e*    PG_NEXT\ *e*    RW    0x0     7:0 next state, 15:8 next key offset,
+                                                 23:16 next length offset, 27:24 instance,
+                                                 30:28 class
+0x014 + 32\ *e*    PG_LEN\ *e*     RW    0x0     7:0 len_base, 15:8 len_mask,
+                                                 18:16 len_shift, 22:20 len_scale
+0x800 + 4\ *c*     CMAP\ *c*       RW    0x0     3:0 byte mask, 9:4 word, 13:10 instance,
+                                                 31 valid
+0x900              PRS_INIT        RW    0x0     7:0 state, 15:8 key offset, 23:16 length offset
+0x904              PRS_SHIM_PORT   RW    0x0     15:0 UDP destination port of the shim
+0x908              PRS_SHIM_DSCP   RW    0x0     5:0 value, 13:8 mask
+=================  ==============  ====  ======  ===================================================
+
+Entry *e* runs from 0 to 63 and container *c* from 0 to 63. Offsets 0x018
+and 0x01C of an entry read as zero.
