@@ -1,0 +1,182 @@
+# =============================================================================
+# Makefile : lint, tests and elaboration checks
+# =============================================================================
+
+SHELL       := bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+BUILD     ?= build
+JOBS      ?= $(shell nproc)
+FLOW_HOME ?= /opt/orfs/flow
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+PYTHON    ?= python3
+
+export TMPDIR := /tmp
+
+WAIVERS     := rtl/lint_waivers.vlt
+TOP_LIST    := rtl/mi_top.f
+COMMON_LIST := rtl/common/common.f
+COMMON_TOPS := mi_ram_1p mi_ram_2p mi_fifo_dw mi_secded_enc mi_secded_dec
+
+# slang warnings fail the lint. A waiver is a -Wno-<name> added here with a
+# comment above it giving the reason.
+SLANG_WAIVERS :=
+
+# =============================================================================
+# Shipped builds
+# =============================================================================
+# The full-size design and the reduced configuration selected by MI_REDUCED.
+# Until the top-level file list exists, the common blocks stand in for it.
+ifneq ($(wildcard $(TOP_LIST)),)
+  DESIGN_LIST := $(TOP_LIST)
+  DESIGN_TOPS ?= mi_top
+else ifneq ($(wildcard $(COMMON_LIST)),)
+  DESIGN_LIST := $(COMMON_LIST)
+  DESIGN_TOPS ?= $(COMMON_TOPS)
+else
+  DESIGN_LIST :=
+endif
+
+# The common blocks are several tops, linted together until the top level exists
+ifeq ($(words $(DESIGN_TOPS)),1)
+  VERILATOR_TOP := --top-module $(DESIGN_TOPS)
+else
+  VERILATOR_TOP := -Wno-MULTITOP
+endif
+
+CONFIGS := full reduced
+DEFINES_full    :=
+DEFINES_reduced := MI_REDUCED
+
+# =============================================================================
+# Simulation builds
+# =============================================================================
+# A build is named in SIM_BUILDS and gives <name>_TOP and <name>_SOURCES, and
+# optionally <name>_FLAGS. <name>_MAIN replaces --binary, for example with
+# "--cc --exe path/main.cpp --build" where a C++ main drives DPI-C.
+SIM_FLAGS := --timing --assert -Wall --x-assign unique --x-initial unique \
+             -j $(JOBS) $(WAIVERS)
+SIM_DEPS  := Makefile $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \
+             -o -name '*.f' -o -name '*.vlt' -o -name '*.mk' -o -name '*.c' -o -name '*.cpp' -o -name '*.h' \))
+
+TB_COMMON    := dv/unit/common
+MACRO_MODELS := $(TB_COMMON)/mi_macro_model_pkg.sv $(TB_COMMON)/mi_macro_models.sv
+
+SIM_BUILDS += unit_ram_1p
+unit_ram_1p_TOP     := tb_ram_1p
+unit_ram_1p_SOURCES := -f $(COMMON_LIST) $(TB_COMMON)/mi_tb_pkg.sv $(TB_COMMON)/tb_ram_1p.sv
+
+SIM_BUILDS += unit_ram_1p_macro
+unit_ram_1p_macro_TOP     := tb_ram_1p
+unit_ram_1p_macro_SOURCES := $(MACRO_MODELS) $(unit_ram_1p_SOURCES)
+unit_ram_1p_macro_FLAGS   := +define+MI_ASAP7_MACROS
+
+SIM_BUILDS += unit_ram_2p
+unit_ram_2p_TOP     := tb_ram_2p
+unit_ram_2p_SOURCES := -f $(COMMON_LIST) $(TB_COMMON)/mi_tb_pkg.sv $(TB_COMMON)/tb_ram_2p.sv
+
+SIM_BUILDS += unit_ram_2p_macro
+unit_ram_2p_macro_TOP     := tb_ram_2p
+unit_ram_2p_macro_SOURCES := $(MACRO_MODELS) $(unit_ram_2p_SOURCES)
+unit_ram_2p_macro_FLAGS   := +define+MI_ASAP7_MACROS
+
+SIM_BUILDS += unit_fifo_dw
+unit_fifo_dw_TOP     := tb_fifo_dw
+unit_fifo_dw_SOURCES := -f $(COMMON_LIST) $(TB_COMMON)/mi_tb_pkg.sv $(TB_COMMON)/tb_fifo_dw.sv
+
+SIM_BUILDS += unit_fifo_dw_macro
+unit_fifo_dw_macro_TOP     := tb_fifo_dw
+unit_fifo_dw_macro_SOURCES := $(MACRO_MODELS) $(unit_fifo_dw_SOURCES)
+unit_fifo_dw_macro_FLAGS   := +define+MI_ASAP7_MACROS
+
+SIM_BUILDS += unit_secded_enc
+unit_secded_enc_TOP     := tb_secded_enc
+unit_secded_enc_SOURCES := -f $(COMMON_LIST) $(TB_COMMON)/mi_tb_pkg.sv \
+                           $(TB_COMMON)/mi_secded_ref_pkg.sv $(TB_COMMON)/tb_secded_enc.sv
+
+SIM_BUILDS += unit_secded_dec
+unit_secded_dec_TOP     := tb_secded_dec
+unit_secded_dec_SOURCES := -f $(COMMON_LIST) $(TB_COMMON)/mi_tb_pkg.sv \
+                           $(TB_COMMON)/mi_secded_ref_pkg.sv $(TB_COMMON)/tb_secded_dec.sv
+
+# Builds of other folders, each in its own build.mk
+include $(sort $(wildcard dv/*/build.mk dv/unit/*/build.mk))
+
+define sim_build
+.PHONY: $(1)
+$(1): $(BUILD)/$(1)/Vtb
+
+$(BUILD)/$(1)/Vtb: $(SIM_DEPS)
+	$(VERILATOR) $(or $($(1)_MAIN),--binary) $(SIM_FLAGS) $($(1)_FLAGS) \
+	  --top-module $($(1)_TOP) -Mdir $(BUILD)/$(1) -o Vtb $($(1)_SOURCES)
+endef
+
+$(foreach build,$(SIM_BUILDS),$(eval $(call sim_build,$(build))))
+
+# =============================================================================
+# Lint
+# =============================================================================
+.PHONY: lint lint-list
+lint: lint-list $(addprefix lint-,$(CONFIGS))
+
+lint-list:
+	@test -n "$(DESIGN_LIST)" || { echo "ERROR: neither $(TOP_LIST) nor $(COMMON_LIST) exists"; exit 1; }
+	@echo "lint: $(DESIGN_LIST), tops $(DESIGN_TOPS)"
+
+define lint_config
+.PHONY: lint-$(1)
+lint-$(1): lint-list
+	$(VERILATOR) --lint-only -Wall $(VERILATOR_TOP) $(WAIVERS) \
+	  $(addprefix +define+,$(DEFINES_$(1))) -f $(DESIGN_LIST)
+	$(SLANG) -Werror --quiet $(SLANG_WAIVERS) $(addprefix -D ,$(DEFINES_$(1))) -f $(DESIGN_LIST) \
+	  $(addprefix --top ,$(DESIGN_TOPS))
+endef
+
+$(foreach config,$(CONFIGS),$(eval $(call lint_config,$(config))))
+
+# =============================================================================
+# Tests
+# =============================================================================
+.PHONY: test
+test:
+	$(PYTHON) dv/run_tests.py --build-root $(BUILD) -j $(JOBS)
+
+# =============================================================================
+# Elaboration checks
+# =============================================================================
+# The behavioural build, and the macro build with the platform macros read as
+# black boxes from their Liberty files, so a pin name that the Liberty lacks
+# fails here.
+ELAB_DIR    := $(BUILD)/elab
+MACRO_LIBS  := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib \
+               $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_*.lib))
+ELAB_READ   := read_slang --ignore-assertions -f $(DESIGN_LIST) $(addprefix --top ,$(DESIGN_TOPS))
+
+.PHONY: elab elab-rtl elab-macro
+elab: elab-rtl elab-macro
+
+elab-rtl: lint-list
+	@mkdir -p $(ELAB_DIR)
+	$(YOSYS) -q -l $(ELAB_DIR)/rtl.log \
+	  -p "$(ELAB_READ); write_rtlil $(ELAB_DIR)/rtl_read.il; script syn/elab.ys"
+	$(PYTHON) syn/check_undriven.py $(ELAB_DIR)/rtl_read.il
+	@echo "elab-rtl: no latch, loop, undriven or multiply driven net"
+
+elab-macro: lint-list
+	@test -n "$(MACRO_LIBS)" || { echo "ERROR: no macro Liberty files under $(FLOW_HOME)"; exit 1; }
+	@mkdir -p $(ELAB_DIR)
+	$(YOSYS) -q -l $(ELAB_DIR)/macro.log \
+	  -p "read_liberty -lib $(MACRO_LIBS); $(ELAB_READ) -D MI_ASAP7_MACROS; \
+	      write_rtlil $(ELAB_DIR)/macro_read.il; script syn/elab.ys"
+	$(PYTHON) syn/check_undriven.py $(ELAB_DIR)/macro_read.il
+	@echo "elab-macro: no latch, loop, undriven or multiply driven net"
+
+# =============================================================================
+# Housekeeping
+# =============================================================================
+.PHONY: clean
+clean:
+	rm -rf $(BUILD)
