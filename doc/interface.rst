@@ -116,7 +116,9 @@ A well-formed frame has every ``tkeep`` bit high on every beat but the
 last, and on the last beat a nonzero run of high bits that starts at bit 0.
 Any other pattern is a malformed keep. The received length of a frame is
 128 bytes for every beat before the last plus the number of high ``tkeep``
-bits of the last beat. This rule is applied to malformed frames as well.
+bits of the last beat, saturated to 16,383. This rule is applied to
+malformed frames as well, and a frame whose received length is zero is
+discarded whole and counted in RX_RUNT.
 
 ``o_s_tready`` is low while ``i_rst_n`` is low, during the reset sweep
 (section 12), while the delay line is full, and on the first beat of a frame
@@ -133,7 +135,6 @@ Beat with ``i_s_sof`` inside an open frame     The open frame ends at its previo
                                               becomes its last beat with an error (an abort,
                                               counted in RX_SOF_ABORT). The new beat starts a
                                               new frame.
-One-beat frame with ``tkeep`` all zero         Discarded whole, counted in RX_RUNT
 Last beat with ``tkeep`` all zero              The frame ends at its previous beat, with a
                                               malformed keep error
 ============================================  ================================================
@@ -151,7 +152,17 @@ start-of-frame beat.
 
 The header slot of a frame (section 4.1) is issued when its second beat is
 accepted, or when its last beat is accepted if it has only one. An error
-known at that point is an early error. An abort known at that point is reported in MD_STATUS as a
+known at that point is an early error, as the following table gives.
+
+============================================  ==============================================
+Error                                         Early when
+============================================  ==============================================
+Sideband error                                Always
+Malformed keep                                Found on the first or second beat
+Runt or giant                                 The frame has at most two beats
+Abort by a start-of-frame beat                The frame had one beat when it was aborted
+============================================  ==============================================
+ An abort known at that point is reported in MD_STATUS as a
 malformed keep. An errored frame with an early error is a bypass frame: it is not parsed, takes no part in table lookups, state
 updates, averages or reports, and leaves unmodified with ``o_m_err`` high on
 its last beat. An error found later (a giant frame longer than 256 bytes, a
@@ -292,10 +303,13 @@ steps), the frame has a parse error. A truncated or parse-error frame is
 counted, takes no part in lookups, state updates, averages or reports, and
 leaves unmodified with ``o_m_err`` low.
 
-The frame has a telemetry block when the parse recorded a header of class
-shim and, directly behind it, a header of class telemetry. When there is
-more than one header of class shim, the first one counts. The header
-classes are listed in the following table.
+The shim and the telemetry header are parsed as one header of class shim,
+so that the longest stack (Ethernet, two VLAN tags, IPv6 with two
+extension headers, UDP, GENEVE, inner Ethernet, inner IP, inner UDP or TCP
+and the telemetry block) fits twelve steps. The frame has
+a telemetry block when the parse recorded a header of class shim at least
+12 bytes long. When there is more than one, the first one counts. The
+header classes are listed in the following table.
 
 =====  ==========  ==============================================
 Code   Class       Use
@@ -305,8 +319,7 @@ Code   Class       Use
 2      IPv6        Payload length updated
 3      UDP         Length and checksum updated
 4      TCP         Checksum updated
-5      Shim        Telemetry shim
-6      Telemetry   Telemetry header
+5      Shim        Telemetry shim and telemetry header
 =====  ==========  ==============================================
 
 4.4 Container map
@@ -449,7 +462,7 @@ taken as for operations:
 * the output, one of old lo, new lo, old hi and new hi.
 
 The updates are keep, set (operand), add, subtract, minimum, maximum and
-zero. The register is written with new lo and new hi. When SAL_CTRL enables
+zero, and update code 7 keeps the value. The register is written with new lo and new hi. When SAL_CTRL enables
 them, the output is written to container SAL_CTRL.dst (marked dirty) and
 *p* to predicate bit SAL_CTRL.pred_bit. These writes take effect after the
 operations and win over them.
@@ -757,9 +770,12 @@ Code    Table         Index                  Data words
                                              2 metric (1 depth), 3 enable, 4 state
 ======  ============  =====================  =========================================
 
-Codes 0 to 4 need the stage number in TBL_CMD. A command with another code,
-stage or index beyond the table completes at once with TBL_STATUS.error set
-and no access.
+Codes 0 to 4 need the stage number in TBL_CMD, and codes 5 and 6 ignore
+it. A command with an operation other than read or write, another code, a
+stage beyond the last or an index beyond the table (for exact match, index
+bits 6:3 set, a way above 4 or a row beyond the bank) completes at once with
+TBL_STATUS.error set and no access. A new command clears the done, ECC and
+error bits. TBL_RDATA changes only on a read command.
 
 10.2 Ordering against frames
 ----------------------------
@@ -808,7 +824,13 @@ on the way to the data path, and a double-bit error is reported as section
 address and the last syndrome, and raise IRQ_STATUS bits.
 
 When CTRL.scrub_enable is high, the scrubber issues one scrub slot every
-SCRUB_INTERVAL cycles, walking the tables in turn. On a lookup-only table
+SCRUB_INTERVAL cycles (values below 16 act as 16), walking the tables in
+turn: for each stage the exact-match ways, the ternary results, the action
+programs and the stateful ALU array, then the flow records one word of
+four records at a time. A scrub that has to wait delays the next one. The
+walk keeps its place while scrubbing is disabled and starts again from the
+beginning after reset. The scrub slot of a flow record word names its
+first record (word x 4). On a lookup-only table
 (exact match, ternary result, action program) a scrub slot occupies three
 header-path cycles, reads a word, checks it and writes back the corrected
 word. On the stateful ALU arrays and the flow records a scrub slot is a
@@ -822,7 +844,9 @@ it also applies the ageing of section 8.2.
 
 A reset clears the whole block: every register returns to its reset value,
 every counter and status bit is cleared, the FIFOs are emptied and frames in
-flight are lost. While ``i_rst_n`` is low, ``o_s_tready``,
+flight are lost. Every output is a register, so the reset reaches the
+outputs at the first rising edge at which ``i_rst_n`` is sampled low. From
+then until reset ends, ``o_s_tready``,
 ``o_axil_awready``, ``o_axil_wready`` and ``o_axil_arready`` are low and
 ``o_m_tvalid``, ``o_r_tvalid``, ``o_axil_bvalid``, ``o_axil_rvalid`` and
 ``o_irq`` are low. The AXI4-Lite master must share the reset, so a
@@ -867,10 +891,22 @@ Gb/s counted as (*L* + 20) x 8 bits per frame.
 The AXI4-Lite slave takes one read and one write at a time. The write
 address and data may arrive in any order. Only full-word writes
 (``wstrb`` = 0xF) take effect, and others are refused with SLVERR. Reads and
-writes of an address outside the map return SLVERR, with read data zero.
-Writes to read-only registers are ignored with OKAY. When a read and a
-write are both ready in one cycle, the write is performed first. Counters
-are 32 bits, wrap, and are cleared by COUNTER_CLEAR.
+writes of an address outside the map or not a multiple of 4 return SLVERR,
+with read data zero. Writes to read-only registers are ignored with OKAY,
+and write-only registers read as zero. Accesses are performed in the order
+in which they are complete at the slave (a write when its address and data
+have both been accepted). Counters are 32 bits, wrap, and are cleared by
+COUNTER_CLEAR, which also clears the ECC_CORR and ECC_UNCORR counts but not
+ECC_ADDR or ECC_INFO.
+
+An event in cycle *c* is seen by a register read issued two or more cycles
+later. When an event and a write of one to its IRQ_STATUS bit meet in one
+cycle, the bit stays set, and an event in the cycle of a COUNTER_CLEAR
+write is lost. IRQ_STATUS bit 5 is set by a sideband error, runt, giant,
+malformed keep or abort, and not by discarded beats. A write of one to
+BANK_SWITCH while a switch is pending is refused with SLVERR, and a write
+of zero has no effect. When a read and a
+write are both ready in one cycle, the write is performed first. 
 
 14.2 Global registers
 ---------------------

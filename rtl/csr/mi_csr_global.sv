@@ -1,0 +1,231 @@
+// =============================================================================
+// mi_csr_global.sv : global control, status and interrupt registers
+// =============================================================================
+
+module mi_csr_global
+  import mi_pkg::*;
+  import mi_csr_pkg::*;
+(
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  rb_req_t                              i_rb_req,
+    output rb_rsp_t                              o_rb_rsp,
+    input  frame_events_t                        i_events,
+    input  logic          [        NUM_RAMS-1:0] i_ecc_corrected,
+    input  logic          [        NUM_RAMS-1:0] i_ecc_uncorrected,
+    input  logic                                 i_sweep_active,
+    input  logic                                 i_active_bank,
+    input  logic                                 i_table_busy,
+    input  logic                                 i_bank_done,
+    output global_ctrl_t                         o_ctrl,
+    output logic          [SCRUB_INTERVAL_W-1:0] o_scrub_interval,
+    output logic                                 o_counter_clear,
+    output logic                                 o_bank_request,
+    output logic                                 o_switch_pending,
+    output logic                                 o_irq
+);
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+  global_ctrl_t                        ctrl_r;
+  logic         [           IRQ_W-1:0] irq_status_r;
+  logic         [           IRQ_W-1:0] irq_enable_r;
+  logic         [SCRUB_INTERVAL_W-1:0] scrub_interval_r;
+  logic         [        NUM_RAMS-1:0] ecc_uncorr_r;
+  logic                                switch_pending_r;
+  logic                                counter_clear_r;
+  logic                                bank_request_r;
+  logic                                irq_r;
+  rb_rsp_t                             rsp_r;
+
+  global_ctrl_t                        ctrl_nxt;
+  logic         [           IRQ_W-1:0] irq_status_nxt;
+  logic         [           IRQ_W-1:0] irq_enable_nxt;
+  logic         [SCRUB_INTERVAL_W-1:0] scrub_interval_nxt;
+  logic         [        NUM_RAMS-1:0] ecc_uncorr_nxt;
+  logic                                switch_pending_nxt;
+  logic                                counter_clear_nxt;
+  logic                                bank_request_nxt;
+  rb_rsp_t                             rsp_nxt;
+
+  logic         [           IRQ_W-1:0] irq_set;
+  logic         [           IRQ_W-1:0] irq_clear;
+  logic         [        NUM_RAMS-1:0] ecc_uncorr_clear;
+  logic         [                31:0] status_word;
+  logic                                select;
+  logic         [                 7:0] offset;
+  logic                                write;
+  logic         [                31:0] wdata;
+
+  // ===========================================================================
+  // Interrupt sources
+  // ===========================================================================
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_ECC_CORR] = |i_ecc_corrected;
+    irq_set[IRQ_ECC_UNCORR] = |i_ecc_uncorrected;
+    irq_set[IRQ_PARSE_ERR] = i_events.parse_err;
+    irq_set[IRQ_TRUNCATED] = i_events.truncated;
+    irq_set[IRQ_RPT_DROP]   = i_events.rpt_drop_token || i_events.rpt_drop_full
+        || i_events.rpt_drop_off;
+    irq_set[IRQ_RX_ERR]     = i_events.rx_sb_err || i_events.rx_runt || i_events.rx_giant
+        || i_events.rx_bad_keep || i_events.rx_sof_abort;
+  end
+
+  always_comb begin
+    status_word                        = '0;
+    status_word[STATUS_SWEEP_BUSY]     = i_sweep_active;
+    status_word[STATUS_ACTIVE_BANK]    = i_active_bank;
+    status_word[STATUS_SWITCH_PENDING] = switch_pending_r;
+    status_word[STATUS_TABLE_BUSY]     = i_table_busy;
+  end
+
+  // ===========================================================================
+  // Register access
+  // ===========================================================================
+  always_comb begin
+    select             = i_rb_req.valid && (i_rb_req.addr[15:8] == PAGE_GLOBAL);
+    offset             = i_rb_req.addr[7:0];
+    write              = i_rb_req.write;
+    wdata              = i_rb_req.wdata;
+
+    ctrl_nxt           = ctrl_r;
+    irq_enable_nxt     = irq_enable_r;
+    scrub_interval_nxt = scrub_interval_r;
+    irq_clear          = '0;
+    ecc_uncorr_clear   = '0;
+    counter_clear_nxt  = 1'b0;
+    bank_request_nxt   = 1'b0;
+    rsp_nxt            = '0;
+
+    if (select) begin
+      rsp_nxt.ack = 1'b1;
+      case (offset)
+        GLB_ID: begin
+          rsp_nxt.rdata = ID_VALUE;
+        end
+        GLB_VERSION: begin
+          rsp_nxt.rdata = VERSION_VALUE;
+        end
+        GLB_CTRL: begin
+          rsp_nxt.rdata[GCTRL_W-1:0] = ctrl_r;
+          if (write) begin
+            ctrl_nxt = global_ctrl_t'(wdata[GCTRL_W-1:0]);
+          end
+        end
+        GLB_STATUS: begin
+          rsp_nxt.rdata = status_word;
+        end
+        GLB_IRQ_STATUS: begin
+          rsp_nxt.rdata[IRQ_W-1:0] = irq_status_r;
+          if (write) begin
+            irq_clear = wdata[IRQ_W-1:0];
+          end
+        end
+        GLB_IRQ_ENABLE: begin
+          rsp_nxt.rdata[IRQ_W-1:0] = irq_enable_r;
+          if (write) begin
+            irq_enable_nxt = wdata[IRQ_W-1:0];
+          end
+        end
+        GLB_SCRUB_INTERVAL: begin
+          rsp_nxt.rdata[SCRUB_INTERVAL_W-1:0] = scrub_interval_r;
+          if (write) begin
+            scrub_interval_nxt = wdata[SCRUB_INTERVAL_W-1:0];
+          end
+        end
+        GLB_COUNTER_CLEAR: begin
+          if (write) begin
+            counter_clear_nxt = wdata[0];
+          end
+        end
+        GLB_BANK_SWITCH: begin
+          // A second switch request while one is in flight is refused.
+          if (write && wdata[0]) begin
+            if (switch_pending_r) begin
+              rsp_nxt.err = 1'b1;
+            end else begin
+              bank_request_nxt = 1'b1;
+            end
+          end
+        end
+        GLB_ECC_UNCORR: begin
+          rsp_nxt.rdata[NUM_RAMS-1:0] = ecc_uncorr_r;
+          if (write) begin
+            ecc_uncorr_clear = wdata[NUM_RAMS-1:0];
+          end
+        end
+        default: begin
+          rsp_nxt.ack = 1'b0;
+        end
+      endcase
+    end
+
+    // an event in the cycle of a clear stays set
+    irq_status_nxt     = (irq_status_r & ~irq_clear) | irq_set;
+    ecc_uncorr_nxt     = (ecc_uncorr_r & ~ecc_uncorr_clear) | i_ecc_uncorrected;
+    switch_pending_nxt = bank_request_nxt || (switch_pending_r && !i_bank_done);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_r           <= '0;
+      irq_status_r     <= '0;
+      irq_enable_r     <= '0;
+      scrub_interval_r <= SCRUB_INTERVAL_RESET;
+      ecc_uncorr_r     <= '0;
+      switch_pending_r <= 1'b0;
+      counter_clear_r  <= 1'b0;
+      bank_request_r   <= 1'b0;
+      irq_r            <= 1'b0;
+      rsp_r            <= '0;
+    end else begin
+      ctrl_r           <= ctrl_nxt;
+      irq_status_r     <= irq_status_nxt;
+      irq_enable_r     <= irq_enable_nxt;
+      scrub_interval_r <= scrub_interval_nxt;
+      ecc_uncorr_r     <= ecc_uncorr_nxt;
+      switch_pending_r <= switch_pending_nxt;
+      counter_clear_r  <= counter_clear_nxt;
+      bank_request_r   <= bank_request_nxt;
+      irq_r            <= |(irq_status_r & irq_enable_r);
+      rsp_r            <= rsp_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  assign o_rb_rsp         = rsp_r;
+  assign o_ctrl           = ctrl_r;
+  assign o_scrub_interval = scrub_interval_r;
+  assign o_counter_clear  = counter_clear_r;
+  assign o_bank_request   = bank_request_r;
+  assign o_switch_pending = switch_pending_r;
+  assign o_irq            = irq_r;
+
+  // Only error events raise interrupts, and no field uses the top data bits
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;
+  assign unused_inputs = ^{i_events, wdata};
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_bank_done_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_bank_done |-> switch_pending_r && !bank_request_r);
+  a_one_bank_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_request_r |-> switch_pending_r);
+  a_irq_follows_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_irq == $past(
+      |(irq_status_r & irq_enable_r)
+  ));
+`endif
+
+endmodule
