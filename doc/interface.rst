@@ -117,13 +117,17 @@ last, and on the last beat a nonzero run of high bits that starts at bit 0.
 Any other pattern is a malformed keep. The received length of a frame is
 128 bytes for every beat before the last plus the number of high ``tkeep``
 bits of the last beat, saturated to 16,383. This rule is applied to
-malformed frames as well, and a frame whose received length is zero is
-discarded whole and counted in RX_RUNT.
+malformed frames as well, except that every beat of a frame ended by an
+abort counts 128 bytes, because each arrived as a beat before the last. A
+frame whose received length is zero is discarded whole and counted in
+RX_RUNT only.
 
 ``o_s_tready`` is low while ``i_rst_n`` is low, during the reset sweep
-(section 12), while the delay line is full, and on the first beat of a frame
-while the header-result FIFO has no free entry. It can also be low for up
-to three cycles to make room for a maintenance slot (section 10.3).
+(section 12), while the delay line is full, and while 128 frames have
+started and their header results have not yet been taken by the deparser.
+It can also be low for up to three cycles to make room for a maintenance
+slot (section 10.3), and for one cycle after a one-beat frame is aborted by
+a one-beat frame, to make room for the second header slot.
 
 The following input cases have a fixed outcome.
 
@@ -793,7 +797,8 @@ the slot left it.
 A maintenance slot is placed in a cycle that carries no frame slot, so it
 never delays a frame's slot or egress time sample. When a slot has waited
 16 cycles, ``o_s_tready`` is held low for one cycle (three for a scrub of a
-lookup-only table) to make room. Table commands and scrub slots are
+lookup-only table) to make room. A three-cycle scrub slot also holds
+``o_s_tready`` low for the two cycles after it is taken. Table commands and scrub slots are
 served in request order. Maintenance slots take no header-result FIFO entry.
 
 10.4 Cuckoo insert
