@@ -258,7 +258,7 @@ module mi_rx
 
   // Exact slot prediction at the port: which accepted beats issue a slot two
   // or three cycles on
-  assign slot_next = accept & (port_one_r ? (~i_s_sof & ~(i_s_tlast & keep_zero)) | ~port_zero_r :
+  assign slot_next = accept & (port_one_r ? ~(i_s_tlast & keep_zero) | i_s_sof | ~port_zero_r :
       one_beat & ~keep_zero);
   assign slot_later = special;
 

@@ -127,11 +127,17 @@ module mi_rx_frame
   logic                    held_open;
   logic                    held_void;
 
+  logic      [COUNT_W-1:0] held_count;
+
   assign held_open = held_valid_r & ~held_last_r;
-  assign held_mask = count_mask(held_count_r);
+
+  // Every beat of an aborted frame arrived as a beat before the last, so it
+  // counts whole even when its keep was malformed.
+  assign held_count = (i_in_valid & i_in_sof & held_open) ? COUNT_W'(BEAT_BYTES) : held_count_r;
+  assign held_mask = count_mask(held_count);
 
   // A first beat with no kept byte that ends its frame leaves nothing behind
-  assign held_void = (held_index_r == INDEX_FIRST) && (held_count_r == '0);
+  assign held_void = (held_index_r == INDEX_FIRST) && (held_count == '0);
 
   // ===========================================================================
   // Beat classification
@@ -175,7 +181,7 @@ module mi_rx_frame
   assign close = held_exit & exit_end;
   assign push = held_exit & ~(exit_end & held_void);
 
-  assign total_sum = {1'b0, held_base_r} + (LEN_W + 1)'(held_count_r);
+  assign total_sum = {1'b0, held_base_r} + (LEN_W + 1)'(held_count);
   assign total_len = total_sum[LEN_W] ? LEN_MAX : total_sum[LEN_W-1:0];
   assign total_runt = total_len < i_runt_limit;
   assign total_giant = total_len > i_giant_limit;
@@ -289,7 +295,7 @@ module mi_rx_frame
           WIN_COUNT_W'(BEAT_BYTES));
       slot_final = i_in_last;
     end else if (slot_held) begin
-      slot_bytes = WIN_COUNT_W'(held_count_r);
+      slot_bytes = WIN_COUNT_W'(held_count);
       slot_final = 1'b1;
     end else begin
       slot_bytes = WIN_COUNT_W'(in_count);

@@ -211,6 +211,9 @@ package mi_rx_ref_pkg;
       bit slot_before_end;
 
       open   = 1'b0;
+      if (how == END_ABORT) begin
+        beats[$].keep = '1;
+      end
       length = frame_length();
 
       // A frame left with one empty beat is dropped whole
