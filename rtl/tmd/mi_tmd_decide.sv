@@ -1,0 +1,196 @@
+// =============================================================================
+// mi_tmd_decide.sv : insertion decision and telemetry field edits
+// =============================================================================
+
+module mi_tmd_decide
+  import mi_pkg::*;
+(
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_eligible,
+    input  logic [  MD_CNT_W-1:0]            i_words,
+    input  logic [          31:0]            i_shim,
+    input  logic [          31:0]            i_tel0,
+    input  logic [     LEN_W-1:0]            i_frame_len,
+    input  logic [   LPORT_W-1:0]            i_lport,
+    input  logic [NUM_LPORTS-1:0][LEN_W-1:0] i_mtu,
+    output logic                             o_insert,
+    output logic [  MD_CNT_W-1:0]            o_words,
+    output logic                             o_tel_edit,
+    output logic [          31:0]            o_shim_new,
+    output logic [          31:0]            o_tel0_new,
+    output logic                             o_ev_inserted,
+    output logic                             o_ev_hop_exceeded,
+    output logic                             o_ev_mtu_exceeded,
+    output logic                             o_ev_tel_mismatch
+);
+
+  // The outputs follow the inputs by two cycles.
+
+  // ===========================================================================
+  // Field positions
+  // ===========================================================================
+  localparam int SHIM_LEN_LSB = 16;
+  localparam int SHIM_LEN_W = 8;
+  localparam int TEL_E_BIT = 25;
+  localparam int TEL_M_BIT = 24;
+  localparam int HOP_ML_LSB = 8;
+  localparam int HOP_ML_W = 5;
+  localparam int RHC_W = 8;
+  localparam int SUM_W = LEN_W + 1;
+
+  typedef enum logic [2:0] {
+    DEC_NONE     = 3'd0,
+    DEC_MISMATCH = 3'd1,
+    DEC_HOP      = 3'd2,
+    DEC_MTU      = 3'd3,
+    DEC_INSERT   = 3'd4
+  } decision_e;
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+  logic      [HOP_ML_W-1:0] hop_ml;
+  logic      [   RHC_W-1:0] rhc;
+  logic      [SHIM_LEN_W:0] shim_len_sum;
+  logic      [   SUM_W-1:0] grown_len;
+  logic                     over_mtu;
+  logic                     over_shim;
+  decision_e                decision;
+
+  assign hop_ml       = i_tel0[HOP_ML_LSB+:HOP_ML_W];
+  assign rhc          = i_tel0[RHC_W-1:0];
+  assign shim_len_sum = {1'b0, i_shim[SHIM_LEN_LSB+:SHIM_LEN_W]} + (SHIM_LEN_W + 1)'(i_words);
+  assign grown_len    = SUM_W'(i_frame_len) + SUM_W'({i_words, 2'b00});
+  assign over_mtu     = grown_len > SUM_W'(i_mtu[i_lport]);
+  assign over_shim    = shim_len_sum[SHIM_LEN_W];
+
+  always_comb begin
+    if (!i_eligible) begin
+      decision = DEC_NONE;
+    end else if (hop_ml != HOP_ML_W'(i_words)) begin
+      decision = DEC_MISMATCH;
+    end else if (rhc == '0) begin
+      decision = DEC_HOP;
+    end else if (over_mtu || over_shim) begin
+      decision = DEC_MTU;
+    end else begin
+      decision = DEC_INSERT;
+    end
+  end
+
+  // ===========================================================================
+  // Edits
+  // ===========================================================================
+  decision_e                  decision_r;
+  logic      [  MD_CNT_W-1:0] words_r;
+  logic      [          31:0] shim_r;
+  logic      [          31:0] tel0_r;
+  logic      [SHIM_LEN_W-1:0] shim_len_sum_r;
+  logic      [          31:0] shim_new;
+  logic      [          31:0] tel0_new;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decision_r <= DEC_NONE;
+    end else begin
+      decision_r <= decision;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    words_r        <= i_words;
+    shim_r         <= i_shim;
+    tel0_r         <= i_tel0;
+    shim_len_sum_r <= shim_len_sum[SHIM_LEN_W-1:0];
+  end
+
+  always_comb begin
+    shim_new = shim_r;
+    tel0_new = tel0_r;
+    case (decision_r)
+      DEC_HOP: tel0_new[TEL_E_BIT] = 1'b1;
+      DEC_MTU: tel0_new[TEL_M_BIT] = 1'b1;
+      DEC_INSERT: begin
+        tel0_new[RHC_W-1:0] = tel0_r[RHC_W-1:0] - 1'b1;
+        shim_new[SHIM_LEN_LSB+:SHIM_LEN_W] = shim_len_sum_r;
+      end
+      default: ;
+    endcase
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  logic                insert_r;
+  logic [MD_CNT_W-1:0] insert_words_r;
+  logic                tel_edit_r;
+  logic [        31:0] shim_new_r;
+  logic [        31:0] tel0_new_r;
+  logic                ev_inserted_r;
+  logic                ev_hop_exceeded_r;
+  logic                ev_mtu_exceeded_r;
+  logic                ev_tel_mismatch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      insert_r          <= 1'b0;
+      insert_words_r    <= '0;
+      tel_edit_r        <= 1'b0;
+      ev_inserted_r     <= 1'b0;
+      ev_hop_exceeded_r <= 1'b0;
+      ev_mtu_exceeded_r <= 1'b0;
+      ev_tel_mismatch_r <= 1'b0;
+    end else begin
+      insert_r          <= (decision_r == DEC_INSERT);
+      insert_words_r    <= (decision_r == DEC_INSERT) ? words_r : '0;
+      tel_edit_r        <= (decision_r inside {DEC_HOP, DEC_MTU, DEC_INSERT});
+      ev_inserted_r     <= (decision_r == DEC_INSERT);
+      ev_hop_exceeded_r <= (decision_r == DEC_HOP);
+      ev_mtu_exceeded_r <= (decision_r == DEC_MTU);
+      ev_tel_mismatch_r <= (decision_r == DEC_MISMATCH);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    shim_new_r <= shim_new;
+    tel0_new_r <= tel0_new;
+  end
+
+  assign o_insert          = insert_r;
+  assign o_words           = insert_words_r;
+  assign o_tel_edit        = tel_edit_r;
+  assign o_shim_new        = shim_new_r;
+  assign o_tel0_new        = tel0_new_r;
+  assign o_ev_inserted     = ev_inserted_r;
+  assign o_ev_hop_exceeded = ev_hop_exceeded_r;
+  assign o_ev_mtu_exceeded = ev_mtu_exceeded_r;
+  assign o_ev_tel_mismatch = ev_tel_mismatch_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_ev_inserted, o_ev_hop_exceeded, o_ev_mtu_exceeded, o_ev_tel_mismatch}
+  ))
+  else $error("more than one insertion outcome for a frame");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_insert |-> o_tel_edit && 32'(o_words) <= MD_MAX_WORDS)
+  else $error("insertion without an edit or with too many words");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_tel_edit && $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) |-> o_shim_new == $past(
+      i_shim, 2
+  ) && o_tel0_new == $past(
+      i_tel0, 2
+  ))
+  else $error("telemetry fields changed without an edit");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decision != DEC_NONE |-> i_eligible)
+  else $error("decision for a frame not processed for telemetry");
+
+endmodule
