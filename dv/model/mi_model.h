@@ -1,0 +1,115 @@
+/* ------------------------------------------------------------------------- */
+/* mi_model.h : Marshal-INT transaction-level reference model API            */
+/* ------------------------------------------------------------------------- */
+#ifndef MI_MODEL_H
+#define MI_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ========================================================================= */
+/* Frame interface                                                           */
+/* ========================================================================= */
+
+#define MI_MAX_BEATS 80
+
+typedef struct {
+  uint16_t ig_port;
+  uint16_t eg_port;
+  uint8_t  qid;
+  uint32_t enq_depth;
+  uint32_t deq_depth;
+  uint64_t ig_ts;
+  int      sb_err;
+} mi_sideband_t;
+
+typedef struct {
+  int           nbeats;
+  uint8_t       data[MI_MAX_BEATS * 128];
+  uint8_t       keep[MI_MAX_BEATS * 16];
+  int           aborted;
+  mi_sideband_t sb;
+  uint64_t      egress_time;
+  uint32_t      util_epoch;
+} mi_frame_in_t;
+
+typedef struct {
+  int     discarded;
+  int     len;
+  uint8_t bytes[MI_MAX_BEATS * 128 + 64];
+  int     err;
+  int     has_report;
+  int     rpt_collector;
+  int     rpt_len;
+  uint8_t rpt[256];
+
+  /* diagnostics */
+  int      bypass;
+  int      parse_err;
+  int      truncated;
+  int      skipped;
+  int      inserted_words;
+  int      hdr_len;
+  int      rpt_raised;
+  uint32_t rpt_reasons;
+  int      model_error;
+} mi_frame_out_t;
+
+void mi_model_reset(void);
+int  mi_model_reg_write(uint32_t addr, uint32_t data, uint32_t strb);
+int  mi_model_reg_read(uint32_t addr, uint32_t *data);
+void mi_model_util_interval(const uint32_t counts[8]);
+void mi_model_frame(const mi_frame_in_t *in, mi_frame_out_t *out);
+
+/* Beats discarded outside a frame (RX_DISCARD) */
+void mi_model_rx_discard(int beats);
+
+/* One full scrub walk of the flow records ending at time now_ns */
+void mi_model_fw_age(uint64_t now_ns);
+
+/* o_irq as the registers give it */
+int mi_model_irq(void);
+
+/* Internal consistency failures seen since reset */
+int mi_model_errors(void);
+
+/* ========================================================================= */
+/* Deparser edit on its own                                                  */
+/* ========================================================================= */
+
+typedef struct {
+  int valid;
+  int hclass;
+  int offset;
+} mi_hdr_t;
+
+typedef struct {
+  int      valid;
+  int      offset;
+  int      byte_mask;
+  uint32_t value;
+  int      dirty;
+} mi_cont_t;
+
+typedef struct {
+  mi_hdr_t  hdr[16];
+  mi_cont_t cont[64];
+  int       tel_edit;
+  uint32_t  shim_new;
+  uint32_t  tel0_new;
+  int       insert;
+  int       words;
+  uint32_t  md[12];
+  int       skip;
+} mi_edit_t;
+
+int mi_model_edit(const uint8_t *in, int len, const mi_edit_t *e, uint8_t *out);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,264 @@
+/* ------------------------------------------------------------------------- */
+/* mi_model_dpi.c : DPI-C wrappers of the reference model                    */
+/* ------------------------------------------------------------------------- */
+#include <string.h>
+
+#include "mi_model.h"
+
+/* Verilator compiles this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+static mi_frame_in_t  frame_in;
+static mi_frame_out_t frame_out;
+static mi_edit_t      edit;
+static uint8_t        edit_in[MI_MAX_BEATS * 128];
+static uint8_t        edit_out[MI_MAX_BEATS * 128 + 64];
+static int            edit_len;
+
+
+/* ========================================================================= */
+/* Model state                                                               */
+/* ========================================================================= */
+
+void mi_dpi_reset(void)
+{
+  mi_model_reset();
+}
+
+int mi_dpi_reg_write(unsigned int addr, unsigned int data, unsigned int strb)
+{
+  return mi_model_reg_write(addr, data, strb);
+}
+
+int mi_dpi_reg_read(unsigned int addr, unsigned int *data)
+{
+  uint32_t value = 0;
+  int      resp  = mi_model_reg_read(addr, &value);
+
+  *data = value;
+  return resp;
+}
+
+void mi_dpi_util_interval(unsigned int count0, unsigned int count1, unsigned int count2,
+                          unsigned int count3, unsigned int count4, unsigned int count5,
+                          unsigned int count6, unsigned int count7)
+{
+  uint32_t counts[8];
+
+  counts[0] = count0;
+  counts[1] = count1;
+  counts[2] = count2;
+  counts[3] = count3;
+  counts[4] = count4;
+  counts[5] = count5;
+  counts[6] = count6;
+  counts[7] = count7;
+  mi_model_util_interval(counts);
+}
+
+/* ========================================================================= */
+/* Frames                                                                    */
+/* ========================================================================= */
+
+void mi_dpi_frame_begin(unsigned int ig_port, unsigned int eg_port, unsigned int qid,
+                        unsigned int enq_depth, unsigned int deq_depth,
+                        unsigned long long ig_ts, int sb_err)
+{
+  memset(&frame_in, 0, sizeof(frame_in));
+  frame_in.sb.ig_port   = (uint16_t)ig_port;
+  frame_in.sb.eg_port   = (uint16_t)eg_port;
+  frame_in.sb.qid       = (uint8_t)(qid & 0x3Fu);
+  frame_in.sb.enq_depth = enq_depth & 0x1FFFFFu;
+  frame_in.sb.deq_depth = deq_depth & 0x1FFFFFu;
+  frame_in.sb.ig_ts     = ig_ts & 0xFFFFFFFFFFFFull;
+  frame_in.sb.sb_err    = sb_err != 0;
+}
+
+void mi_dpi_frame_beat(const unsigned int *data, const unsigned int *keep)
+{
+  int beat = frame_in.nbeats;
+  int i;
+
+  if (beat >= MI_MAX_BEATS) {
+    frame_in.nbeats = MI_MAX_BEATS + 1;
+    return;
+  }
+  for (i = 0; i < 128; i++) {
+    frame_in.data[128 * beat + i] = (uint8_t)(data[i / 4] >> (8 * (i % 4)));
+  }
+  for (i = 0; i < 16; i++) {
+    frame_in.keep[16 * beat + i] = (uint8_t)(keep[i / 4] >> (8 * (i % 4)));
+  }
+  frame_in.nbeats++;
+}
+
+int mi_dpi_frame_end(int aborted, unsigned long long egress_time, unsigned int util_epoch)
+{
+  frame_in.aborted     = aborted != 0;
+  frame_in.egress_time = egress_time;
+  frame_in.util_epoch  = util_epoch;
+  mi_model_frame(&frame_in, &frame_out);
+  return (frame_out.discarded ? 1 : 0) | (frame_out.err ? 2 : 0) | (frame_out.has_report ? 4 : 0);
+}
+
+int mi_dpi_out_len(void)
+{
+  return frame_out.len;
+}
+
+int mi_dpi_out_byte(int index)
+{
+  return index >= 0 && index < frame_out.len ? frame_out.bytes[index] : 0;
+}
+
+int mi_dpi_rpt_len(void)
+{
+  return frame_out.has_report ? frame_out.rpt_len : 0;
+}
+
+int mi_dpi_rpt_collector(void)
+{
+  return frame_out.rpt_collector;
+}
+
+int mi_dpi_rpt_byte(int index)
+{
+  return index >= 0 && index < frame_out.rpt_len ? frame_out.rpt[index] : 0;
+}
+
+int mi_dpi_out_bypass(void)
+{
+  return frame_out.bypass;
+}
+
+int mi_dpi_out_parse_err(void)
+{
+  return frame_out.parse_err;
+}
+
+int mi_dpi_out_truncated(void)
+{
+  return frame_out.truncated;
+}
+
+int mi_dpi_out_skipped(void)
+{
+  return frame_out.skipped;
+}
+
+int mi_dpi_out_words(void)
+{
+  return frame_out.inserted_words;
+}
+
+int mi_dpi_out_hdr_len(void)
+{
+  return frame_out.hdr_len;
+}
+
+int mi_dpi_out_rpt_raised(void)
+{
+  return frame_out.rpt_raised;
+}
+
+unsigned int mi_dpi_out_rpt_reasons(void)
+{
+  return frame_out.rpt_reasons;
+}
+
+void mi_dpi_rx_discard(int beats)
+{
+  mi_model_rx_discard(beats);
+}
+
+void mi_dpi_fw_age(unsigned long long now_ns)
+{
+  mi_model_fw_age(now_ns);
+}
+
+int mi_dpi_irq(void)
+{
+  return mi_model_irq();
+}
+
+int mi_dpi_model_errors(void)
+{
+  return mi_model_errors();
+}
+
+/* ========================================================================= */
+/* Deparser edit                                                             */
+/* ========================================================================= */
+
+void mi_dpi_edit_clear(void)
+{
+  memset(&edit, 0, sizeof(edit));
+  memset(edit_in, 0, sizeof(edit_in));
+  edit_len = 0;
+}
+
+void mi_dpi_edit_hdr(int index, int valid, int hclass, int offset)
+{
+  if (index >= 0 && index < 16) {
+    edit.hdr[index].valid  = valid;
+    edit.hdr[index].hclass = hclass;
+    edit.hdr[index].offset = offset;
+  }
+}
+
+void mi_dpi_edit_cont(int index, int valid, int offset, int byte_mask, unsigned int value,
+                      int dirty)
+{
+  if (index >= 0 && index < 64) {
+    edit.cont[index].valid     = valid;
+    edit.cont[index].offset    = offset;
+    edit.cont[index].byte_mask = byte_mask;
+    edit.cont[index].value     = value;
+    edit.cont[index].dirty     = dirty;
+  }
+}
+
+void mi_dpi_edit_tel(int tel_edit, unsigned int shim_new, unsigned int tel0_new, int insert,
+                     int words, int skip)
+{
+  edit.tel_edit = tel_edit;
+  edit.shim_new = shim_new;
+  edit.tel0_new = tel0_new;
+  edit.insert   = insert;
+  edit.words    = words;
+  edit.skip     = skip;
+}
+
+void mi_dpi_edit_md(int index, unsigned int value)
+{
+  if (index >= 0 && index < 12) {
+    edit.md[index] = value;
+  }
+}
+
+void mi_dpi_edit_in_byte(int index, int value)
+{
+  if (index >= 0 && index < (int)sizeof(edit_in)) {
+    edit_in[index] = (uint8_t)value;
+  }
+}
+
+int mi_dpi_edit_run(int len)
+{
+  if (len < 0 || len > (int)sizeof(edit_in)) {
+    return -1;
+  }
+  edit_len = mi_model_edit(edit_in, len, &edit, edit_out);
+  return edit_len;
+}
+
+int mi_dpi_edit_out_byte(int index)
+{
+  return index >= 0 && index < edit_len ? edit_out[index] : 0;
+}
+
+#ifdef __cplusplus
+}
+#endif

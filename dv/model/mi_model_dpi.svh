@@ -1,0 +1,105 @@
+// ---------------------------------------------------------------------------
+// mi_model_dpi.svh : DPI-C imports of the reference model
+// ---------------------------------------------------------------------------
+
+// Model state
+import "DPI-C" function void mi_dpi_reset();
+import "DPI-C" function int mi_dpi_reg_write(
+  input int unsigned addr,
+  input int unsigned data,
+  input int unsigned strb
+);
+import "DPI-C" function int mi_dpi_reg_read(
+  input  int unsigned addr,
+  output int unsigned data
+);
+import "DPI-C" function void mi_dpi_util_interval(
+  input int unsigned count0,
+  input int unsigned count1,
+  input int unsigned count2,
+  input int unsigned count3,
+  input int unsigned count4,
+  input int unsigned count5,
+  input int unsigned count6,
+  input int unsigned count7
+);
+
+// Frame in: begin, one call per beat, end
+import "DPI-C" function void mi_dpi_frame_begin(
+  input int unsigned     ig_port,
+  input int unsigned     eg_port,
+  input int unsigned     qid,
+  input int unsigned     enq_depth,
+  input int unsigned     deq_depth,
+  input longint unsigned ig_ts,
+  input int              sb_err
+);
+import "DPI-C" function void mi_dpi_frame_beat(
+  input int unsigned data[32],
+  input int unsigned keep[ 4]
+);
+
+// Returns bit 0 discarded, bit 1 err, bit 2 has_report
+import "DPI-C" function int mi_dpi_frame_end(
+  input int              aborted,
+  input longint unsigned egress_time,
+  input int unsigned     util_epoch
+);
+
+// Frame out: lengths and bytes of the last frame_end
+import "DPI-C" function int mi_dpi_out_len();
+import "DPI-C" function int mi_dpi_out_byte(input int index);
+import "DPI-C" function int mi_dpi_rpt_len();
+import "DPI-C" function int mi_dpi_rpt_collector();
+import "DPI-C" function int mi_dpi_rpt_byte(input int index);
+
+// Diagnostics of the last frame_end
+import "DPI-C" function int mi_dpi_out_bypass();
+import "DPI-C" function int mi_dpi_out_parse_err();
+import "DPI-C" function int mi_dpi_out_truncated();
+import "DPI-C" function int mi_dpi_out_skipped();
+import "DPI-C" function int mi_dpi_out_words();
+import "DPI-C" function int mi_dpi_out_hdr_len();
+import "DPI-C" function int mi_dpi_out_rpt_raised();
+import "DPI-C" function int unsigned mi_dpi_out_rpt_reasons();
+
+// Events the frame calls do not carry
+import "DPI-C" function void mi_dpi_rx_discard(input int beats);
+import "DPI-C" function void mi_dpi_fw_age(input longint unsigned now_ns);
+import "DPI-C" function int mi_dpi_irq();
+import "DPI-C" function int mi_dpi_model_errors();
+
+// Deparser edit: load the descriptor, then run on a frame pushed bytewise
+import "DPI-C" function void mi_dpi_edit_clear();
+import "DPI-C" function void mi_dpi_edit_hdr(
+  input int index,
+  input int valid,
+  input int hclass,
+  input int offset
+);
+import "DPI-C" function void mi_dpi_edit_cont(
+  input int          index,
+  input int          valid,
+  input int          offset,
+  input int          byte_mask,
+  input int unsigned value,
+  input int          dirty
+);
+import "DPI-C" function void mi_dpi_edit_tel(
+  input int          tel_edit,
+  input int unsigned shim_new,
+  input int unsigned tel0_new,
+  input int          insert,
+  input int          words,
+  input int          skip
+);
+import "DPI-C" function void mi_dpi_edit_md(
+  input int          index,
+  input int unsigned value
+);
+import "DPI-C" function void mi_dpi_edit_in_byte(
+  input int index,
+  input int value
+);
+import "DPI-C" function int mi_dpi_edit_run(input int len);
+import "DPI-C" function int mi_dpi_edit_out_byte(input int index);

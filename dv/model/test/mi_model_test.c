@@ -1,0 +1,868 @@
+/* ------------------------------------------------------------------------- */
+/* mi_model_test.c : standalone self-test of the reference model             */
+/* ------------------------------------------------------------------------- */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mi_driver.h"
+#include "mi_model.h"
+#include "mi_model_int.h"
+
+static int            failures;
+static int            checks;
+static mi_frame_in_t  frame_in;
+static mi_frame_out_t frame_out;
+static mi_drv_bus_t   bus;
+
+#define SHIM_PORT 5000
+
+/* ========================================================================= */
+/* Checking                                                                  */
+/* ========================================================================= */
+
+static void check(const char *what, uint64_t got, uint64_t expected)
+{
+  checks++;
+  if (got != expected) {
+    failures++;
+    printf("ERROR %s: got 0x%llx, expected 0x%llx\n", what, (unsigned long long)got,
+           (unsigned long long)expected);
+  }
+}
+
+static int hex_bytes(const char *hex, uint8_t *bytes)
+{
+  int len = 0;
+
+  while (hex[0] != '\0' && hex[1] != '\0') {
+    unsigned value;
+
+    if (sscanf(hex, "%2x", &value) != 1) {
+      printf("ERROR bad hex literal\n");
+      failures++;
+      return len;
+    }
+    bytes[len++] = (uint8_t)value;
+    hex += 2;
+  }
+  return len;
+}
+
+static void check_bytes(const char *what, const uint8_t *got, int got_len, const char *hex)
+{
+  static uint8_t expected[MI_MAX_BYTES];
+  int            len = hex_bytes(hex, expected);
+  int            i;
+
+  check(what, (uint64_t)got_len, (uint64_t)len);
+  for (i = 0; i < len && i < got_len; i++) {
+    if (got[i] != expected[i]) {
+      printf("ERROR %s: byte %d got 0x%02x, expected 0x%02x\n", what, i, got[i], expected[i]);
+      failures++;
+      return;
+    }
+  }
+  checks++;
+}
+
+static uint32_t reg(uint32_t addr)
+{
+  uint32_t data = 0;
+
+  if (mi_model_reg_read(addr, &data) != 0) {
+    printf("ERROR read of 0x%04x refused\n", addr);
+    failures++;
+  }
+  return data;
+}
+
+static void set(uint32_t addr, uint32_t data)
+{
+  if (mi_model_reg_write(addr, data, 0xFu) != 0) {
+    printf("ERROR write of 0x%04x refused\n", addr);
+    failures++;
+  }
+}
+
+/* ========================================================================= */
+/* Frames                                                                    */
+/* ========================================================================= */
+
+static void frame_start(void)
+{
+  memset(&frame_in, 0, sizeof(frame_in));
+  frame_in.sb.ig_port   = 0x0102;
+  frame_in.sb.eg_port   = 0x0005;
+  frame_in.sb.qid       = 7;
+  frame_in.sb.enq_depth = 0x12345;
+  frame_in.sb.deq_depth = 0x1ABCD;
+  frame_in.sb.ig_ts     = 0x123456789ABCull;
+  frame_in.egress_time  = 0x123456790000ull;
+}
+
+/* Well-formed beats of the given bytes */
+static void frame_bytes(const uint8_t *bytes, int len)
+{
+  int i;
+
+  memcpy(frame_in.data, bytes, (size_t)len);
+  frame_in.nbeats = (len + 127) / 128;
+  for (i = 0; i < len; i++) {
+    frame_in.keep[i / 8] |= (uint8_t)(1u << (i % 8));
+  }
+}
+
+static void frame_hex(const char *hex)
+{
+  static uint8_t bytes[MI_MAX_BYTES];
+
+  frame_bytes(bytes, hex_bytes(hex, bytes));
+}
+
+static void default_program(void)
+{
+  mi_model_reset();
+  mi_drv_default_parse(&bus, 1, SHIM_PORT, 0x2E, 0x3F);
+  mi_drv_bank_switch(&bus);
+}
+
+/* IPv4 and UDP to port 5000 with a shim, a 12-word bitmap and rhc 5 */
+static const char *frame_bitmap12 =
+    "02000000000102000000000208004500003200010000401166b80a0000010a000002"
+    "04d21388001e5dda1003123410000c05ffc00042a0a1a2a3a4a5a6a7a8a9";
+
+/* ========================================================================= */
+/* Checksums and CRC                                                         */
+/* ========================================================================= */
+
+static void test_checksum(void)
+{
+  static const uint8_t rfc1071[8] = {0x00, 0x01, 0xF2, 0x03, 0xF4, 0xF5, 0xF6, 0xF7};
+  static const uint8_t ipv4[20]   = {0x45, 0x00, 0x00, 0x73, 0x00, 0x00, 0x40,
+                                     0x00, 0x40, 0x11, 0x00, 0x00, 0xC0, 0xA8,
+                                     0x00, 0x01, 0xC0, 0xA8, 0x00, 0xC7};
+  static mi_edit_t     edit;
+  uint8_t              in[64];
+  uint8_t              out[128];
+  int                  len;
+
+  check("RFC 1071 example sum", mi_cksum_bytes(rfc1071, 8), 0x220D);
+  check("IPv4 header checksum", mi_cksum_bytes(ipv4, 20), 0xB861);
+
+  /* RFC 1624 example: HC 0xDD2F, m 0x5555 to m' 0x3285 gives 0x0000 */
+  memset(in, 0, sizeof(in));
+  memset(&edit, 0, sizeof(edit));
+  in[0]  = 0x45;
+  in[4]  = 0x55;
+  in[5]  = 0x55;
+  in[10] = 0xDD;
+  in[11] = 0x2F;
+  edit.hdr[0].valid     = 1;
+  edit.hdr[0].hclass    = MI_CLASS_IPV4;
+  edit.hdr[0].offset    = 0;
+  edit.cont[0].valid     = 1;
+  edit.cont[0].offset    = 4;
+  edit.cont[0].byte_mask = 0xC;
+  edit.cont[0].value     = 0x3285FFFFu;
+  edit.cont[0].dirty     = 1;
+  len = mi_model_edit(in, 40, &edit, out);
+  check("RFC 1624 length", (uint64_t)len, 40);
+  check("RFC 1624 written word", mi_be16(&out[4]), 0x3285);
+  check("RFC 1624 untouched byte", out[6], 0x00);
+  check("RFC 1624 IPv4 result", mi_be16(&out[10]), 0x0000);
+
+  /* The same sum in a UDP checksum leaves as 0xFFFF */
+  memset(in, 0, sizeof(in));
+  in[0]  = 0x45;
+  in[26] = 0xDD;
+  in[27] = 0x2F;
+  in[28] = 0x55;
+  in[29] = 0x55;
+  edit.hdr[0].valid   = 1;
+  edit.hdr[0].hclass  = MI_CLASS_IPV4;
+  edit.hdr[0].offset  = 0;
+  edit.hdr[1].valid   = 1;
+  edit.hdr[1].hclass  = MI_CLASS_UDP;
+  edit.hdr[1].offset  = 20;
+  edit.cont[0].offset = 28;
+  len = mi_model_edit(in, 40, &edit, out);
+  check("UDP zero result length", (uint64_t)len, 40);
+  check("UDP result 0x0000 sent as 0xFFFF", mi_be16(&out[26]), 0xFFFF);
+  check("IPv4 checksum unchanged", mi_be16(&out[10]), 0x0000);
+
+  /* A UDP checksum of zero on input stays zero */
+  in[26] = 0;
+  in[27] = 0;
+  len    = mi_model_edit(in, 40, &edit, out);
+  check("UDP zero stays zero", mi_be16(&out[26]), 0x0000);
+
+  /* skip leaves the bytes alone */
+  edit.skip = 1;
+  len       = mi_model_edit(in, 40, &edit, out);
+  check("skip length", (uint64_t)len, 40);
+  check("skip bytes", (uint64_t)memcmp(in, out, 40), 0);
+}
+
+static void test_crc(void)
+{
+  static const uint32_t key[4] = {0x76543210u, 0xFEDCBA98u, 0x89ABCDEFu, 0x01234567u};
+  static const uint32_t flow[2] = {0x11111111u, 0x22222222u};
+
+  check("CRC bank 0", mi_crc32_key(MI_EM_POLY0, key), 0x43CC38CAu);
+  check("CRC bank 1", mi_crc32_key(MI_EM_POLY1, key), 0xF37390A2u);
+  check("row bank 0", mi_crc32_key(MI_EM_POLY0, key) & 511u, 202);
+  check("row bank 1", mi_crc32_key(MI_EM_POLY1, key) & 511u, 162);
+  check("flow CRC", mi_crc32_words(MI_EM_POLY0, flow, 2), 0x474DC873u);
+}
+
+/* ========================================================================= */
+/* Telemetry                                                                 */
+/* ========================================================================= */
+
+static void test_bitmap12(void)
+{
+  static const uint32_t counts[8] = {0, 0, 0, 0, 0, 1000, 0, 0};
+
+  default_program();
+  set(MI_REG_NODE_ID, 0x11223344u);
+  set(MI_REG_UTIL_K, 1);
+  set(MI_REG_TMD_USER_CONT, 0);
+  mi_model_util_interval(counts);
+
+  frame_start();
+  frame_hex(frame_bitmap12);
+  frame_in.util_epoch = 1;
+  mi_model_frame(&frame_in, &frame_out);
+  check("bitmap12 words", (uint64_t)frame_out.inserted_words, 12);
+  check("bitmap12 err", (uint64_t)frame_out.err, 0);
+  check_bytes("bitmap12 frame", frame_out.bytes, frame_out.len,
+              "02000000000102000000000208004500006200010000401166880a0000010a000002"
+              "04d21388004e9df2100f123410000c04ffc000421122334401020005000065440701"
+              "abcd0000123456789abc000012345679000001abcd00000001f40001234502000000"
+              "a0a1a2a3a4a5a6a7a8a9");
+  check("INSERTED", reg(MI_REG_COUNTERS + 4u * MI_CNT_INSERTED), 1);
+  check("TX_FRAMES", reg(MI_REG_COUNTERS + 4u * MI_CNT_TX_FRAMES), 1);
+
+  /* rhc zero sets E and inserts nothing */
+  frame_start();
+  frame_hex(frame_bitmap12);
+  frame_in.data[49]   = 0x00;
+  frame_in.util_epoch = 1;
+  mi_model_frame(&frame_in, &frame_out);
+  check("E frame length", (uint64_t)frame_out.len, 64);
+  check("E bit", mi_be32(&frame_out.bytes[46]), 0x12000C00u);
+  check("HOP_EXCEEDED", reg(MI_REG_COUNTERS + 4u * MI_CNT_HOP_EXCEEDED), 1);
+
+  /* MTU of port 5 one byte short of the grown frame */
+  set(MI_REG_MTU + 4u * 5u, 111);
+  frame_start();
+  frame_hex(frame_bitmap12);
+  frame_in.util_epoch = 1;
+  mi_model_frame(&frame_in, &frame_out);
+  check("M frame length", (uint64_t)frame_out.len, 64);
+  check("M bit", mi_be32(&frame_out.bytes[46]), 0x11000C05u);
+  check("MTU_EXCEEDED", reg(MI_REG_COUNTERS + 4u * MI_CNT_MTU_EXCEEDED), 1);
+  set(MI_REG_MTU + 4u * 5u, 112);
+  frame_start();
+  frame_hex(frame_bitmap12);
+  frame_in.util_epoch = 1;
+  mi_model_frame(&frame_in, &frame_out);
+  check("MTU reached exactly", (uint64_t)frame_out.len, 112);
+
+  /* hop_ml that disagrees with the bitmap */
+  frame_start();
+  frame_hex(frame_bitmap12);
+  frame_in.data[48]   = 0x0B;
+  frame_in.util_epoch = 1;
+  mi_model_frame(&frame_in, &frame_out);
+  check("mismatch length", (uint64_t)frame_out.len, 64);
+  check("TEL_MISMATCH", reg(MI_REG_COUNTERS + 4u * MI_CNT_TEL_MISMATCH), 1);
+}
+
+static void test_udp_zero(void)
+{
+  default_program();
+  frame_start();
+  frame_hex("02000000000102000000000208004500003200010000401166b80a0000010a000002"
+            "04d21388001e0000100312341000010520000042a0a1a2a3a4a5a6a7a8a9");
+  frame_in.sb.ig_ts    = 0xFFFFFFFFFF00ull;
+  frame_in.egress_time = 0x0001000000000100ull;
+  mi_model_frame(&frame_in, &frame_out);
+  check_bytes("UDP zero frame", frame_out.bytes, frame_out.len,
+              "02000000000102000000000208004500003600010000401166b40a0000010a000002"
+              "04d213880022000010041234100001042000004200000200a0a1a2a3a4a5a6a7a8a9");
+}
+
+static void test_latency(void)
+{
+  static const struct {
+    uint64_t ig_ts;
+    uint64_t egress;
+    uint32_t latency;
+  } cases[] = {
+      {0xFFFFFFFFFF00ull, 0x0001000000000100ull, 0x00000200u},
+      {0x000000000000ull, 0x00000000FFFFFFFFull, 0xFFFFFFFFu},
+      {0x000000000000ull, 0x0000000100000000ull, 0xFFFFFFFFu},
+      {0x000000000010ull, 0x0000000100000005ull, 0xFFFFFFF5u},
+      {0x800000000000ull, 0x0000800000000001ull, 0x00000001u},
+      {0x000000000005ull, 0x0000000000000004ull, 0xFFFFFFFFu},
+  };
+  char what[64];
+  int  i;
+
+  default_program();
+  for (i = 0; i < (int)(sizeof(cases) / sizeof(cases[0])); i++) {
+    frame_start();
+    frame_hex(frame_bitmap12);
+    frame_in.data[48]    = 0x01;
+    frame_in.data[50]    = 0x20;
+    frame_in.data[51]    = 0x00;
+    frame_in.sb.ig_ts    = cases[i].ig_ts;
+    frame_in.egress_time = cases[i].egress;
+    mi_model_frame(&frame_in, &frame_out);
+    snprintf(what, sizeof(what), "latency case %d", i);
+    check(what, mi_be32(&frame_out.bytes[54]), cases[i].latency);
+  }
+}
+
+/* 1,000-byte frame: the length comes from the IPv4 header */
+static void jumbo_frame(void)
+{
+  static uint8_t bytes[1000];
+  static const char *headers =
+      "02000000000102000000000208004500"
+      "03da00010000401163100a0000010a000002"
+      "04d2138803c68405"
+      "100312341000010580000042";
+  int len = hex_bytes(headers, bytes);
+  int i;
+
+  for (i = 0; len + i < 1000; i++) {
+    bytes[len + i] = (uint8_t)(i * 7);
+  }
+  frame_start();
+  frame_bytes(bytes, 1000);
+}
+
+static void test_jumbo(void)
+{
+  default_program();
+  set(MI_REG_NODE_ID, 0x11223344u);
+  set(MI_REG_MTU + 4u * 5u, 1003);
+  jumbo_frame();
+  mi_model_frame(&frame_in, &frame_out);
+  check("jumbo header-path length", (uint64_t)frame_out.hdr_len, 1000);
+  check("jumbo over MTU length", (uint64_t)frame_out.len, 1000);
+  check("jumbo M bit", mi_be32(&frame_out.bytes[46]), 0x11000105u);
+
+  set(MI_REG_MTU + 4u * 5u, 1004);
+  jumbo_frame();
+  mi_model_frame(&frame_in, &frame_out);
+  check("jumbo at MTU length", (uint64_t)frame_out.len, 1004);
+  check("jumbo IPv4 length", mi_be16(&frame_out.bytes[16]), 990);
+  check("jumbo IPv4 checksum", mi_be16(&frame_out.bytes[24]), 0x630C);
+  check("jumbo UDP length", mi_be16(&frame_out.bytes[38]), 970);
+  check("jumbo UDP checksum", mi_be16(&frame_out.bytes[40]), 0x3F97);
+  check("jumbo node word", mi_be32(&frame_out.bytes[54]), 0x11223344u);
+  check("jumbo last byte", frame_out.bytes[1003], (uint8_t)(945 * 7));
+}
+
+/* Shim behind TCP, found by the DSCP of the IPv4 header */
+static void test_dscp(void)
+{
+  default_program();
+  set(MI_REG_NODE_ID, 0x11223344u);
+  frame_start();
+  frame_hex("020000000001020000000002080045b8004000034000400625fb0a0000010a000002"
+            "1f9000500102030405060708501820006a760000100300b81000010580000042"
+            "303132333435363738393a3b");
+  mi_model_frame(&frame_in, &frame_out);
+  check_bytes("TCP frame", frame_out.bytes, frame_out.len,
+              "020000000001020000000002080045b8004400034000400625f70a0000010a000002"
+              "1f900050010203040506070850182000260c0000100400b8100001048000004211"
+              "223344303132333435363738393a3b");
+
+  /* another DSCP: no shim, no edit */
+  frame_in.data[15] = 0x00;
+  mi_model_frame(&frame_in, &frame_out);
+  check("TCP without DSCP length", (uint64_t)frame_out.len, 78);
+}
+
+/* ========================================================================= */
+/* Twelve-header stack                                                       */
+/* ========================================================================= */
+
+static void test_stack12(void)
+{
+  static const struct {
+    int instance;
+    int offset;
+    int hclass;
+  } headers[] = {
+      {MI_DRV_INST_ETH, 0, MI_CLASS_OTHER},   {MI_DRV_INST_VLAN1, 14, MI_CLASS_OTHER},
+      {MI_DRV_INST_VLAN2, 18, MI_CLASS_OTHER}, {MI_DRV_INST_IP, 22, MI_CLASS_IPV6},
+      {MI_DRV_INST_EXT1, 62, MI_CLASS_OTHER},  {MI_DRV_INST_EXT2, 70, MI_CLASS_OTHER},
+      {MI_DRV_INST_L4, 86, MI_CLASS_UDP},      {MI_DRV_INST_IETH, 110, MI_CLASS_OTHER},
+      {MI_DRV_INST_IIP, 124, MI_CLASS_IPV4},   {MI_DRV_INST_IL4, 144, MI_CLASS_UDP},
+      {MI_DRV_INST_SHIM, 152, MI_CLASS_SHIM},  {MI_DRV_INST_TEL, 156, MI_CLASS_TEL},
+  };
+  static const char *stack =
+      "02000000000102000000000281000064810000c886dd600000000076004020010db8"
+      "00000000000000000000000120010db80000000000000000000000023c0001040000"
+      "00001101010c000000000000000000000000303917c1005ea74b0200655800012300"
+      "01020301deadbeef020000000003020000000004080045000038000200004011f75f"
+      "c0a80101c0a80102111113880024a5751003123410000204c0000042b0b1b2b3b4b5"
+      "b6b7b8b9babbbcbdbebf";
+  static mi_parse_t parse;
+  uint8_t           window[MI_WINDOW];
+  char              what[64];
+  int               len;
+  int               i;
+
+  default_program();
+  set(MI_REG_NODE_ID, 0x11223344u);
+
+  memset(window, 0, sizeof(window));
+  len = hex_bytes(stack, window);
+  mi_parse(window, 1, len, &parse);
+  check("stack length", (uint64_t)len, 180);
+  check("stack truncated", (uint64_t)parse.truncated, 0);
+  check("stack parse error", (uint64_t)parse.parse_err, 0);
+  check("stack final state", (uint64_t)parse.final_state, 0);
+  check("stack telemetry", (uint64_t)parse.tel_found, 1);
+  for (i = 0; i < (int)(sizeof(headers) / sizeof(headers[0])); i++) {
+    snprintf(what, sizeof(what), "stack instance %d", headers[i].instance);
+    check(what, (uint64_t)parse.hdr_valid[headers[i].instance], 1);
+    check(what, (uint64_t)parse.hdr_off[headers[i].instance], (uint64_t)headers[i].offset);
+    check(what, (uint64_t)parse.hdr_class[headers[i].instance], (uint64_t)headers[i].hclass);
+  }
+  check("inner IP word 0 container", parse.cont[MI_DRV_C_IIP], 0x45000038u);
+  check("shim container", parse.cont[MI_DRV_C_SHIM], 0x10031234u);
+  check("Ethernet type container", parse.cont[MI_DRV_C_ETH + 3], 0x81000000u);
+
+  frame_start();
+  frame_hex(stack);
+  mi_model_frame(&frame_in, &frame_out);
+  check("stack inserted words", (uint64_t)frame_out.inserted_words, 2);
+  check_bytes("stack frame", frame_out.bytes, frame_out.len,
+              "02000000000102000000000281000064810000c886dd60000000007e004020010db8"
+              "00000000000000000000000120010db80000000000000000000000023c0001040000"
+              "00001101010c000000000000000000000000303917c10066a7430200655800012300"
+              "01020301deadbeef020000000003020000000004080045000040000200004011f757"
+              "c0a80101c0a8010211111388002c5ff71005123410000203c0000042112233440102"
+              "0005b0b1b2b3b4b5b6b7b8b9babbbcbdbebf");
+}
+
+/* ========================================================================= */
+/* Receive rules                                                             */
+/* ========================================================================= */
+
+static void test_receive(void)
+{
+  static uint8_t bytes[400];
+  int            i;
+
+  default_program();
+  for (i = 0; i < (int)sizeof(bytes); i++) {
+    bytes[i] = (uint8_t)i;
+  }
+
+  /* one beat with keep all zero */
+  frame_start();
+  frame_in.nbeats = 1;
+  mi_model_frame(&frame_in, &frame_out);
+  check("empty frame discarded", (uint64_t)frame_out.discarded, 1);
+  check("RX_RUNT after empty", reg(MI_REG_COUNTERS + 4u * MI_CNT_RX_RUNT), 1);
+  check("RX_FRAMES after empty", reg(MI_REG_COUNTERS + 4u * MI_CNT_RX_FRAMES), 0);
+
+  /* runt of 59 bytes is a bypass */
+  frame_start();
+  frame_bytes(bytes, 59);
+  mi_model_frame(&frame_in, &frame_out);
+  check("runt err", (uint64_t)frame_out.err, 1);
+  check("runt bypass", (uint64_t)frame_out.bypass, 1);
+  check("runt length", (uint64_t)frame_out.len, 59);
+
+  /* second beat with keep zero ends the frame at beat 0 */
+  frame_start();
+  frame_bytes(bytes, 128);
+  frame_in.nbeats = 2;
+  mi_model_frame(&frame_in, &frame_out);
+  check("zero last beat length", (uint64_t)frame_out.len, 128);
+  check("zero last beat err", (uint64_t)frame_out.err, 1);
+  check("zero last beat bypass", (uint64_t)frame_out.bypass, 1);
+
+  /* three beats with a hole in the last: a late error */
+  frame_start();
+  frame_bytes(bytes, 300);
+  frame_in.keep[32] = 0xFE;
+  mi_model_frame(&frame_in, &frame_out);
+  check("late keep length", (uint64_t)frame_out.len, 299);
+  check("late keep err", (uint64_t)frame_out.err, 1);
+  check("late keep bypass", (uint64_t)frame_out.bypass, 0);
+
+  /* giant past 256 bytes is late */
+  set(MI_REG_GIANT_LIMIT, 299);
+  frame_start();
+  frame_bytes(bytes, 300);
+  mi_model_frame(&frame_in, &frame_out);
+  check("late giant err", (uint64_t)frame_out.err, 1);
+  check("late giant bypass", (uint64_t)frame_out.bypass, 0);
+
+  /* giant within two beats is early */
+  set(MI_REG_GIANT_LIMIT, 199);
+  frame_start();
+  frame_bytes(bytes, 200);
+  mi_model_frame(&frame_in, &frame_out);
+  check("early giant bypass", (uint64_t)frame_out.bypass, 1);
+  set(MI_REG_GIANT_LIMIT, 9216);
+
+  /* aborts: early after one beat, late after two */
+  frame_start();
+  frame_bytes(bytes, 128);
+  frame_in.aborted = 1;
+  mi_model_frame(&frame_in, &frame_out);
+  check("one-beat abort bypass", (uint64_t)frame_out.bypass, 1);
+  check("one-beat abort err", (uint64_t)frame_out.err, 1);
+  frame_start();
+  frame_bytes(bytes, 256);
+  frame_in.aborted = 1;
+  mi_model_frame(&frame_in, &frame_out);
+  check("two-beat abort bypass", (uint64_t)frame_out.bypass, 0);
+  check("two-beat abort err", (uint64_t)frame_out.err, 1);
+  check("RX_SOF_ABORT", reg(MI_REG_COUNTERS + 4u * MI_CNT_RX_SOF_ABORT), 2);
+
+  /* sideband error */
+  frame_start();
+  frame_bytes(bytes, 300);
+  frame_in.sb.sb_err = 1;
+  mi_model_frame(&frame_in, &frame_out);
+  check("sideband bypass", (uint64_t)frame_out.bypass, 1);
+  check("RX_SB_ERR", reg(MI_REG_COUNTERS + 4u * MI_CNT_RX_SB_ERR), 1);
+  check("IRQ receive error", reg(MI_REG_IRQ_STATUS) & MI_IRQ_RX_ERR, MI_IRQ_RX_ERR);
+
+  /* frame ending inside its UDP header is truncated and unmodified */
+  set(MI_REG_RUNT_LIMIT, 16);
+  frame_start();
+  frame_hex("02000000000102000000000208004500003200010000401166b80a0000010a000002"
+            "04d2138800");
+  mi_model_frame(&frame_in, &frame_out);
+  check("truncated flag", (uint64_t)frame_out.truncated, 1);
+  check("truncated err", (uint64_t)frame_out.err, 0);
+  check("TRUNCATED", reg(MI_REG_COUNTERS + 4u * MI_CNT_TRUNCATED), 1);
+}
+
+/* ========================================================================= */
+/* Registers and tables                                                      */
+/* ========================================================================= */
+
+static void test_registers(void)
+{
+  uint32_t data;
+  int      k;
+
+  mi_model_reset();
+  check("ID", reg(MI_REG_ID), 0x4D494E54u);
+  check("VERSION", reg(MI_REG_VERSION), 0x00010000u);
+  check("SCRUB_INTERVAL reset", reg(MI_REG_SCRUB_INTERVAL), 0x1000u);
+  check("RUNT_LIMIT reset", reg(MI_REG_RUNT_LIMIT), 60);
+  check("GIANT_LIMIT reset", reg(MI_REG_GIANT_LIMIT), 9216);
+  check("UTIL_INTERVAL reset", reg(MI_REG_UTIL_INTERVAL), 0x10000u);
+  check("TMD_USER_CONT reset", reg(MI_REG_TMD_USER_CONT), 0x3F);
+  check("MTU7 reset", reg(MI_REG_MTU + 28u), 9216);
+
+  /* access rules */
+  check("partial strobe", (uint64_t)mi_model_reg_write(MI_REG_NODE_ID, 1, 0x3), 2);
+  check("partial strobe no effect", reg(MI_REG_NODE_ID), 0);
+  check("unmapped write", (uint64_t)mi_model_reg_write(0x0418, 1, 0xF), 2);
+  data = 0xFFFFFFFFu;
+  check("unmapped read", (uint64_t)mi_model_reg_read(0x0418, &data), 2);
+  check("unmapped read data", data, 0);
+  check("RO write okay", (uint64_t)mi_model_reg_write(MI_REG_ID, 0, 0xF), 0);
+  check("RO write ignored", reg(MI_REG_ID), 0x4D494E54u);
+  set(MI_REG_RUNT_LIMIT, 0xFFFFFFFFu);
+  check("field mask", reg(MI_REG_RUNT_LIMIT), 0x3FFF);
+
+  /* parse banks */
+  check("active bank write", (uint64_t)mi_model_reg_write(0x2000, 1, 0xF), 2);
+  check("inactive bank write", (uint64_t)mi_model_reg_write(0x3000, 5, 0xF), 0);
+  check("inactive bank read", reg(0x3000), 5);
+  check("entry pad reads zero", reg(0x3018), 0);
+  set(MI_REG_BANK_SWITCH, 1);
+  check("STATUS bank", reg(MI_REG_STATUS), 0x2);
+  check("old bank now writable", (uint64_t)mi_model_reg_write(0x2000, 1, 0xF), 0);
+  check("new bank refused", (uint64_t)mi_model_reg_write(0x3000, 1, 0xF), 2);
+
+  /* W1C */
+  mi_model->irq_status = 0x3C;
+  set(MI_REG_IRQ_STATUS, 0x0C);
+  check("IRQ W1C", reg(MI_REG_IRQ_STATUS), 0x30);
+  check("irq disabled", (uint64_t)mi_model_irq(), 0);
+  set(MI_REG_IRQ_ENABLE, 0x10);
+  check("irq enabled", (uint64_t)mi_model_irq(), 1);
+
+  /* indirect table access */
+  for (k = 0; k < 9; k++) {
+    set(MI_REG_TBL_WDATA + 4u * (uint32_t)k, 0x01010101u * (uint32_t)(k + 1));
+  }
+  set(MI_REG_TBL_INDEX, (1u << 16) | (300u << 7) | 4u);
+  set(MI_REG_TBL_CMD, 0x0301);
+  check("TBL_STATUS write", reg(MI_REG_TBL_STATUS), 0x2);
+  set(MI_REG_TBL_CMD, 0x0300);
+  check("TBL_RDATA key", reg(MI_REG_TBL_RDATA), 0x01010101u);
+  check("TBL_RDATA data", reg(MI_REG_TBL_RDATA + 28u), 0x08080808u);
+  check("TBL_RDATA word 8", reg(MI_REG_TBL_RDATA + 32u), 0x00000009u);
+  set(MI_REG_TBL_INDEX, 5);
+  set(MI_REG_TBL_CMD, 0x0300);
+  check("bad way", reg(MI_REG_TBL_STATUS), 0x12);
+  set(MI_REG_TBL_CMD, 0x0700);
+  check("bad stage", reg(MI_REG_TBL_STATUS), 0x12);
+  set(MI_REG_TBL_CMD, 0x0070);
+  check("bad table", reg(MI_REG_TBL_STATUS), 0x12);
+  set(MI_REG_TBL_WDATA + 8u, 0x1Fu);
+  set(MI_REG_TBL_INDEX, 3);
+  set(MI_REG_TBL_CMD, 0x0061);
+  set(MI_REG_TBL_CMD, 0x0060);
+  check("hysteresis word 2", reg(MI_REG_TBL_RDATA + 8u), 0x1F);
+  check("hysteresis high", reg(MI_REG_TBL_RDATA), 0x01010101u);
+
+  /* counters clear */
+  mi_model->counter[MI_CNT_TX_FRAMES] = 7;
+  mi_model->stage[2].tcm_miss         = 3;
+  set(MI_REG_COUNTER_CLEAR, 1);
+  check("counter clear", reg(MI_REG_COUNTERS + 4u * MI_CNT_TX_FRAMES), 0);
+  check("stage counter clear", reg(MI_REG_STAGE_COUNTERS + 32u + 12u), 0);
+}
+
+/* ========================================================================= */
+/* Stages                                                                    */
+/* ========================================================================= */
+
+static void test_stage(void)
+{
+  static const uint8_t  em_sel[4]   = {MI_DRV_C_IP + 3, MI_DRV_C_IP + 4, 0, 0};
+  static const uint32_t em_mask[4]  = {0, 0, 0xFFFFFFFFu, 0xFFFFFFFFu};
+  static const uint8_t  tcm_sel[4]  = {MI_MD_QID, 0, 0, 0};
+  static const uint32_t tcm_mask[4] = {0, 0, 0, 0xFFFFFFFFu};
+  static const uint32_t key[4]      = {0, 0, 0x0A000002u, 0x0A000001u};
+  static const uint32_t data[4]     = {0x100, 0x200, 0x300, 0x400};
+  static const uint32_t none[4]     = {0, 0, 0, 0};
+  static const uint32_t value[4]    = {0, 0, 0, 7};
+  uint32_t              ops[16];
+  int                   round;
+
+  default_program();
+  set(MI_REG_TMD_USER_CONT, MI_DRV_C_FREE);
+  mi_drv_stage_enable(&bus, 0, 1);
+  mi_drv_stage_keys(&bus, 0, em_sel, em_mask, tcm_sel, tcm_mask);
+  mi_drv_stage_default(&bus, 0, 2, none);
+  check("EM insert", (uint64_t)mi_drv_em_insert(&bus, 0, key, 1, data), 0);
+  mi_drv_tcam(&bus, 0, 0, value, tcm_mask, 1, 3, data);
+
+  /* program 1: free = data1 + imm 5, free+1 = data0 - 1, higher op wins
+   * on free+2, and the SAL counts into free+3 */
+  memset(ops, 0, sizeof(ops));
+  ops[0] = mi_drv_op(3, MI_DRV_C_FREE, mi_drv_opnd(1, 1), mi_drv_opnd(2, 5), 1);
+  ops[1] = mi_drv_op(4, MI_DRV_C_FREE + 1, mi_drv_opnd(1, 0), mi_drv_opnd(2, 1), 0);
+  ops[2] = mi_drv_op(1, MI_DRV_C_FREE + 2, 0, mi_drv_opnd(2, 10), 0);
+  ops[3] = mi_drv_op(1, MI_DRV_C_FREE + 2, 0, mi_drv_opnd(2, 11), 0);
+  ops[4] = mi_drv_op(1, MI_DRV_C_FREE + 4, 0, mi_drv_opnd(2, 12), 2);
+  mi_drv_program(&bus, 0, 1, ops, 1, 0);
+  mi_drv_stage_sal_ctrl(&bus, 0, MI_MD_QID, MI_DRV_C_FREE + 3, 1, 0, 1);
+  mi_drv_stage_sal_instr(&bus, 0, 0, mi_drv_sal_instr(mi_drv_opnd(2, 2), 3, mi_drv_opnd(2, 1), 2, 0,
+                                                      mi_drv_opnd(2, 1), 2, 2, 1));
+
+  /* program 2 (miss): copy the shim into the User container */
+  memset(ops, 0, sizeof(ops));
+  ops[0] = mi_drv_op(2, MI_DRV_C_FREE, mi_drv_opnd(0, MI_DRV_C_SHIM), 0, 2);
+  mi_drv_program(&bus, 0, 2, ops, 0, 0);
+
+  /* Three frames on one register: lo counts up to 2 and then stays,
+   * hi counts every frame, and the output is the new lo. */
+  for (round = 0; round < 3; round++) {
+    frame_start();
+    frame_hex(frame_bitmap12);
+    frame_in.data[48] = 0x01;
+    frame_in.data[50] = 0x00;
+    frame_in.data[51] = 0x40;
+    mi_model_frame(&frame_in, &frame_out);
+    check("stage user word", mi_be32(&frame_out.bytes[54]), 0x205);
+  }
+  check("SAL register", mi_model->stage[0].sal[7], 0x0000000300000002ull);
+  check("EM_HIT", reg(MI_REG_STAGE_COUNTERS), 3);
+  check("TCM_HIT", reg(MI_REG_STAGE_COUNTERS + 8u), 3);
+
+  /* miss on both tables: default program 2 copies the shim */
+  frame_start();
+  frame_hex(frame_bitmap12);
+  frame_in.data[48] = 0x01;
+  frame_in.data[50] = 0x00;
+  frame_in.data[51] = 0x40;
+  frame_in.data[33] = 0x09;
+  frame_in.data[25] = (uint8_t)(frame_in.data[25] - 7);
+  frame_in.sb.qid   = 8;
+  mi_model_frame(&frame_in, &frame_out);
+  check("default action user word", mi_be32(&frame_out.bytes[54]), 0x10031234u);
+  check("EM_MISS", reg(MI_REG_STAGE_COUNTERS + 4u), 1);
+  check("TCM_MISS", reg(MI_REG_STAGE_COUNTERS + 12u), 1);
+}
+
+/* ========================================================================= */
+/* Cuckoo insert                                                             */
+/* ========================================================================= */
+
+static uint32_t random_state = 12345u;
+
+static uint32_t next_random(void)
+{
+  random_state ^= random_state << 13;
+  random_state ^= random_state >> 17;
+  random_state ^= random_state << 5;
+  return random_state;
+}
+
+static void test_cuckoo(void)
+{
+  static uint32_t keys[4096][4];
+  int             failed = 0;
+  int             missing = 0;
+  int             i;
+  int             k;
+
+  mi_model_reset();
+  mi_drv_em_clear();
+  for (i = 0; i < 4096; i++) {
+    uint32_t data[4] = {(uint32_t)i, 0, 0, 0};
+
+    for (k = 0; k < 4; k++) {
+      keys[i][k] = next_random();
+    }
+    if (mi_drv_em_insert(&bus, 3, keys[i], i & 31, data) < 0) {
+      failed++;
+    }
+  }
+  check("cuckoo inserts failed", (uint64_t)failed, 0);
+  check("cuckoo count", (uint64_t)mi_drv_em_count(3), 4096);
+
+  /* every key in exactly one of its rows, with its own data */
+  for (i = 0; i < 4096; i++) {
+    int found = 0;
+    int b;
+    int w;
+
+    for (b = 0; b < 2; b++) {
+      uint32_t row = mi_crc32_key(b ? MI_EM_POLY1 : MI_EM_POLY0, keys[i]) & 511u;
+
+      for (w = 0; w < 5; w++) {
+        const mi_em_entry_t *e = &mi_model->stage[3].em[b][row][w];
+
+        if (e->valid && memcmp(e->key, keys[i], sizeof(e->key)) == 0 && e->data[0] == (uint32_t)i) {
+          found++;
+        }
+      }
+    }
+    if (found != 1) {
+      missing++;
+    }
+  }
+  check("cuckoo keys not found once", (uint64_t)missing, 0);
+  check("cuckoo delete", (uint64_t)mi_drv_em_delete(&bus, 3, keys[0]), 0);
+  check("cuckoo count after delete", (uint64_t)mi_drv_em_count(3), 4095);
+}
+
+/* ========================================================================= */
+/* Flow watch and reports                                                    */
+/* ========================================================================= */
+
+static void test_report(void)
+{
+  static const uint32_t templ[11] = {0x02000000u, 0x00AA0200u, 0x000000BBu, 0x08004500u,
+                                     0x12340000u, 0x40004011u, 0xEEEE0A00u, 0x00010A00u,
+                                     0x0063C350u, 0x17D45555u, 0xABCDFFFFu};
+  static const uint32_t data[4]   = {0x00000B00u, 0x00000900u, 0, 0};
+  uint32_t              ops[16];
+  uint32_t              i;
+
+  default_program();
+  set(MI_REG_NODE_ID, 0x11223344u);
+  set(MI_REG_CTRL, MI_CTRL_FW | MI_CTRL_RPT);
+  set(MI_REG_REPORT_BITMAP, 0x8000);
+  set(MI_REG_FW_LAT_SHIFT, 8);
+  set(MI_REG_FW_HASH_SEL, 0x80000000u | (MI_DRV_C_IP + 3));
+  set(MI_REG_FW_HASH_SEL + 4u, 0x80000000u | (MI_DRV_C_IP + 4));
+  for (i = 0; i < 11; i++) {
+    set(MI_REG_RPT_BASE + 0x40u + 4u * i, templ[i]);
+  }
+
+  /* default program: two CTRL operations, the second sets flow watch
+   * enable and collector 1 and wins */
+  memset(ops, 0, sizeof(ops));
+  ops[0] = mi_drv_op(9, 0, mi_drv_opnd(2, 4), mi_drv_opnd(2, 4), 0);
+  ops[1] = mi_drv_op(9, 0, mi_drv_opnd(1, 0), mi_drv_opnd(1, 1), 0);
+  mi_drv_program(&bus, 0, 0, ops, 0, 0);
+  mi_drv_stage_default(&bus, 0, 0, data);
+  mi_drv_stage_enable(&bus, 0, 1);
+
+  /* UDP to port 5001, so no telemetry block and REPORT_BITMAP applies */
+  frame_start();
+  frame_hex("02000000000102000000000208004500003200010000401166b80a0000010a000002"
+            "04d21389001e5dd91003123410000c05ffc00042a0a1a2a3a4a5a6a7a8a9");
+  mi_model_frame(&frame_in, &frame_out);
+  check("new flow reasons", frame_out.rpt_reasons, 0x04);
+  check("report collector", (uint64_t)frame_out.rpt_collector, 1);
+  check_bytes("report frame", frame_out.rpt, frame_out.rpt_len,
+              "0200000000aa0200000000bb080045000070000040004011261a0a0000010a000063"
+              "c35017d4005c00001004014000000000112233440700004011223344020000000001"
+              "02000000000208004500003200010000401166b80a0000010a00000204d21389001e"
+              "5dd91003123410000c05ffc00042a0a1a2a3a4a5a6a7a8a9");
+  check("frame without block unchanged", (uint64_t)frame_out.len, 64);
+  check("RPT_SEQ", reg(MI_REG_RPT_BASE + 0x40u + MI_RPT_SEQ), 1);
+  check("RPT_SENT", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_SENT), 1);
+
+  /* the same flow again raises nothing */
+  mi_model_frame(&frame_in, &frame_out);
+  check("known flow", (uint64_t)frame_out.rpt_raised, 0);
+
+  /* latency bucket 0x65 to 0x66 with reports off: dropped and counted */
+  set(MI_REG_FW_LAT_DELTA, 1);
+  set(MI_REG_CTRL, MI_CTRL_FW);
+  frame_in.egress_time += 0x100;
+  mi_model_frame(&frame_in, &frame_out);
+  check("latency bucket reason", frame_out.rpt_reasons, 0x01);
+  check("dropped report", (uint64_t)frame_out.has_report, 0);
+  check("RPT_DROP_OFF", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_DROP_OFF), 1);
+  check("RPT_SEQ after drop", reg(MI_REG_RPT_BASE + 0x40u + MI_RPT_SEQ), 1);
+}
+
+/* ========================================================================= */
+/* Main                                                                      */
+/* ========================================================================= */
+
+int main(void)
+{
+  bus = mi_drv_model_bus();
+
+  test_checksum();
+  test_crc();
+  test_registers();
+  test_receive();
+  test_bitmap12();
+  test_udp_zero();
+  test_latency();
+  test_stack12();
+  test_jumbo();
+  test_dscp();
+  test_stage();
+  test_cuckoo();
+  test_report();
+  check("model errors", (uint64_t)mi_model_errors(), 0);
+
+  printf("%d checks, %d failures\n", checks, failures);
+  if (failures != 0) {
+    printf("TEST FAILED\n");
+    return 1;
+  }
+  printf("TEST PASSED\n");
+  return 0;
+}
