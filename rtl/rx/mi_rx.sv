@@ -178,7 +178,8 @@ module mi_rx
   logic              long_take;
   logic              starve;
 
-  assign o_maint_ready = i_rst_n & ~i_sweep_active & (gap_r == '0) & ~slot_soon & ~deferred;
+  assign o_maint_ready = i_maint_valid & i_rst_n & ~i_sweep_active & (gap_r == '0) & ~slot_soon &
+      ~deferred;
   assign maint_take = i_maint_valid & o_maint_ready;
   assign long_take = maint_take & i_maint_long;
   assign starve = i_maint_valid & ~maint_take & (32'(wait_r) >= MAINT_WAIT - 1);
