@@ -1,0 +1,212 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutate.py : draw one-line RTL mutants and run them against their tests
+# =============================================================================
+"""draw: add rows for a unit to mutants.tsv.  run: apply each row to a copy
+of the tree, build its test there and require the test to fail."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+TABLE = os.path.join(HERE, "mutants.tsv")
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<![<>=!+\-])\+(?![:=+])", "-"),
+    (r"(?<=[\w)\]]) - (?=[\w(])", " + "),
+    (r"(?<![<>=!])>=", ">"),
+    (r"!\s*(?=[\w(])", ""),
+    (r"~(?=[\w(])", ""),
+    (r"'1\b", "'0"),
+    (r"'0\b", "'1"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|valid|ready|state|last|sof|done|pending|busy|enable|en|"
+    r"push|pop|full|empty|hit|miss|kind|skip|insert|err)\w*", re.IGNORECASE)
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    rows = []
+    with open(TABLE) as handle:
+        for text in handle:
+            if text.startswith("#") or not text.strip():
+                continue
+            fields = text.rstrip("\n").split("\t")
+            if fields[0] == "id":
+                continue
+            rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
+    return rows
+
+
+def write_table(rows):
+    with open(TABLE, "w") as handle:
+        handle.write("# Deliberate test bugs: each row is a one-line fault applied to a copy of\n")
+        handle.write("# the RTL, never to the product. Written by mutate.py draw.\n")
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
+
+
+def candidate_lines(path):
+    """Lines of logic before the assertion section, with an applicable operator."""
+    result = []
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    for number, text in enumerate(lines, start=1):
+        if re.search(r"//\s*=+\s*$", text) and number < len(lines) and \
+                re.search(r"Assertions", lines[number]):
+            break
+        code = text.split("//")[0]
+        if not code.strip() or "rst_n" in code or \
+                re.match(r"\s*(import|localparam|parameter|typedef|input|output|logic|`)", code):
+            continue
+        for pattern, replacement in OPERATORS:
+            if re.search(pattern, code):
+                new = re.sub(pattern, replacement, code, count=1) + text[len(code):]
+                kind = "control" if CONTROL_WORDS.search(code) else "data"
+                result.append((number, kind, text, new))
+                break
+    return result
+
+
+def shuffled(candidates, seed):
+    """Order candidates with shuf, fed a fixed random source."""
+    source = os.path.join("/tmp", "mutate_seed_%d" % seed)
+    with open(source, "wb") as handle:
+        handle.write((str(seed) * 4096).encode())
+    lines = "\n".join(str(index) for index in range(len(candidates))) + "\n"
+    order = subprocess.run(["shuf", "--random-source=" + source], input=lines,
+                           capture_output=True, text=True, check=True).stdout.split()
+    return [candidates[int(index)] for index in order]
+
+
+def draw(args):
+    rows = read_table()
+    files = sorted(
+        os.path.relpath(os.path.join(dirpath, name), ROOT)
+        for dirpath, _, names in os.walk(os.path.join(ROOT, "rtl", args.dir))
+        for name in names if re.match(args.files, name))
+    pool = {"control": [], "data": []}
+    for path in files:
+        for number, kind, old, new in candidate_lines(os.path.join(ROOT, path)):
+            pool[kind].append((path, number, kind, old, new))
+    picked = shuffled(pool["control"], args.seed)[:args.control] + \
+        shuffled(pool["data"], args.seed)[:args.data]
+    next_id = 1 + max([int(r["id"]) for r in rows] or [0])
+    for path, number, kind, old, new in picked:
+        rows.append({"id": next_id, "unit": args.unit, "file": path, "line": number,
+                     "class": kind, "old": old.strip(), "new": new.strip(),
+                     "test": args.test, "waiver": ""})
+        next_id += 1
+    write_table(rows)
+
+
+def run_one(row, build_root, timeout):
+    work = os.path.join(build_root, "m%s" % row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in ("rtl", "dv", "Makefile"):
+        source = os.path.join(ROOT, item)
+        target = os.path.join(work, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, target, ignore=shutil.ignore_patterns("build"))
+        else:
+            shutil.copy(source, target)
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return row, "GONE", "line no longer matches the table"
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    command = [sys.executable, "dv/run_tests.py", "--build-root", "build", "-j", "1",
+               "--timeout", str(timeout)]
+    for test in row["test"].split(","):
+        command += ["--only", test]
+    result = subprocess.run(command, cwd=work, capture_output=True, text=True)
+    output = result.stdout + result.stderr
+    if "BUILD FAIL" in output:
+        return row, "NOBUILD", "mutant does not build"
+    if "wall-clock timeout" in output:
+        return row, "TIMEOUT", "a wall-clock time-out is no kill"
+    if result.returncode != 0 and re.search(r"^\s*\d+ passed, [1-9]\d* failed", output, re.M):
+        shutil.rmtree(work, ignore_errors=True)
+        return row, "KILLED", ""
+    if result.returncode == 0:
+        return row, "SURVIVED", ""
+    return row, "ERROR", output[-400:]
+
+
+def run(args):
+    rows = [r for r in read_table() if not args.only or r["id"] in args.only]
+    if not rows:
+        print("ERROR: no mutant rows to run")
+        return 1
+    build_root = os.path.abspath(args.build_root)
+    os.makedirs(build_root, exist_ok=True)
+    outcomes = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as workers:
+        futures = [workers.submit(run_one, row, build_root, args.timeout) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict, detail = future.result()
+            outcomes.append((int(row["id"]), row, verdict, detail))
+    failed = 0
+    waived = 0
+    for _, row, verdict, detail in sorted(outcomes, key=lambda item: item[0]):
+        if verdict == "SURVIVED" and row["waiver"]:
+            verdict = "WAIVED"
+            waived += 1
+        elif verdict != "KILLED":
+            failed += 1
+        print("%-8s m%-3s %-5s %s:%s  %s" % (verdict, row["id"], row["unit"], row["file"],
+                                            row["line"], detail))
+    if waived > 2:
+        print("ERROR: %d waived survivors, at most 2 are allowed" % waived)
+        failed += 1
+    killed = sum(1 for o in outcomes if o[2] == "KILLED")
+    print("%d passed, %d failed" % (killed + waived, failed))
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+    drawing = commands.add_parser("draw")
+    drawing.add_argument("--unit", required=True)
+    drawing.add_argument("--dir", required=True, help="folder under rtl/")
+    drawing.add_argument("--files", default=r"mi_.*\.sv$", help="file name pattern")
+    drawing.add_argument("--control", type=int, required=True)
+    drawing.add_argument("--data", type=int, required=True)
+    drawing.add_argument("--test", required=True, help="test names, comma separated")
+    drawing.add_argument("--seed", type=int, required=True)
+    running = commands.add_parser("run")
+    running.add_argument("--only", action="append")
+    running.add_argument("--jobs", type=int, default=os.cpu_count())
+    running.add_argument("--timeout", type=int, default=900)
+    running.add_argument("--build-root", default="build/mutants")
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
