@@ -175,6 +175,15 @@ elab-macro: lint-list
 	@echo "elab-macro: no latch, loop, undriven or multiply driven net"
 
 # =============================================================================
+# Mutants
+# =============================================================================
+# Each row of dv/mutants/mutants.tsv is applied to a copy of the tree and run
+# against its test, which must fail.
+.PHONY: mutants
+mutants:
+	$(PYTHON) dv/mutants/mutate.py run --jobs $(JOBS) --build-root $(BUILD)/mutants
+
+# =============================================================================
 # Housekeeping
 # =============================================================================
 .PHONY: clean

@@ -122,7 +122,7 @@ def run_one(row, build_root, timeout):
     work = os.path.join(build_root, "m%s" % row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for item in ("rtl", "dv", "Makefile"):
+    for item in ("rtl", "dv", "sw", "syn", "Makefile"):
         source = os.path.join(ROOT, item)
         target = os.path.join(work, item)
         if os.path.isdir(source):

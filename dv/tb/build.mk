@@ -12,3 +12,7 @@ tb_SOURCES := dv/tb/tb_waivers.vlt -f rtl/mi_top.f dv/tb/tb_pkg.sv dv/tb/tb_top.
               dv/tb/tb_pcap.c dv/tb/tb_prog.c $(TB_MODEL_C)
 tb_FLAGS   := --timescale 1ps/1ps +incdir+dv/tb +incdir+dv/model \
               -CFLAGS -I$(CURDIR)/dv/model
+
+# The generated C++ of the full design is large, so it is split finely and
+# compiled at low optimization to keep the build within a few minutes.
+tb_FLAGS   += --output-split 5000 -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
