@@ -307,13 +307,10 @@ steps), the frame has a parse error. A truncated or parse-error frame is
 counted, takes no part in lookups, state updates, averages or reports, and
 leaves unmodified with ``o_m_err`` low.
 
-The shim and the telemetry header are parsed as one header of class shim,
-so that the longest stack (Ethernet, two VLAN tags, IPv6 with two
-extension headers, UDP, GENEVE, inner Ethernet, inner IP, inner UDP or TCP
-and the telemetry block) fits twelve steps. The frame has
-a telemetry block when the parse recorded a header of class shim at least
-12 bytes long. When there is more than one, the first one counts. The
-header classes are listed in the following table.
+The frame has a telemetry block when the parse recorded a header of class
+shim and, as the next recorded header, one of class telemetry directly
+behind it. When there is more than one header of class shim, the first one
+counts. The header classes are listed in the following table.
 
 =====  ==========  ==============================================
 Code   Class       Use
@@ -323,8 +320,16 @@ Code   Class       Use
 2      IPv6        Payload length updated
 3      UDP         Length and checksum updated
 4      TCP         Checksum updated
-5      Shim        Telemetry shim and telemetry header
+5      Shim        Telemetry shim
+6      Telemetry   Telemetry header
 =====  ==========  ==============================================
+
+The longest stack (Ethernet, two VLAN tags, IPv6 with two extension
+headers, UDP, GENEVE with options, inner Ethernet, inner IP, inner UDP or
+TCP, shim and telemetry header) fits twelve steps when the program parses a
+UDP header and the tunnel header behind it as one header of class UDP, as
+the default program of the reference driver does. Its length rule reads
+the GENEVE option length at offset 8.
 
 4.4 Container map
 -----------------
@@ -446,7 +451,7 @@ Code   Name    Result
 =====  ======  ====================================================
 
 Codes 10 to 15 write nothing. A destination at or above the container
-count writes nothing.
+count writes nothing, and a CTRL operation ignores its destination.
 
 5.6 Stateful ALU
 ----------------
@@ -842,7 +847,11 @@ word. On the stateful ALU arrays and the flow records a scrub slot is a
 one-cycle read-modify-write that leaves the value unchanged, performed at
 the frames' own read and write points with the same forwarding, so it
 never writes back a value older than a frame's update. On the flow records
-it also applies the ageing of section 8.2.
+it also applies the ageing of section 8.2. A scrub writes back only a
+word that had a corrected error. An uncorrectable word is left in place and
+reported again on each pass. An error is logged when the word read is
+used, so a read that a newer write in flight supersedes logs nothing. The
+syndrome in ECC_INFO is the low 10 bits of the code word's syndrome.
 
 12. Reset
 =========

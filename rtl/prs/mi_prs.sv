@@ -1,0 +1,225 @@
+// =============================================================================
+// mi_prs.sv : parser, twelve steps and container extraction
+// =============================================================================
+
+module mi_prs
+  import mi_pkg::*;
+  import mi_prs_pkg::*;
+(
+    input  logic     i_clk,
+    input  logic     i_rst_n,
+    input  rx_slot_t i_slot,
+    output hp_slot_t o_slot,
+    input  rb_req_t  i_rb_req,
+    output rb_rsp_t  o_rb_rsp,
+    input  logic     i_switch_pending,
+    output logic     o_active_bank
+);
+
+  if (EXTRA_STAGES < 0) begin : g_latency_check
+    $error("mi_prs: PRS_LAT is too short for PRS_STEPS");
+  end
+
+  // ===========================================================================
+  // Parse banks
+  // ===========================================================================
+  prs_bank_t [1:0] banks;
+  logic            active_bank;
+  logic            bank_switch;
+
+  assign bank_switch = (i_slot.kind == SLOT_MAINT) && (i_slot.maint.table_id == TBL_BANK);
+
+  mi_prs_bank u_bank (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rb_req        (i_rb_req),
+      .o_rb_rsp        (o_rb_rsp),
+      .i_switch_pending(i_switch_pending),
+      .i_bank_switch   (bank_switch),
+      .o_banks         (banks),
+      .o_active_bank   (active_bank)
+  );
+
+  assign o_active_bank = active_bank;
+
+  // The window end comes from len_final and rx_len, and the bank from the
+  // parser's own register.
+  logic unused_slot;
+  assign unused_slot = ^{i_slot.win_bytes, i_slot.bank};
+
+  // ===========================================================================
+  // Entry
+  // ===========================================================================
+  pg_entry_t   [1:0][PG_ENTRIES-1:0] graph;
+  cmap_entry_t [1:0][  NUM_CONT-1:0] cmap;
+  logic        [1:0][          15:0] shim_port;
+  prs_dscp_t   [1:0]                 dscp;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      graph[b]     = banks[b].graph;
+      cmap[b]      = banks[b].cmap;
+      shim_port[b] = banks[b].shim_port;
+      dscp[b]      = banks[b].dscp;
+    end
+  end
+
+  slot_kind_e [PRS_STEPS:0]            step_kind;
+  logic       [PRS_STEPS:0]            step_active;
+  prs_ctx_t   [PRS_STEPS:0]            step_ctx;
+  prs_info_t  [PRS_STEPS:0]            step_info;
+  logic       [PRS_STEPS:0][WIN_W-1:0] step_window;
+  maint_t                              entry_maint;
+  prs_init_t                           init;
+
+  assign init = banks[active_bank].init;
+
+  // The maintenance field rides in the window of slots that are not frames.
+  always_comb begin
+    entry_maint = i_slot.maint;
+    if (bank_switch) begin
+      entry_maint.done = 1'b1;
+    end
+  end
+
+  // Bytes past a frame that ended within the window read as zero.
+  always_comb begin
+    step_window[0] = '0;
+    if (i_slot.kind == SLOT_FRAME) begin
+      for (int i = 0; i < WIN_BYTES; i++) begin
+        if (!i_slot.len_final || LEN_W'(i) < i_slot.rx_len) begin
+          step_window[0][i*8+:8] = i_slot.window[i*8+:8];
+        end
+      end
+    end else begin
+      step_window[0][MAINT_W-1:0] = entry_maint;
+    end
+  end
+
+  always_comb begin
+    step_kind[0]           = i_slot.kind;
+    step_active[0]         = (i_slot.kind == SLOT_FRAME) && (i_slot.rx == '0);
+    step_info[0].sb        = i_slot.sb;
+    step_info[0].rx_len    = i_slot.rx_len;
+    step_info[0].len_final = i_slot.len_final;
+    step_info[0].rx        = i_slot.rx;
+    step_info[0].bank      = active_bank;
+    step_info[0].tag       = i_slot.tag;
+    step_ctx[0]            = '0;
+    step_ctx[0].state      = init.state;
+    step_ctx[0].key_off    = init.key_off;
+    step_ctx[0].len_off    = init.len_off;
+  end
+
+  // ===========================================================================
+  // Parse steps
+  // ===========================================================================
+  for (genvar s = 0; s < PRS_STEPS; s++) begin : g_step
+    mi_prs_step u_step (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_graph    (graph),
+        .i_shim_port(shim_port),
+        .i_dscp     (dscp),
+        .i_kind     (step_kind[s]),
+        .i_active   (step_active[s]),
+        .i_ctx      (step_ctx[s]),
+        .i_info     (step_info[s]),
+        .i_window   (step_window[s]),
+        .o_kind     (step_kind[s+1]),
+        .o_active   (step_active[s+1]),
+        .o_ctx      (step_ctx[s+1]),
+        .o_info     (step_info[s+1]),
+        .o_window   (step_window[s+1])
+    );
+  end
+
+  // ===========================================================================
+  // Extraction
+  // ===========================================================================
+  hp_slot_t extract_slot;
+
+  mi_prs_extract u_extract (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_cmap  (cmap),
+      .i_kind  (step_kind[PRS_STEPS]),
+      .i_active(step_active[PRS_STEPS]),
+      .i_ctx   (step_ctx[PRS_STEPS]),
+      .i_info  (step_info[PRS_STEPS]),
+      .i_window(step_window[PRS_STEPS]),
+      .o_slot  (extract_slot)
+  );
+
+  // ===========================================================================
+  // Latency padding
+  // ===========================================================================
+  if (EXTRA_STAGES > 0) begin : g_pad
+    hp_slot_t [EXTRA_STAGES-1:0] pad_r;
+
+    // Only the kind is reset, the rest is data.
+    always_ff @(posedge i_clk) begin
+      pad_r[0] <= extract_slot;
+      for (int p = 1; p < EXTRA_STAGES; p++) begin
+        pad_r[p] <= pad_r[p-1];
+      end
+      if (!i_rst_n) begin
+        for (int p = 0; p < EXTRA_STAGES; p++) begin
+          pad_r[p].kind <= SLOT_EMPTY;
+        end
+      end
+    end
+
+    assign o_slot = pad_r[EXTRA_STAGES-1];
+  end else begin : g_no_pad
+    assign o_slot = extract_slot;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  logic [$clog2(PRS_LAT+1)-1:0] warm_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      warm_r <= '0;
+    end else if (32'(warm_r) < PRS_LAT) begin
+      warm_r <= warm_r + 1'b1;
+    end
+  end
+
+  // The kind is two bits wide, so its history costs little in simulation.
+  /* verilator lint_off TICKCOUNT */
+  a_latency_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(warm_r) >= PRS_LAT |-> o_slot.kind == $past(
+      i_slot.kind, PRS_LAT
+  ))
+  else
+    $error(
+        "mi_prs: slot kind %0d out, %0d in %0d cycles before",
+        o_slot.kind,
+        $past(
+            i_slot.kind, PRS_LAT
+        ),
+        PRS_LAT
+    );
+  /* verilator lint_on TICKCOUNT */
+
+  a_empty_after_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(warm_r) < PRS_LAT |-> o_slot.kind == SLOT_EMPTY)
+  else $error("mi_prs: slot out within %0d cycles of reset", PRS_LAT);
+
+  a_frame_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_slot.kind == SLOT_FRAME |-> o_slot.dirty == '0 && o_slot.ctrl == '0)
+  else $error("mi_prs: frame leaves with dirty or control bits set");
+
+  a_bypass_unparsed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_slot.kind == SLOT_FRAME && o_slot.meta.rx != '0 |->
+      o_slot.meta.hdr == '0 && o_slot.hv == '0 && o_slot.meta.prs == '0)
+  else $error("mi_prs: bypass frame carries parse results");
+
+endmodule

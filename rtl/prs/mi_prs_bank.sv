@@ -1,0 +1,264 @@
+// =============================================================================
+// mi_prs_bank.sv : parse bank registers and active bank
+// =============================================================================
+
+module mi_prs_bank
+  import mi_pkg::*;
+  import mi_prs_pkg::*;
+(
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  rb_req_t         i_rb_req,
+    output rb_rsp_t         o_rb_rsp,
+    input  logic            i_switch_pending,
+    input  logic            i_bank_switch,
+    output prs_bank_t [1:0] o_banks,
+    output logic            o_active_bank
+);
+
+  // ===========================================================================
+  // Register map
+  // ===========================================================================
+  localparam logic [2:0] BANK_REGION = 3'b001;
+  localparam int OFF_W = 12;
+  localparam int CMAP_IDX_W = $clog2(NUM_CONT);
+
+  localparam logic [2:0] REG_KEY = 3'd0;
+  localparam logic [2:0] REG_KEYX = 3'd1;
+  localparam logic [2:0] REG_MASK = 3'd2;
+  localparam logic [2:0] REG_MASKX = 3'd3;
+  localparam logic [2:0] REG_NEXT = 3'd4;
+  localparam logic [2:0] REG_LEN = 3'd5;
+
+  localparam logic [3:0] CMAP_PAGE = 4'h8;
+  localparam logic [OFF_W-3:0] WORD_INIT = 10'h240;
+  localparam logic [OFF_W-3:0] WORD_SHIM_PORT = 10'h241;
+  localparam logic [OFF_W-3:0] WORD_SHIM_DSCP = 10'h242;
+
+  // ===========================================================================
+  // Decode
+  // ===========================================================================
+  logic                       req_bank;
+  logic      [     OFF_W-1:0] offset;
+  logic      [  PG_IDX_W-1:0] graph_index;
+  logic      [           2:0] graph_reg;
+  logic      [CMAP_IDX_W-1:0] cmap_index;
+  logic                       is_graph;
+  logic                       is_cmap;
+  logic                       is_init;
+  logic                       is_port;
+  logic                       is_dscp;
+  logic                       mine;
+  logic                       refuse;
+  logic                       do_write;
+  logic                       active_r;
+  prs_bank_t [           1:0] bank_r;
+
+  assign req_bank    = i_rb_req.addr[OFF_W];
+  assign offset      = i_rb_req.addr[OFF_W-1:0];
+  assign graph_index = offset[10:5];
+  assign graph_reg   = offset[4:2];
+  assign cmap_index  = offset[2+:CMAP_IDX_W];
+
+  // Byte lanes are not decoded, word addresses only
+  logic unused_lanes;
+  assign unused_lanes = ^offset[1:0];
+
+  assign is_graph = !offset[11];
+  assign is_cmap = (offset[11:8] == CMAP_PAGE) && (32'(offset[7:2]) < NUM_CONT);
+  assign is_init = (offset[OFF_W-1:2] == WORD_INIT);
+  assign is_port = (offset[OFF_W-1:2] == WORD_SHIM_PORT);
+  assign is_dscp = (offset[OFF_W-1:2] == WORD_SHIM_DSCP);
+
+  assign mine = i_rb_req.valid && (i_rb_req.addr[15:13] == BANK_REGION) &&
+      (is_graph || is_cmap || is_init || is_port || is_dscp);
+  assign refuse = i_rb_req.write && (req_bank == active_r || i_switch_pending);
+  assign do_write = mine && i_rb_req.write && !refuse;
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+  // Writes land at the edge that ends the request cycle, so a read in the
+  // following cycle already returns the new value.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int b = 0; b < 2; b++) begin
+        for (int e = 0; e < PG_ENTRIES; e++) begin
+          bank_r[b].graph[e] <= '0;
+        end
+        for (int c = 0; c < NUM_CONT; c++) begin
+          bank_r[b].cmap[c] <= '0;
+        end
+        bank_r[b].init      <= '0;
+        bank_r[b].shim_port <= '0;
+        bank_r[b].dscp      <= '0;
+      end
+    end else if (do_write) begin
+      if (is_graph) begin
+        case (graph_reg)
+          REG_KEY: begin
+            bank_r[req_bank].graph[graph_index].value.lookahead <= i_rb_req.wdata;
+          end
+          REG_KEYX: begin
+            bank_r[req_bank].graph[graph_index].valid            <= i_rb_req.wdata[31];
+            bank_r[req_bank].graph[graph_index].value.state      <= i_rb_req.wdata[7:0];
+            bank_r[req_bank].graph[graph_index].value.port_match <= i_rb_req.wdata[8];
+            bank_r[req_bank].graph[graph_index].value.dscp_match <= i_rb_req.wdata[9];
+          end
+          REG_MASK: begin
+            bank_r[req_bank].graph[graph_index].mask.lookahead <= i_rb_req.wdata;
+          end
+          REG_MASKX: begin
+            bank_r[req_bank].graph[graph_index].mask.state      <= i_rb_req.wdata[7:0];
+            bank_r[req_bank].graph[graph_index].mask.port_match <= i_rb_req.wdata[8];
+            bank_r[req_bank].graph[graph_index].mask.dscp_match <= i_rb_req.wdata[9];
+          end
+          REG_NEXT: begin
+            bank_r[req_bank].graph[graph_index].next_state   <= i_rb_req.wdata[7:0];
+            bank_r[req_bank].graph[graph_index].next_key_off <= i_rb_req.wdata[15:8];
+            bank_r[req_bank].graph[graph_index].next_len_off <= i_rb_req.wdata[23:16];
+            bank_r[req_bank].graph[graph_index].inst         <= i_rb_req.wdata[27:24];
+            bank_r[req_bank].graph[graph_index].hclass       <= hdr_class_e'(i_rb_req.wdata[30:28]);
+          end
+          REG_LEN: begin
+            bank_r[req_bank].graph[graph_index].len_base  <= i_rb_req.wdata[7:0];
+            bank_r[req_bank].graph[graph_index].len_mask  <= i_rb_req.wdata[15:8];
+            bank_r[req_bank].graph[graph_index].len_shift <= i_rb_req.wdata[18:16];
+            bank_r[req_bank].graph[graph_index].len_scale <= i_rb_req.wdata[22:20];
+          end
+          default: ;
+        endcase
+      end
+      if (is_cmap) begin
+        bank_r[req_bank].cmap[cmap_index].byte_mask <= i_rb_req.wdata[3:0];
+        bank_r[req_bank].cmap[cmap_index].word      <= i_rb_req.wdata[9:4];
+        bank_r[req_bank].cmap[cmap_index].inst      <= i_rb_req.wdata[13:10];
+        bank_r[req_bank].cmap[cmap_index].valid     <= i_rb_req.wdata[31];
+      end
+      if (is_init) begin
+        bank_r[req_bank].init.state   <= i_rb_req.wdata[7:0];
+        bank_r[req_bank].init.key_off <= i_rb_req.wdata[15:8];
+        bank_r[req_bank].init.len_off <= i_rb_req.wdata[23:16];
+      end
+      if (is_port) begin
+        bank_r[req_bank].shim_port <= i_rb_req.wdata[15:0];
+      end
+      if (is_dscp) begin
+        bank_r[req_bank].dscp.value <= i_rb_req.wdata[5:0];
+        bank_r[req_bank].dscp.mask  <= i_rb_req.wdata[13:8];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+  pg_entry_t read_entry;
+  cmap_entry_t read_cmap;
+  prs_bank_t read_bank;
+  logic [31:0] rdata;
+
+  assign read_bank  = bank_r[req_bank];
+  assign read_entry = read_bank.graph[graph_index];
+  assign read_cmap  = read_bank.cmap[cmap_index];
+
+  always_comb begin
+    rdata = '0;
+    if (is_graph) begin
+      case (graph_reg)
+        REG_KEY:  rdata = read_entry.value.lookahead;
+        REG_KEYX: begin
+          rdata[31]  = read_entry.valid;
+          rdata[9]   = read_entry.value.dscp_match;
+          rdata[8]   = read_entry.value.port_match;
+          rdata[7:0] = read_entry.value.state;
+        end
+        REG_MASK: rdata = read_entry.mask.lookahead;
+        REG_MASKX: begin
+          rdata[9]   = read_entry.mask.dscp_match;
+          rdata[8]   = read_entry.mask.port_match;
+          rdata[7:0] = read_entry.mask.state;
+        end
+        REG_NEXT: begin
+          rdata[30:28] = read_entry.hclass;
+          rdata[27:24] = read_entry.inst;
+          rdata[23:16] = read_entry.next_len_off;
+          rdata[15:8]  = read_entry.next_key_off;
+          rdata[7:0]   = read_entry.next_state;
+        end
+        REG_LEN: begin
+          rdata[22:20] = read_entry.len_scale;
+          rdata[18:16] = read_entry.len_shift;
+          rdata[15:8]  = read_entry.len_mask;
+          rdata[7:0]   = read_entry.len_base;
+        end
+        default:  rdata = '0;
+      endcase
+    end else if (is_cmap) begin
+      rdata[31] = read_cmap.valid;
+      rdata[13:10] = read_cmap.inst;
+      rdata[9:4] = read_cmap.word;
+      rdata[3:0] = read_cmap.byte_mask;
+    end else if (is_init) begin
+      rdata[23:16] = read_bank.init.len_off;
+      rdata[15:8]  = read_bank.init.key_off;
+      rdata[7:0]   = read_bank.init.state;
+    end else if (is_port) begin
+      rdata[15:0] = read_bank.shim_port;
+    end else if (is_dscp) begin
+      rdata[13:8] = read_bank.dscp.mask;
+      rdata[5:0]  = read_bank.dscp.value;
+    end
+  end
+
+  // ===========================================================================
+  // Response
+  // ===========================================================================
+  rb_rsp_t rsp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_r <= '0;
+    end else begin
+      rsp_r.ack   <= mine;
+      rsp_r.err   <= mine && refuse;
+      rsp_r.rdata <= (mine && !i_rb_req.write) ? rdata : '0;
+    end
+  end
+
+  assign o_rb_rsp = rsp_r;
+
+  // ===========================================================================
+  // Active bank
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+    end else if (i_bank_switch) begin
+      active_r <= !active_r;
+    end
+  end
+
+  assign o_banks       = bank_r;
+  assign o_active_bank = active_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  a_no_write_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) do_write |-> req_bank != active_r)
+  else $error("mi_prs_bank: write to the active bank");
+
+  a_switch_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bank_switch |-> i_switch_pending)
+  else $error("mi_prs_bank: bank switch slot without a pending request");
+
+  a_active_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_bank_switch |=> $stable(active_r))
+  else $error("mi_prs_bank: active bank changed without a switch slot");
+
+  a_rsp_only_mine :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_r.err |-> rsp_r.ack)
+  else $error("mi_prs_bank: error without acknowledge");
+
+endmodule
