@@ -1,0 +1,26 @@
+# =============================================================================
+# build.mk : deparser unit testbench build
+# =============================================================================
+# The expected frames come from the reference model's edit function over
+# DPI-C, so the model sources are compiled in.
+
+SIM_BUILDS += unit_dep
+unit_dep_TOP     := tb_dep
+unit_dep_SOURCES := dv/unit/dep/tb_dep.vlt rtl/mi_pkg.sv -f $(COMMON_LIST) -f rtl/dep/dep.f \
+                    $(TB_COMMON)/mi_tb_pkg.sv dv/formal/dep/mi_dep_ins_check.sv \
+                    dv/unit/dep/mi_dep_tb_pkg.sv dv/unit/dep/tb_dep.sv $(MODEL_SOURCES)
+unit_dep_FLAGS   := +incdir+dv/model -CFLAGS $(MODEL_CFLAGS)
+
+# Reduced configuration: 16 containers, smaller delay line and result FIFO
+SIM_BUILDS += unit_dep_reduced
+unit_dep_reduced_TOP     := tb_dep
+unit_dep_reduced_SOURCES := $(unit_dep_SOURCES)
+unit_dep_reduced_FLAGS   := $(unit_dep_FLAGS) +define+MI_REDUCED
+
+# =============================================================================
+# Formal
+# =============================================================================
+.PHONY: formal-dep
+formal-dep:
+	@mkdir -p $(BUILD)/formal
+	cd dv/formal/dep && sby -f --prefix $(abspath $(BUILD))/formal/mi_dep_ins mi_dep_ins.sby bmc

@@ -1,0 +1,150 @@
+// =============================================================================
+// mi_dep_pkg.sv : deparser sizes, types and helpers
+// =============================================================================
+
+package mi_dep_pkg;
+  import mi_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam int COUNT_W = $clog2(BEAT_BYTES + 1);
+  localparam int HALF_W = 16;
+  localparam int WIN_HALVES = WIN_BYTES / 2;
+  localparam int HALF_IDX_W = $clog2(WIN_HALVES);
+  localparam int HALF_POS_W = HALF_IDX_W + 1;
+  localparam int MD_WORD_BYTES = 4;
+  localparam int MD_BYTES = MD_MAX_WORDS * MD_WORD_BYTES;
+  localparam int WORDS_W = $clog2(MD_MAX_WORDS + 1);
+  localparam int INS_OFF_W = WIN_OFF_W + 1;
+  localparam int WB_SEL_W = $clog2(NUM_CONT) + 1;
+  localparam int SB_HEAD_W = PORT_W + QID_W;
+
+  // Registers from the pop of an entry to the result FIFO push. The FIFO
+  // and the output register take the other two cycles of DEP_LAT.
+  localparam int HDR_STAGES = DEP_LAT - 2;
+
+  // Result FIFO entries, enough for one frame per cycle through the pipeline
+  localparam int RES_DEPTH = 8;
+  localparam int WIN_DEPTH = 4;
+  localparam int BODY_DEPTH = 16;
+
+  // ===========================================================================
+  // Field positions in halfwords from the header start
+  // ===========================================================================
+  localparam int IPV4_LEN_HALF = 1;
+  localparam int IPV4_CSUM_HALF = 5;
+  localparam int IPV4_ADDR_HALF = 6;
+  localparam int IPV4_ADDR_END = 10;
+  localparam int IPV6_LEN_HALF = 2;
+  localparam int IPV6_ADDR_HALF = 4;
+  localparam int IPV6_ADDR_END = 20;
+  localparam int UDP_LEN_HALF = 2;
+  localparam int UDP_CSUM_HALF = 3;
+  localparam int TCP_CSUM_HALF = 8;
+  localparam int TEL_BLOCK_BYTES = SHIM_BYTES + TEL_BYTES;
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+  typedef logic [WIN_BYTES-1:0][7:0] window_t;
+  typedef logic [WIN_HALVES-1:0][HALF_W-1:0] halves_t;
+
+  // Body beat after keep normalization
+  typedef struct packed {
+    logic [DATA_W-1:0]  data;
+    logic [COUNT_W-1:0] bytes;
+    logic               last;
+    logic               late_err;
+  } dep_beat_t;
+
+  // First one or two beats of a frame as received
+  typedef struct packed {
+    window_t            data;
+    logic               two_beats;
+    logic               ends;
+    logic [COUNT_W-1:0] last_bytes;
+    logic               late_err;
+  } dep_win_t;
+
+  // Header instance as the checksum logic sees it
+  typedef struct packed {
+    logic                  ipv4;
+    logic                  ipv6;
+    logic                  udp;
+    logic                  tcp;
+    logic [HALF_IDX_W-1:0] half;
+  } dep_hdr_t;
+
+  // Edited window with what the inserter needs for the rest of the frame
+  typedef struct packed {
+    window_t               data;
+    logic                  two_beats;
+    logic                  ends;
+    logic [COUNT_W-1:0]    last_bytes;
+    logic                  late_err;
+    logic                  early_err;
+    logic [INS_OFF_W-1:0]  ins_off;
+    logic [WORDS_W-1:0]    ins_words;
+    logic [MD_BYTES*8-1:0] md;
+    logic [PORT_W-1:0]     eg_port;
+    logic [QID_W-1:0]      qid;
+  } dep_res_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  // Big-endian halfwords, the lower byte address in bits 15:8
+  function automatic halves_t to_halves(input window_t window);
+    halves_t halves;
+    for (int q = 0; q < WIN_HALVES; q++) begin
+      halves[q] = {window[2*q], window[2*q+1]};
+    end
+    return halves;
+  endfunction
+
+  function automatic window_t from_halves(input halves_t halves);
+    window_t window;
+    for (int q = 0; q < WIN_HALVES; q++) begin
+      window[2*q]   = halves[q][15:8];
+      window[2*q+1] = halves[q][7:0];
+    end
+    return window;
+  endfunction
+
+  // Ones' complement sum of two halfwords, 0xFFFF and 0x0000 both mean zero
+  function automatic logic [HALF_W-1:0] add_ones(input logic [HALF_W-1:0] a,
+                                                 input logic [HALF_W-1:0] b);
+    logic [HALF_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[HALF_W-1:0] + HALF_W'(sum[HALF_W]);
+  endfunction
+
+  // Bytes kept by a keep vector, counted as the received-length rule does
+  function automatic logic [COUNT_W-1:0] keep_count(input logic [KEEP_W-1:0] keep);
+    logic [KEEP_W-1:0][COUNT_W-1:0] level;
+    for (int i = 0; i < KEEP_W; i++) begin
+      level[i] = COUNT_W'(keep[i]);
+    end
+    for (int width = KEEP_W; width > 1; width = width / 2) begin
+      for (int i = 0; i < width / 2; i++) begin
+        level[i] = level[2*i] + level[2*i+1];
+      end
+    end
+    return level[0];
+  endfunction
+
+  // Low byte lanes below a count
+  function automatic logic [KEEP_W-1:0] lanes_below(input logic [COUNT_W-1:0] count);
+    return (KEEP_W'(1) << count) - 1'b1;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] bytes_of(input logic [KEEP_W-1:0] lanes);
+    logic [DATA_W-1:0] mask;
+    for (int i = 0; i < KEEP_W; i++) begin
+      mask[8*i+:8] = {8{lanes[i]}};
+    end
+    return mask;
+  endfunction
+
+endpackage
