@@ -1,0 +1,97 @@
+// =============================================================================
+// mi_rpt_bucket.sv : token bucket of one collector
+// =============================================================================
+
+module mi_rpt_bucket
+  import mi_rpt_pkg::*;
+(
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    // Nanoseconds since the previous cycle
+    input  logic [    DELTA_W-1:0] i_delta,
+    input  logic [     RATE_W-1:0] i_rate,
+    input  logic [TOKEN_INT_W-1:0] i_burst,
+    input  logic                   i_take,
+    output logic                   o_has_token
+);
+
+  localparam int HALF_W = RATE_W / 2;
+  localparam int PART_W = HALF_W + DELTA_W;
+  localparam logic [TOKEN_FRAC_W-1:0] NO_FRACTION = '0;
+
+  // ===========================================================================
+  // Gain, two cycles
+  // ===========================================================================
+  // The 32 x 16 product is split into two 16 x 16 products and their sum, so
+  // the refill lags the time by two cycles and loses nothing.
+  logic [PART_W-1:0] low_part_r;
+  logic [PART_W-1:0] high_part_r;
+  logic [GAIN_W-1:0] gain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      low_part_r  <= '0;
+      high_part_r <= '0;
+      gain_r      <= '0;
+    end else begin
+      low_part_r  <= i_rate[HALF_W-1:0] * i_delta;
+      high_part_r <= i_rate[RATE_W-1:HALF_W] * i_delta;
+      gain_r      <= {high_part_r, {HALF_W{1'b0}}} + GAIN_W'(low_part_r);
+    end
+  end
+
+  // ===========================================================================
+  // Bucket
+  // ===========================================================================
+  // Tokens carry 32 fraction bits. The level is capped at the burst size and
+  // one whole token leaves with each report taken. The level with and without
+  // the token taken are summed side by side to keep the loop to one adder.
+  logic [TOKEN_W-1:0] tokens_r;
+  logic [TOKEN_W-1:0] tokens_less;
+  logic [  TOKEN_W:0] sum;
+  logic [TOKEN_W-1:0] sum_less;
+  logic               full;
+  logic [TOKEN_W-1:0] cap;
+  logic [TOKEN_W-1:0] cap_less;
+  logic [TOKEN_W-1:0] tokens_nxt;
+
+  assign tokens_less = {tokens_r[TOKEN_W-1:TOKEN_FRAC_W] - 1'b1, tokens_r[TOKEN_FRAC_W-1:0]};
+  assign sum = {1'b0, tokens_r} + (TOKEN_W + 1)'(gain_r[TOKEN_W-1:0]);
+  assign sum_less = tokens_less + gain_r[TOKEN_W-1:0];
+  assign full = (gain_r[GAIN_W-1:TOKEN_W] != '0) ||
+      (sum[TOKEN_W:TOKEN_FRAC_W] >= (TOKEN_INT_W + 1)'(i_burst));
+  assign cap = {i_burst, NO_FRACTION};
+  assign cap_less = (i_burst == '0) ? '0 : {i_burst - 1'b1, NO_FRACTION};
+
+  always_comb begin
+    if (i_take) begin
+      tokens_nxt = full ? cap_less : sum_less;
+    end else begin
+      tokens_nxt = full ? cap : sum[TOKEN_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tokens_r <= '0;
+    end else begin
+      tokens_r <= tokens_nxt;
+    end
+  end
+
+  assign o_has_token = (tokens_r[TOKEN_W-1:TOKEN_FRAC_W] != '0);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  a_take_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_has_token)
+  else $error("mi_rpt_bucket: token taken from a bucket without one");
+
+  a_capped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
+      i_burst
+  ) |-> tokens_r <= {i_burst, NO_FRACTION})
+  else $error("mi_rpt_bucket: level above the burst size");
+
+endmodule
