@@ -175,6 +175,13 @@ elab-macro: lint-list
 	@echo "elab-macro: no latch, loop, undriven or multiply driven net"
 
 # =============================================================================
+# Formal
+# =============================================================================
+# Each proof target lives in the build.mk of its unit.
+.PHONY: formal
+formal: formal-dep formal-sal
+
+# =============================================================================
 # Mutants
 # =============================================================================
 # Each row of dv/mutants/mutants.tsv is applied to a copy of the tree and run

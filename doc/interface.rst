@@ -182,7 +182,10 @@ once and in arrival order. ``o_m_sof``, ``o_m_eg_port`` and ``o_m_qid`` are
 valid on the first beat, ``o_m_err`` on the last beat. The output keep is
 always well formed: every beat but the last is full, and the last beat
 carries the frame's remaining bytes from byte 0 up. Output data follow the
-received-length rule of section 3.1 even for a malformed input keep.
+received-length rule of section 3.1 even for a malformed input keep. Data
+bytes outside ``o_m_tkeep`` are zero, ``o_m_eg_port`` and ``o_m_qid`` are
+zero except on the first beat, and ``o_m_err`` is zero except on the last
+beat.
 
 The output beats of a frame are the input beats with the edits of section 7
 and, when insertion takes place, 4*n* bytes inserted at the stack offset,
