@@ -984,6 +984,13 @@ class tb_test;
     foreach (mapped[i]) reg_read(mapped[i], value, 1'b1);
     wait_sweep();
 
+    // No table RAM has logged an error after the sweep, with no error made
+    reg_read(REG_ECC_UNCORR, value);
+    for (int ram = 0; ram < 31; ram++) begin
+      reg_read(REG_ECC_LOG + 16'(16 * ram), value);
+      reg_read(REG_ECC_LOG + 16'(16 * ram) + 16'd4, value);
+    end
+
     // Writes and reads back, then partial strobes and unmapped addresses
     foreach (mapped[i]) begin
       reg_write(mapped[i], $urandom());

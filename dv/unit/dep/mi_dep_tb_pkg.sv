@@ -54,6 +54,7 @@ package mi_dep_tb_pkg;
     bit zero_terms;
     int max_dirty;
     bit no_growth;
+    int pct_csum_write;
   } tb_mix_t;
 
   function automatic tb_mix_t default_mix();
@@ -79,6 +80,7 @@ package mi_dep_tb_pkg;
     mix.zero_terms     = 1'b0;
     mix.max_dirty      = 10;
     mix.no_growth      = 1'b0;
+    mix.pct_csum_write = 0;
     return mix;
   endfunction
 
@@ -502,6 +504,46 @@ package mi_dep_tb_pkg;
         end
       end
     end
+    // Containers that overwrite checksum fields, whose new value is the
+    // starting point of the incremental update
+    foreach (frame.hdrs[h]) begin
+      int         at;
+      int         c;
+      logic [3:0] mask;
+      if (mix.pct_csum_write == 0 || !rng.chance(mix.pct_csum_write)) begin
+        continue;
+      end
+      case (frame.hdrs[h].hclass)
+        HC_IPV4: begin
+          at   = frame.hdrs[h].offset + 8;
+          mask = 4'b0011;
+        end
+        HC_UDP: begin
+          at   = frame.hdrs[h].offset + 4;
+          mask = 4'b0011;
+        end
+        HC_TCP: begin
+          at   = frame.hdrs[h].offset + 16;
+          mask = 4'b1100;
+        end
+        default: continue;
+      endcase
+      if (at + 4 > window_len) begin
+        continue;
+      end
+      c                      = int'(rng.below(NUM_CONT));
+      entry.loc[c].valid     = 1'b1;
+      entry.loc[c].offset    = WIN_OFF_W'(at);
+      entry.loc[c].byte_mask = mask;
+      entry.hv[c]            = 32'(rng.next());
+      entry.dirty[c]         = 1'b1;
+      for (int b = 0; b < 4; b++) begin
+        if (mask[3-b]) begin
+          touched[at+b] = 1'b1;
+        end
+      end
+    end
+
     // Words of 0xFFFF written to zero add only zero terms to every sum
     if (mix.zero_terms) begin
       int payload;

@@ -862,6 +862,13 @@ module tb_dep;
         mix.pct_skip       = 0;
         phase_random("checksums", 1000, mix, 90, 100, 5);
 
+        // Checksum fields overwritten by containers, nested in tunnels
+        mix                = default_mix();
+        mix.pct_csum_write = 100;
+        mix.pct_tunnel     = 70;
+        mix.pct_skip       = 0;
+        phase_random("csum_write", 1000, mix, 90, 100, 5);
+
         // Checksums of 0xFFFF whose sums hold only zero terms stay 0xFFFF
         mix               = default_mix();
         mix.pct_ones_csum = 90;
