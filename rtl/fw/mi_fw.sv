@@ -373,12 +373,13 @@ module mi_fw
     end
   end
 
-  // ===========================================================================
-  // Assertions
-  // ===========================================================================
+  // Slot fields that each stage leaves to another
   logic unused_fields;
   assign unused_fields = ^{time_units, crc, at_hash, at_decode, at_select, at_exec};
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
   a_report_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report |-> $past(
       watched_in, FW_CYC_OUT
@@ -398,7 +399,8 @@ module mi_fw
 
   a_queue_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(maint_in && i_slot.maint.table_id == TBL_FW_QUEUE) || (32'(i_slot.maint.index) < NUM_QUEUES))
+      !(maint_in && i_slot.maint.table_id == TBL_FW_QUEUE) ||
+      (32'(i_slot.maint.index) < NUM_QUEUES))
   else $error("mi_fw: hysteresis index out of range");
 
 endmodule

@@ -69,7 +69,7 @@ module mi_rpt_build
   logic          [          7:0] clone_bytes;
   logic          [ MD_CNT_W-1:0] md_words;
   logic          [RPT_LEN_W-1:0] length;
-  rpt_template_t                 template_word;
+  rpt_template_t                 collector_template;
   rpt_frame_t                    head;
   rpt_frame_t                    metadata;
   rpt_frame_t                    clone;
@@ -80,7 +80,7 @@ module mi_rpt_build
   assign md_words = (i_entry.md_words > MD_CNT_W'(MD_MAX_WORDS)) ? MD_CNT_W'(MD_MAX_WORDS) :
       i_entry.md_words;
   assign length = RPT_LEN_W'(RPT_MD_OFF) + RPT_LEN_W'({md_words, 2'b00}) + RPT_LEN_W'(clone_bytes);
-  assign template_word = i_template[i_entry.collector];
+  assign collector_template = i_template[i_entry.collector];
 
   // Template with lengths, and the report header
   always_comb begin
@@ -90,7 +90,7 @@ module mi_rpt_build
     udp_length = 16'(length) - 16'(UDP_OFF);
     head       = '0;
     for (int b = 0; b < RPT_TMPL_BYTES; b++) begin
-      head[b] = template_word[b/4][31-8*(b%4)-:8];
+      head[b] = collector_template[b/4][31-8*(b%4)-:8];
     end
     head[IPV4_LEN_OFF]    = ip_length[15:8];
     head[IPV4_LEN_OFF+1]  = ip_length[7:0];
