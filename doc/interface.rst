@@ -629,11 +629,17 @@ the frame changes.
    in the bytes they cover, for the inserted words, and for the length
    change in the pseudo-header. A checksum that was wrong on input stays
    wrong by the same amount. A UDP checksum that comes out as 0x0000 is
-   sent as 0xFFFF. A UDP checksum of zero on input is left zero.
+   sent as 0xFFFF. A UDP checksum that was zero on input is not updated.
 #. The *n* words are inserted directly behind the telemetry header.
 
 A checksum covers its own header for IPv4, and for UDP and TCP the
-pseudo-header, the header and everything behind it. The inserted words
+pseudo-header, the header and everything behind it. A checksum field that
+a container overwrote in step 1 is the starting value of its own update
+and is not counted as a changed word of its own checksum. When no other
+word that the checksum covers changed and no words are inserted into its
+span, the sum of changes is zero and the field leaves in the form written:
+0xFFFF stays 0xFFFF, and an IPv4 or TCP checksum written as 0x0000 stays
+0x0000. A UDP checksum written as 0x0000 is sent as 0xFFFF. The inserted words
 follow the metadata layout of section 6.2 in wire order. Bypass,
 truncated and parse-error frames leave byte for byte as received.
 
