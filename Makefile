@@ -16,6 +16,22 @@ PYTHON    ?= python3
 
 export TMPDIR := /tmp
 
+# =============================================================================
+# Compiler cache
+# =============================================================================
+# Every build compiles the same Verilator runtime, and a mutant copy of the
+# tree compiles mostly the same model as the main build. The cache sits in
+# the build folder because HOME can be empty, and paths are hashed relative
+# to the tree so that the copies under $(BUILD)/mutants hit it.
+ifneq ($(shell command -v ccache),)
+  export OBJCACHE          := ccache
+  export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+  export CCACHE_BASEDIR    ?= $(CURDIR)
+  export CCACHE_NOHASHDIR  := 1
+  export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+  export CCACHE_MAXSIZE    ?= 8G
+endif
+
 WAIVERS     := rtl/lint_waivers.vlt
 TOP_LIST    := rtl/mi_top.f
 COMMON_LIST := rtl/common/common.f
@@ -57,8 +73,16 @@ DEFINES_reduced := MI_REDUCED
 # A build is named in SIM_BUILDS and gives <name>_TOP and <name>_SOURCES, and
 # optionally <name>_FLAGS. <name>_MAIN replaces --binary, for example with
 # "--cc --exe path/main.cpp --build" where a C++ main drives DPI-C.
+# Every test build carries line, branch and cover-point coverage, so the
+# runs of make test also give the coverage data.
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.vlt
+COVERAGE_FLAGS      := --coverage-line --coverage-user $(COVERAGE_EXCLUSIONS)
+
+# Verilator groups its output files by the -j count unless told otherwise,
+# which left a mutant copy built with -j 1 to compile the whole top-level
+# model as one file, and missed the cache. The files stay ungrouped.
 SIM_FLAGS := --timing --assert -Wall --x-assign unique --x-initial unique \
-             -j $(JOBS) $(WAIVERS)
+             -j $(JOBS) --output-groups 0 $(WAIVERS) $(COVERAGE_FLAGS)
 SIM_DEPS  := Makefile $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \
              -o -name '*.f' -o -name '*.vlt' -o -name '*.mk' -o -name '*.c' -o -name '*.cpp' -o -name '*.h' \))
 
@@ -110,6 +134,7 @@ define sim_build
 $(1): $(BUILD)/$(1)/Vtb
 
 $(BUILD)/$(1)/Vtb: $(SIM_DEPS)
+	@mkdir -p $(BUILD)
 	$(VERILATOR) $(or $($(1)_MAIN),--binary) $(SIM_FLAGS) $($(1)_FLAGS) \
 	  --top-module $($(1)_TOP) -Mdir $(BUILD)/$(1) -o Vtb $($(1)_SOURCES)
 endef
@@ -126,11 +151,17 @@ lint-list:
 	@test -n "$(DESIGN_LIST)" || { echo "ERROR: neither $(TOP_LIST) nor $(COMMON_LIST) exists"; exit 1; }
 	@echo "lint: $(DESIGN_LIST), tops $(DESIGN_TOPS)"
 
+# Each configuration is two independent targets, so make -j runs all four
+# linters at once.
 define lint_config
-.PHONY: lint-$(1)
-lint-$(1): lint-list
+.PHONY: lint-$(1) lint-$(1)-verilator lint-$(1)-slang
+lint-$(1): lint-$(1)-verilator lint-$(1)-slang
+
+lint-$(1)-verilator: lint-list
 	$(VERILATOR) --lint-only -Wall $(VERILATOR_TOP) $(WAIVERS) \
 	  $(addprefix +define+,$(DEFINES_$(1))) -f $(DESIGN_LIST)
+
+lint-$(1)-slang: lint-list
 	$(SLANG) -Werror --quiet $(SLANG_WAIVERS) $(addprefix -D ,$(DEFINES_$(1))) -f $(DESIGN_LIST) \
 	  $(addprefix --top ,$(DESIGN_TOPS))
 endef
@@ -145,15 +176,38 @@ test:
 	$(PYTHON) dv/run_tests.py --build-root $(BUILD) -j $(JOBS)
 
 # =============================================================================
+# Coverage
+# =============================================================================
+# make coverage runs the tests and then checks their merged data. Given with
+# make test, it reuses that run. coverage-report checks the data already in
+# $(BUILD)/coverage. A failing test is reported by make test, not here.
+COVERAGE_MIN := 90
+
+.PHONY: coverage coverage-run coverage-report
+coverage: $(if $(filter test,$(MAKECMDGOALS)),test,coverage-run)
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-run:
+	-$(PYTHON) dv/run_tests.py --build-root $(BUILD) -j $(JOBS)
+
+coverage-report:
+	$(PYTHON) dv/check_coverage.py --data-dir $(BUILD)/coverage \
+	  --results $(BUILD)/logs/results.txt --builds "$(SIM_BUILDS)" \
+	  --out $(BUILD)/coverage_report --minimum $(COVERAGE_MIN)
+
+# =============================================================================
 # Elaboration checks
 # =============================================================================
 # The behavioural build, and the macro build with the platform macros read as
 # black boxes from their Liberty files, so a pin name that the Liberty lacks
-# fails here.
+# fails here. The two passes are independent, so make -j runs them at once.
+# Only the buffer cells of the design as read are written out, because the
+# undriven check needs nothing else and the whole design is over 100 MB.
 ELAB_DIR    := $(BUILD)/elab
 MACRO_LIBS  := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib \
                $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_*.lib))
 ELAB_READ   := read_slang --ignore-assertions -f $(DESIGN_LIST) $(addprefix --top ,$(DESIGN_TOPS))
+ELAB_BUFFERS = select t:$$buf; write_rtlil -selected $(ELAB_DIR)/$(1)_buffers.il; select -clear
 
 .PHONY: elab elab-rtl elab-macro
 elab: elab-rtl elab-macro
@@ -161,17 +215,17 @@ elab: elab-rtl elab-macro
 elab-rtl: lint-list
 	@mkdir -p $(ELAB_DIR)
 	$(YOSYS) -q -l $(ELAB_DIR)/rtl.log \
-	  -p "$(ELAB_READ); write_rtlil $(ELAB_DIR)/rtl_read.il; script syn/elab.ys"
-	$(PYTHON) syn/check_undriven.py $(ELAB_DIR)/rtl_read.il
+	  -p '$(ELAB_READ); $(call ELAB_BUFFERS,rtl); script syn/elab.ys'
+	$(PYTHON) syn/check_undriven.py $(ELAB_DIR)/rtl_buffers.il
 	@echo "elab-rtl: no latch, loop, undriven or multiply driven net"
 
 elab-macro: lint-list
 	@test -n "$(MACRO_LIBS)" || { echo "ERROR: no macro Liberty files under $(FLOW_HOME)"; exit 1; }
 	@mkdir -p $(ELAB_DIR)
 	$(YOSYS) -q -l $(ELAB_DIR)/macro.log \
-	  -p "read_liberty -lib $(MACRO_LIBS); $(ELAB_READ) -D MI_ASAP7_MACROS; \
-	      write_rtlil $(ELAB_DIR)/macro_read.il; script syn/elab.ys"
-	$(PYTHON) syn/check_undriven.py $(ELAB_DIR)/macro_read.il
+	  -p 'read_liberty -lib $(MACRO_LIBS); $(ELAB_READ) -D MI_ASAP7_MACROS; \
+	      $(call ELAB_BUFFERS,macro); script syn/elab.ys'
+	$(PYTHON) syn/check_undriven.py $(ELAB_DIR)/macro_buffers.il
 	@echo "elab-macro: no latch, loop, undriven or multiply driven net"
 
 # =============================================================================

@@ -118,7 +118,7 @@ def draw(args):
     write_table(rows)
 
 
-def run_one(row, build_root, timeout):
+def run_one(row, build_root, timeout, build_jobs):
     work = os.path.join(build_root, "m%s" % row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -139,11 +139,16 @@ def run_one(row, build_root, timeout):
     lines[number - 1] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    command = [sys.executable, "dv/run_tests.py", "--build-root", "build", "-j", "1",
-               "--timeout", str(timeout)]
+    # The tests run in the order of the row and stop at the first that fails,
+    # so a later test builds only when the earlier ones let the mutant through.
+    command = [sys.executable, "dv/run_tests.py", "--build-root", "build", "-j", str(build_jobs),
+               "--timeout", str(timeout), "--stop-at-failure"]
     for test in row["test"].split(","):
         command += ["--only", test]
-    result = subprocess.run(command, cwd=work, capture_output=True, text=True)
+    environment = dict(os.environ)
+    environment.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
+    result = subprocess.run(command, cwd=work, capture_output=True, text=True,
+                            env=environment)
     output = result.stdout + result.stderr
     if "BUILD FAIL" in output:
         return row, "NOBUILD", "mutant does not build"
@@ -164,9 +169,22 @@ def run(args):
         return 1
     build_root = os.path.abspath(args.build_root)
     os.makedirs(build_root, exist_ok=True)
+
+    # Rows that may need the top-level testbench start first, because its
+    # build is the longest chain of the run.
+    builds = {}
+    with open(os.path.join(ROOT, "dv", "tests.txt")) as handle:
+        for text in handle:
+            fields = text.split("#", 1)[0].split()
+            if len(fields) >= 2:
+                builds[fields[0]] = fields[1]
+    rows.sort(key=lambda row: not any(builds.get(test) == "tb"
+                                      for test in row["test"].split(",")))
+
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as workers:
-        futures = [workers.submit(run_one, row, build_root, args.timeout) for row in rows]
+        futures = [workers.submit(run_one, row, build_root, args.timeout, args.build_jobs)
+                   for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, verdict, detail = future.result()
             outcomes.append((int(row["id"]), row, verdict, detail))
@@ -203,6 +221,8 @@ def main():
     running.add_argument("--only", action="append")
     running.add_argument("--jobs", type=int, default=os.cpu_count())
     running.add_argument("--timeout", type=int, default=900)
+    running.add_argument("--build-jobs", type=int, default=2,
+                         help="compile jobs of each mutant build")
     running.add_argument("--build-root", default="build/mutants")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
