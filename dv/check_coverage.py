@@ -69,8 +69,6 @@ def summary(path):
         match = SUMMARY.match(line)
         if match:
             figures[match.group(1)] = (int(match.group(3)), int(match.group(4)))
-    if "line" not in figures:
-        raise RuntimeError("verilator_coverage printed no line figure")
     return figures
 
 
@@ -150,7 +148,13 @@ def main():
     rtl_data = args.out / "rtl.dat"
     write_points(rtl_data, [(list(fields), count) for fields, count in sorted(rtl.items())])
 
-    figures = summary(rtl_data)
+    if not rtl:
+        errors.append("the tests left no coverage point in rtl/")
+    try:
+        figures = summary(rtl_data) if rtl else {}
+    except RuntimeError as error:
+        errors.append(str(error))
+        figures = {}
     subprocess.run(["verilator_coverage", "--annotate", str(args.out / "annotated"),
                     str(rtl_data)], cwd=ROOT, check=False, capture_output=True)
 

@@ -43,21 +43,45 @@ reports for 65,536 flows on a second stream.
 The test command is
 
 ```
-make lint test elab formal mutants
+make lint test elab formal mutants coverage
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the full-size build and on
-the reduced configuration (`MI_REDUCED`). `make test` builds every
-testbench and runs the tests of `dv/tests.txt`, each on a fixed seed with
-assertions on and random initial state, and ends with a line `N passed, N
-failed`. Tests listed in `dv/known_failures.txt` still run but do not fail
-the run. `make elab` reads the whole full-size design in Yosys, once with
+the reduced configuration (`MI_REDUCED`), four independent targets. `make
+test` builds every testbench once and runs the tests of `dv/tests.txt`, each
+on a fixed seed with assertions on and random initial state, and ends with a
+line `N passed, N failed`. The builds with the most tests start first, and a
+test starts as soon as its own build is done, so the unit tests run while
+the top-level testbench compiles. Every top-level test shares the one `tb`
+build. Tests listed in `dv/known_failures.txt` still run but do not fail the
+run.
+
+Every test build carries Verilator line and user coverage, so `make test`
+also leaves one coverage file per test in `build/coverage`. `make coverage`
+runs the tests (or takes the run of `make test` in the same command), merges
+their data with `verilator_coverage`, and fails if the statement blocks or
+the branches under `rtl/` fall below 90%, or if a cover point of the
+testbench or RTL was never hit, which it lists. `make coverage-report`
+checks the data already there. The merged data and annotated sources are
+left in `build/coverage_report`, and every exclusion is in
+`dv/coverage_exclusions.vlt` with its reason.
+
+`make elab` reads the whole full-size design in Yosys, once with
 behavioural RAMs and once with the ASAP7 macros as black boxes, and fails
 on any latch, combinational loop, undriven or multiply driven net.
 `make formal` runs the SymbiYosys proofs. `make mutants` applies each row of
-`dv/mutants/mutants.tsv` to a copy of the tree and requires its test to
-fail. `.ci/run` installs tshark from Debian and scapy from PyPI, both as
-named, then runs these targets one after the other.
+`dv/mutants/mutants.tsv` to a copy of the tree and requires its tests to
+fail. The tests of a row run in the listed order and stop at the first
+failure. C++ compiles go through ccache, with the cache in `build/ccache`,
+so rebuilds and the mutant copies reuse the objects of the main build.
+
+`.ci/run` installs tshark and ccache from Debian and scapy from PyPI, then
+runs lint, elab, formal and test at once, each with its own log in
+`build/ci`. Coverage follows the tests. The mutants start when the
+top-level testbench is built, so that their copies compile from the cache,
+and run at low priority. The two elaboration passes run at once where the
+machine has 12 GB free. The run prints each check's result and minutes and
+ends with `N passed, N failed`.
 
 Verilator 5.052, Yosys with slang and SymbiYosys are expected on the path.
 
