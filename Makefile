@@ -73,6 +73,7 @@ DEFINES_reduced := MI_REDUCED
 # A build is named in SIM_BUILDS and gives <name>_TOP and <name>_SOURCES, and
 # optionally <name>_FLAGS. <name>_MAIN replaces --binary, for example with
 # "--cc --exe path/main.cpp --build" where a C++ main drives DPI-C.
+
 # Every test build carries line, branch and cover-point coverage, so the
 # runs of make test also give the coverage data.
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.vlt

@@ -79,9 +79,10 @@ so rebuilds and the mutant copies reuse the objects of the main build.
 runs lint, elab, formal and test at once, each with its own log in
 `build/ci`. Coverage follows the tests. The mutants start when the
 top-level testbench is built, so that their copies compile from the cache,
-and run at low priority. The two elaboration passes run at once where the
-machine has 12 GB free. The run prints each check's result and minutes and
-ends with `N passed, N failed`.
+and run at low priority. The two elaboration passes (about 5 GB each) run
+at once where 12 GB are free, and the four linters where 8 GB are. The run
+prints each check's result, minutes and CPU minutes, and ends with
+`N passed, N failed`.
 
 Verilator 5.052, Yosys with slang and SymbiYosys are expected on the path.
 
