@@ -15,10 +15,10 @@ frame. The header path (mi_prs, six mi_stage, mi_tmd with mi_fw beside it)
 takes one slot per cycle and returns it a fixed number of cycles later. Its
 result for each frame is pushed into the header-result FIFO. mi_dep pairs
 the head entry with the head frame of the delay line, rewrites the headers,
-inserts the metadata and sends the frame. mi_rpt builds reports from the
-requests mi_dep hands it. mi_csr terminates AXI4-Lite and owns the
-register bus, table commands, the reset sweep, the scrubber and the
-counters.
+inserts the metadata and sends the frame through its output slice. mi_rpt
+builds reports from the requests mi_dep hands it and sends them through a
+slice of its own. mi_csr terminates AXI4-Lite and owns the register bus,
+table commands, the reset sweep, the scrubber and the counters.
 
 ::
 
@@ -43,7 +43,7 @@ mi_fw      rtl/fw/                           Flow records and report reasons
 mi_dep     rtl/dep/                          Writeback, insertion, lengths, checksums
 mi_rpt     rtl/rpt/                          Report build, token buckets, report FIFO
 mi_csr     rtl/csr/                          AXI4-Lite, registers, table commands, sweep
-common     rtl/common/                       RAM wrappers, FIFO, SECDED
+common     rtl/common/                       RAM wrappers, FIFO, register slice, SECDED
 =========  ================================  =================================================
 
 2. Header Path Timing
@@ -63,7 +63,7 @@ PRS_LAT             27     mi_prs input to output
 STAGE_LAT           8      mi_stage input to output
 TMD_LAT             5      mi_tmd and mi_fw input to output
 TIME_SAMPLE_LAT     77     *A* to the cycle in which mi_tmd and mi_fw sample time
-DEP_LAT             8      Header-result entry at mi_dep to first output beat
+DEP_LAT             9      Header-result entry at mi_dep to first output beat
 ==================  =====  ==========================================================
 
 "A slot is on the input in cycle *c*" means it is on the input port during
@@ -78,10 +78,27 @@ stage. The unit that owns it performs the access at the point where a frame
 would, places read data in ``maint.data``, sets ``maint.done`` and the ECC
 flags, and passes the slot on. Every other unit passes it unchanged.
 
-3. Internal Interfaces
+3. Output Slices
+================
+
+``m_axis`` and ``r_axis`` each leave through mi_skid, a two-entry register
+slice. Its upstream ready is the registered empty state of its spare
+entry, so ``i_m_tready`` and ``i_r_tready`` reach only the slice: the
+output entry's load enable and the two valid bits. The inserter, the
+window, body and result queues of mi_dep and the delay line read move on
+the slice's ready, as do the report builder and the report queue in
+mi_rpt. When the output is not stalled, a beat enters and leaves the slice
+in every cycle, so the output still runs one beat per cycle with no idle
+cycle between frames. The slice adds one cycle to DEP_LAT and to the
+report path. Every output stays a register.
+
+TX_FRAMES is counted at the handshake of ``m_axis`` itself, after the
+slice, and so are the utilization bytes.
+
+4. Internal Interfaces
 ======================
 
-3.1 Register bus
+4.1 Register bus
 ----------------
 
 mi_csr drives one registered request (``rb_req_t``) to every unit. The
@@ -91,7 +108,7 @@ unit answers all zero. mi_csr ORs the answers and gives SLVERR when none
 acknowledges. A write takes effect at the edge that ends the response
 cycle.
 
-3.2 Reset sweep
+4.2 Reset sweep
 ---------------
 
 After reset mi_csr raises ``sweep_active`` for 16,384 cycles and counts
@@ -99,7 +116,7 @@ After reset mi_csr raises ``sweep_active`` for 16,384 cycles and counts
 into each of its table RAMs at ``sweep_addr`` while it is below the RAM's
 depth. The header path carries no frame and no maintenance slot meanwhile.
 
-3.3 Maintenance requests
+4.3 Maintenance requests
 ------------------------
 
 mi_csr offers one maintenance slot at a time to mi_rx (``maint_valid``,
@@ -109,7 +126,7 @@ mi_prs RX_LAT cycles later. The slot comes back to mi_csr from the end of
 the header path with ``done`` set. A bank switch is a slot with table
 TBL_BANK, which mi_prs acts on at its input.
 
-3.4 Header-result FIFO and credits
+4.4 Header-result FIFO and credits
 ----------------------------------
 
 Every frame slot, skipped or not, pushes one ``hrf_entry_t`` at the end of
@@ -120,19 +137,19 @@ delay line is written once per accepted beat that belongs to a frame.
 mi_rx accepts a beat only while the delay line, with the beats mi_rx holds
 in its own registers, has room.
 
-3.5 Report requests
+4.5 Report requests
 -------------------
 
 mi_dep hands mi_rpt one ``rpt_req_t`` per frame whose result has
 ``tel.report`` set, with a one-cycle valid and no ready. mi_rpt never
 refuses the handshake. It drops reports itself when it has no room.
 
-4. Unit Ports
+5. Unit Ports
 =============
 
 Types come from ``mi_pkg``. Every unit has ``i_clk`` and ``i_rst_n``.
 
-4.1 mi_rx
+5.1 mi_rx
 ---------
 
 The ports of mi_rx are listed in the following table.
@@ -162,7 +179,7 @@ i_hrf_pop           in   logic           mi_dep took a header result
 o_events            out  frame_events_t  rx_* fields
 ==================  ===  ==============  =================================================
 
-4.2 mi_prs
+5.2 mi_prs
 ----------
 
 mi_prs has ``i_slot`` (``rx_slot_t``), ``o_slot`` (``hp_slot_t``,
@@ -172,7 +189,7 @@ header-path slot: the header vector, the container locations, ``meta``
 (sideband, lengths, rx flags and tag copied from the receive slot),
 ``ctrl`` zero and ``dirty`` zero.
 
-4.3 mi_stage
+5.3 mi_stage
 ------------
 
 mi_stage has the parameter STAGE, ``i_slot`` and ``o_slot``
@@ -180,7 +197,7 @@ mi_stage has the parameter STAGE, ``i_slot`` and ``o_slot``
 ``i_sweep_addr``, ``o_ecc`` (one ``ecc_event_t`` per stage RAM) and the
 pulses ``o_em_hit``, ``o_em_miss``, ``o_tcm_hit`` and ``o_tcm_miss``.
 
-4.4 mi_tmd and mi_fw
+5.4 mi_tmd and mi_fw
 --------------------
 
 mi_tmd has ``i_time_ns``, ``i_slot`` and ``o_slot`` (TMD_LAT later),
@@ -195,22 +212,23 @@ mi_fw has ``i_time_ns``, ``i_slot`` (the same slot as mi_tmd), the global
 sweep inputs and ``o_ecc``. mi_top takes the report fields from mi_fw and
 the maintenance slot from mi_fw when its table is a flow-watch table.
 
-4.5 mi_dep
+5.5 mi_dep
 ----------
 
 mi_dep has the header-result FIFO pop side (``i_hrf_valid``, ``i_hrf``,
 ``o_hrf_ready``), the delay line pop side (``i_dl_valid``,
-``i_dl_beat``, ``o_dl_ready``), the output stream ports of mi_top,
-``o_rpt_valid`` and ``o_rpt`` (``rpt_req_t``), and ``o_events``.
+``i_dl_beat``, ``o_dl_ready``), the output stream ports of mi_top, driven
+by its output slice, ``o_rpt_valid`` and ``o_rpt`` (``rpt_req_t``), and
+``o_events``.
 
-4.6 mi_rpt
+5.6 mi_rpt
 ----------
 
 mi_rpt has ``i_time_ns``, ``i_req_valid`` and ``i_req``, the report stream
-ports of mi_top, ``i_rpt_enable``, ``i_node_id``, the register bus and
-``o_events``.
+ports of mi_top, driven by its output slice, ``i_rpt_enable``,
+``i_node_id``, the register bus and ``o_events``.
 
-4.7 mi_csr
+5.7 mi_csr
 ----------
 
 mi_csr has the AXI4-Lite ports of mi_top, ``o_rb_req`` and ``i_rb_rsp``,
@@ -221,7 +239,7 @@ the returning slot (``i_maint_done``, ``i_maint_result``),
 unit's events), the stage pulses, ``i_ecc`` (``NUM_RAMS`` events),
 ``o_ctrl`` (``global_ctrl_t``) and ``o_irq``.
 
-5. Memories
+6. Memories
 ===========
 
 Every RAM sits behind mi_ram_1p or mi_ram_2p. Arrays over 4,096 bits map to

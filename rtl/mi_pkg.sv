@@ -570,7 +570,7 @@ package mi_pkg;
   localparam int PRS_LAT   = 27;
   localparam int STAGE_LAT = 8;
   localparam int TMD_LAT   = 5;
-  localparam int DEP_LAT   = 8;
+  localparam int DEP_LAT   = 9;
   localparam int TIME_SAMPLE_LAT = RX_LAT + PRS_LAT + NUM_STAGES * STAGE_LAT;
   localparam int HP_LAT    = TIME_SAMPLE_LAT + TMD_LAT;
 

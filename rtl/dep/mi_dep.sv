@@ -247,6 +247,9 @@ module mi_dep
   logic       [COUNT_W-1:0] ins_bytes;
   logic                     ins_last;
   logic                     ins_err;
+  logic                     built_valid;
+  logic                     built_ready;
+  dep_out_t                 built;
 
   always_comb begin
     ins_valid = res_valid;
@@ -314,15 +317,43 @@ module mi_dep
       .i_md   (res.md),
       .i_head ({res.eg_port, res.qid}),
       .i_tail (ins_err),
+      .o_valid(built_valid),
+      .i_ready(built_ready),
+      .o_data (built.data),
+      .o_keep (built.keep),
+      .o_first(built.sof),
+      .o_last (built.last),
+      .o_head ({built.eg_port, built.qid}),
+      .o_tail (built.err)
+  );
+
+  // ===========================================================================
+  // Output slice
+  // ===========================================================================
+  // The queues above pop on the slice's registered ready, so i_m_tready only
+  // reaches the slice.
+  dep_out_t out;
+
+  mi_skid #(
+      .WIDTH($bits(dep_out_t))
+  ) u_out_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(built_valid),
+      .o_ready(built_ready),
+      .i_data (built),
       .o_valid(o_m_tvalid),
       .i_ready(i_m_tready),
-      .o_data (o_m_tdata),
-      .o_keep (o_m_tkeep),
-      .o_first(o_m_sof),
-      .o_last (o_m_tlast),
-      .o_head ({o_m_eg_port, o_m_qid}),
-      .o_tail (o_m_err)
+      .o_data (out)
   );
+
+  assign o_m_tdata   = out.data;
+  assign o_m_tkeep   = out.keep;
+  assign o_m_tlast   = out.last;
+  assign o_m_sof     = out.sof;
+  assign o_m_eg_port = out.eg_port;
+  assign o_m_qid     = out.qid;
+  assign o_m_err     = out.err;
 
   // ===========================================================================
   // Events

@@ -20,9 +20,10 @@ package mi_dep_pkg;
   localparam int WB_SEL_W = $clog2(NUM_CONT) + 1;
   localparam int SB_HEAD_W = PORT_W + QID_W;
 
-  // Registers from the pop of an entry to the result FIFO push. The FIFO
-  // and the output register take the other two cycles of DEP_LAT.
-  localparam int HDR_STAGES = DEP_LAT - 2;
+  // Registers from the pop of an entry to the result FIFO push. The FIFO,
+  // the inserter's output register and the output slice take the other
+  // three cycles of DEP_LAT.
+  localparam int HDR_STAGES = DEP_LAT - 3;
 
   // Result FIFO entries, enough for one frame per cycle through the pipeline
   localparam int RES_DEPTH = 8;
@@ -90,6 +91,17 @@ package mi_dep_pkg;
     logic [PORT_W-1:0]     eg_port;
     logic [QID_W-1:0]      qid;
   } dep_res_t;
+
+  // Output beat with its first- and last-beat fields
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic              last;
+    logic              sof;
+    logic [PORT_W-1:0] eg_port;
+    logic [QID_W-1:0]  qid;
+    logic              err;
+  } dep_out_t;
 
   // ===========================================================================
   // Helpers

@@ -180,6 +180,10 @@ module mi_rpt
   // ===========================================================================
   // Report frames
   // ===========================================================================
+  rpt_beat_t built;
+  logic      built_valid;
+  logic      built_ready;
+
   mi_rpt_build u_build (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -187,14 +191,40 @@ module mi_rpt
       .i_entry      (head),
       .o_ready      (head_ready),
       .i_template   (templates),
-      .o_r_tvalid   (o_r_tvalid),
-      .i_r_tready   (i_r_tready),
-      .o_r_tdata    (o_r_tdata),
-      .o_r_tkeep    (o_r_tkeep),
-      .o_r_tlast    (o_r_tlast),
-      .o_r_sof      (o_r_sof),
-      .o_r_collector(o_r_collector)
+      .o_r_tvalid   (built_valid),
+      .i_r_tready   (built_ready),
+      .o_r_tdata    (built.data),
+      .o_r_tkeep    (built.keep),
+      .o_r_tlast    (built.last),
+      .o_r_sof      (built.sof),
+      .o_r_collector(built.collector)
   );
+
+  // ===========================================================================
+  // Output slice
+  // ===========================================================================
+  // The builder and the queue move on the slice's registered ready, so
+  // i_r_tready only reaches the slice.
+  rpt_beat_t out;
+
+  mi_skid #(
+      .WIDTH($bits(rpt_beat_t))
+  ) u_out_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(built_valid),
+      .o_ready(built_ready),
+      .i_data (built),
+      .o_valid(o_r_tvalid),
+      .i_ready(i_r_tready),
+      .o_data (out)
+  );
+
+  assign o_r_tdata     = out.data;
+  assign o_r_tkeep     = out.keep;
+  assign o_r_tlast     = out.last;
+  assign o_r_sof       = out.sof;
+  assign o_r_collector = out.collector;
 
   // ===========================================================================
   // Assertions

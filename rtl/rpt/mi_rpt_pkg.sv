@@ -58,4 +58,13 @@ package mi_rpt_pkg;
     logic [31:0]                   node_id;
   } rpt_entry_t;
 
+  // Report stream beat
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic              last;
+    logic              sof;
+    logic [1:0]        collector;
+  } rpt_beat_t;
+
 endpackage
