@@ -34,7 +34,7 @@ The units and their files are listed in the following table.
 =========  ================================  =================================================
 Unit       Files                             Role
 =========  ================================  =================================================
-mi_top     rtl/mi_top.sv                     Ports, delay line, header-result FIFO, wiring
+mi_top     rtl/mi_top.sv                     Ports, delay line, side FIFO, header-result FIFO
 mi_rx      rtl/rx/                           Input register, sideband, errors, slots, credits
 mi_prs     rtl/prs/                          Parse graph, twelve steps, container extraction
 mi_stage   rtl/stage/                        mi_em, mi_tcm, mi_act and mi_sal of one stage
@@ -75,10 +75,70 @@ them. A unit acts on a frame slot unless the frame is skipped, which is
 the case when ``meta.rx`` is nonzero or the parser marked it truncated or
 parse-errored. A SLOT_MAINT slot names a table and, for stage tables, a
 stage. The unit that owns it performs the access at the point where a frame
-would, places read data in ``maint.data``, sets ``maint.done`` and the ECC
-flags, and passes the slot on. Every other unit passes it unchanged.
+would, places read data in ``body.maint.req.data``, sets
+``body.maint.req.done`` and the ECC flags, and passes the slot on. Every
+other unit passes it unchanged.
 
-3. Output Slices
+3. Header Slot
+==============
+
+3.1 Slot layout
+---------------
+
+A header-path slot (``hp_slot_t``) is registered in every cycle of every
+header-path unit, so it carries only what a stage reads or writes. Its
+fields are listed in the following table with their full-size widths.
+
+=========  ==============  =====  ==========================================================
+Field      Type            Bits   Contents
+=========  ==============  =====  ==========================================================
+kind       slot_kind_e     2      Empty, frame or maintenance slot
+body       slot_body_t     2048   Header vector of a frame, or the maintenance request
+dirty      [NUM_CONT-1:0]  64     Containers written by a stage
+meta       meta_t          465    Read-only frame metadata
+ctrl       ctrl_t          12     Writable control word
+=========  ==============  =====  ==========================================================
+
+The slot is 2,591 bits wide. It was 3,996 bits while the maintenance
+request (573 bits) and the container locations (832 bits) had fields of
+their own. A mi_stage holds eight copies, so its slot registers fell from
+31,968 to 20,728 bits.
+
+``slot_body_t`` is a packed union. A frame uses ``body.hv``, whose low
+NUM_CONT words are the containers, and a maintenance slot uses
+``body.maint.req`` (``maint_t``) in the low bits with ``body.maint.spare``
+above it. The union has BODY_WORDS words, the larger of NUM_CONT and the
+words the request needs, so the reduced configuration (16 containers)
+holds 18 words and the full size 64. The spare and unused words are
+carried unchanged and mean nothing. A unit reads ``body.hv`` only for
+frames and ``body.maint.req`` only for maintenance slots. The write-back of
+a stage changes containers only for frames, so a request is never
+overwritten.
+
+``meta.tag`` and the header classes in ``meta.hdr`` are not read by any
+stage but stay in the slot. The tag checks the side path, and the classes
+are 48 bits that the meta_t type shares with the header-result entry.
+
+3.2 Side path
+-------------
+
+The container locations (``hp_side_t.loc``) are produced by mi_prs and
+used only by mi_dep. mi_prs hands them out on ``o_side`` in the cycle its
+frame slot leaves, together with a copy of the tag, and mi_top pushes them
+into the side FIFO (``u_side``, mi_fifo_dw of SIDE_DEPTH entries). When the
+frame slot leaves mi_tmd, mi_top pops the head entry and places its
+locations in the header-result entry. The header path has a fixed length
+and never drops or reorders a slot, so the head entry always belongs to
+the frame that leaves. Assertions in mi_top check that the FIFO never
+fills, that it is never empty when a frame leaves and that the tags match.
+
+At most NUM_STAGES x STAGE_LAT + TMD_LAT frames (53) are between the two
+ends, so SIDE_DEPTH is 64 at full size and 16 in the reduced
+configuration, and an elaboration check fails below that bound. A reset
+empties the FIFO and the header path together. Maintenance slots push
+nothing.
+
+4. Output Slices
 ================
 
 ``m_axis`` and ``r_axis`` each leave through mi_skid, a two-entry register
@@ -95,10 +155,10 @@ report path. Every output stays a register.
 TX_FRAMES is counted at the handshake of ``m_axis`` itself, after the
 slice, and so are the utilization bytes.
 
-4. Internal Interfaces
+5. Internal Interfaces
 ======================
 
-4.1 Register bus
+5.1 Register bus
 ----------------
 
 mi_csr drives one registered request (``rb_req_t``) to every unit. The
@@ -108,7 +168,7 @@ unit answers all zero. mi_csr ORs the answers and gives SLVERR when none
 acknowledges. A write takes effect at the edge that ends the response
 cycle.
 
-4.2 Reset sweep
+5.2 Reset sweep
 ---------------
 
 After reset mi_csr raises ``sweep_active`` for 16,384 cycles and counts
@@ -116,7 +176,7 @@ After reset mi_csr raises ``sweep_active`` for 16,384 cycles and counts
 into each of its table RAMs at ``sweep_addr`` while it is below the RAM's
 depth. The header path carries no frame and no maintenance slot meanwhile.
 
-4.3 Maintenance requests
+5.3 Maintenance requests
 ------------------------
 
 mi_csr offers one maintenance slot at a time to mi_rx (``maint_valid``,
@@ -126,7 +186,7 @@ mi_prs RX_LAT cycles later. The slot comes back to mi_csr from the end of
 the header path with ``done`` set. A bank switch is a slot with table
 TBL_BANK, which mi_prs acts on at its input.
 
-4.4 Header-result FIFO and credits
+5.4 Header-result FIFO and credits
 ----------------------------------
 
 Every frame slot, skipped or not, pushes one ``hrf_entry_t`` at the end of
@@ -137,19 +197,19 @@ delay line is written once per accepted beat that belongs to a frame.
 mi_rx accepts a beat only while the delay line, with the beats mi_rx holds
 in its own registers, has room.
 
-4.5 Report requests
+5.5 Report requests
 -------------------
 
 mi_dep hands mi_rpt one ``rpt_req_t`` per frame whose result has
 ``tel.report`` set, with a one-cycle valid and no ready. mi_rpt never
 refuses the handshake. It drops reports itself when it has no room.
 
-5. Unit Ports
+6. Unit Ports
 =============
 
 Types come from ``mi_pkg``. Every unit has ``i_clk`` and ``i_rst_n``.
 
-5.1 mi_rx
+6.1 mi_rx
 ---------
 
 The ports of mi_rx are listed in the following table.
@@ -179,17 +239,19 @@ i_hrf_pop           in   logic           mi_dep took a header result
 o_events            out  frame_events_t  rx_* fields
 ==================  ===  ==============  =================================================
 
-5.2 mi_prs
+6.2 mi_prs
 ----------
 
 mi_prs has ``i_slot`` (``rx_slot_t``), ``o_slot`` (``hp_slot_t``,
-PRS_LAT later), ``i_rb_req`` and ``o_rb_rsp`` for the parse banks,
-``i_switch_pending`` and ``o_active_bank``. It fills every field of the
-header-path slot: the header vector, the container locations, ``meta``
-(sideband, lengths, rx flags and tag copied from the receive slot),
-``ctrl`` zero and ``dirty`` zero.
+PRS_LAT later), ``o_side`` (``hp_side_t``, with ``o_slot``), ``i_rb_req``
+and ``o_rb_rsp`` for the parse banks, ``i_switch_pending`` and
+``o_active_bank``. It fills every field of the header-path slot: the
+header vector or the maintenance request, ``meta`` (sideband, lengths, rx
+flags and tag copied from the receive slot), ``ctrl`` zero and ``dirty``
+zero. ``o_side`` carries the container locations and the tag of a frame
+slot and means nothing for other slots.
 
-5.3 mi_stage
+6.3 mi_stage
 ------------
 
 mi_stage has the parameter STAGE, ``i_slot`` and ``o_slot``
@@ -197,7 +259,7 @@ mi_stage has the parameter STAGE, ``i_slot`` and ``o_slot``
 ``i_sweep_addr``, ``o_ecc`` (one ``ecc_event_t`` per stage RAM) and the
 pulses ``o_em_hit``, ``o_em_miss``, ``o_tcm_hit`` and ``o_tcm_miss``.
 
-5.4 mi_tmd and mi_fw
+6.4 mi_tmd and mi_fw
 --------------------
 
 mi_tmd has ``i_time_ns``, ``i_slot`` and ``o_slot`` (TMD_LAT later),
@@ -212,7 +274,7 @@ mi_fw has ``i_time_ns``, ``i_slot`` (the same slot as mi_tmd), the global
 sweep inputs and ``o_ecc``. mi_top takes the report fields from mi_fw and
 the maintenance slot from mi_fw when its table is a flow-watch table.
 
-5.5 mi_dep
+6.5 mi_dep
 ----------
 
 mi_dep has the header-result FIFO pop side (``i_hrf_valid``, ``i_hrf``,
@@ -221,14 +283,14 @@ mi_dep has the header-result FIFO pop side (``i_hrf_valid``, ``i_hrf``,
 by its output slice, ``o_rpt_valid`` and ``o_rpt`` (``rpt_req_t``), and
 ``o_events``.
 
-5.6 mi_rpt
+6.6 mi_rpt
 ----------
 
 mi_rpt has ``i_time_ns``, ``i_req_valid`` and ``i_req``, the report stream
 ports of mi_top, driven by its output slice, ``i_rpt_enable``,
 ``i_node_id``, the register bus and ``o_events``.
 
-5.7 mi_csr
+6.7 mi_csr
 ----------
 
 mi_csr has the AXI4-Lite ports of mi_top, ``o_rb_req`` and ``i_rb_rsp``,
@@ -239,14 +301,14 @@ the returning slot (``i_maint_done``, ``i_maint_result``),
 unit's events), the stage pulses, ``i_ecc`` (``NUM_RAMS`` events),
 ``o_ctrl`` (``global_ctrl_t``) and ``o_irq``.
 
-6. Memories
+7. Memories
 ===========
 
 Every RAM sits behind mi_ram_1p or mi_ram_2p. Arrays over 4,096 bits map to
 the ASAP7 fakeram7 (one port) and fakeregfile (one read, one write port)
 macros when MI_ASAP7_MACROS is defined, and are behavioural otherwise. The
-delay line and the header-result FIFO are mi_fifo_dw, a FIFO on one
-one-port RAM of twice the entry width that writes two entries on one cycle
-and reads two on another. Every table RAM stores SECDED code words from
+delay line, the side FIFO and the header-result FIFO are mi_fifo_dw, a
+FIFO on one one-port RAM of twice the entry width that writes two entries
+on one cycle and reads two on another. Every table RAM stores SECDED code words from
 mi_secded_enc and checks them with mi_secded_dec. The exact-match banks
 are one RAM per way, so an entry write never needs a read.

@@ -19,6 +19,7 @@ package mi_pkg;
   localparam int FW_RECORDS  = 256;
   localparam int DL_BEATS    = 64;
   localparam int HRF_DEPTH   = 64;
+  localparam int SIDE_DEPTH  = 16;
 `else
   localparam int NUM_STAGES  = 6;
   localparam int NUM_CONT    = 64;
@@ -30,6 +31,7 @@ package mi_pkg;
   localparam int FW_RECORDS  = 65536;
   localparam int DL_BEATS    = 256;
   localparam int HRF_DEPTH   = 128;
+  localparam int SIDE_DEPTH  = 64;
 `endif
 
   // ===========================================================================
@@ -428,16 +430,39 @@ package mi_pkg;
     logic [15:0]                 tag;
   } rx_slot_t;
 
+  // A slot body holds the header vector of a frame or the request of a
+  // maintenance slot. The request sits in the low words, and in the reduced
+  // configuration it is the wider of the two.
+  localparam int MAINT_W    = $bits(maint_t);
+  localparam int BODY_WORDS = (NUM_CONT > MAINT_W / CONT_W) ? NUM_CONT : MAINT_W / CONT_W + 1;
+  localparam int BODY_W     = BODY_WORDS * CONT_W;
+
+  typedef struct packed {
+    logic [BODY_W-MAINT_W-1:0] spare;
+    maint_t                    req;
+  } maint_body_t;
+
+  typedef union packed {
+    logic [BODY_WORDS-1:0][CONT_W-1:0] hv;
+    maint_body_t                       maint;
+  } slot_body_t;
+
   // mi_prs through the stages to mi_tmd
   typedef struct packed {
     slot_kind_e                            kind;
-    maint_t                                maint;
-    logic [NUM_CONT-1:0][CONT_W-1:0]       hv;
+    slot_body_t                            body;
     logic [NUM_CONT-1:0]                   dirty;
-    cont_loc_t [NUM_CONT-1:0]              loc;
     meta_t                                 meta;
     ctrl_t                                 ctrl;
   } hp_slot_t;
+
+  // Frame fields that no stage reads or writes, carried beside the header
+  // path from mi_prs to the header-result FIFO. The tag is a copy that
+  // checks the pairing.
+  typedef struct packed {
+    cont_loc_t [NUM_CONT-1:0]              loc;
+    logic [15:0]                           tag;
+  } hp_side_t;
 
   // mi_tmd and mi_fw result for one frame
   typedef struct packed {

@@ -69,6 +69,8 @@ module mi_top
   // ===========================================================================
   localparam int DL_USED_W = $clog2(DL_BEATS + 1);
   localparam int HRF_USED_W = $clog2(HRF_DEPTH + 1);
+  localparam int SIDE_USED_W = $clog2(SIDE_DEPTH + 1);
+  localparam int SIDE_LAT = NUM_STAGES * STAGE_LAT + TMD_LAT;
 
   sideband_t                           s_sb;
 
@@ -111,6 +113,7 @@ module mi_top
 
   rx_slot_t                            rx_slot;
   hp_slot_t       [   NUM_STAGES:0]    stage_slot;
+  hp_side_t                            prs_side;
   // The control word ends its life in mi_fw, beside mi_tmd
   /* verilator lint_off UNUSEDSIGNAL */
   hp_slot_t                            tmd_slot;
@@ -129,6 +132,12 @@ module mi_top
   logic                                dl_pop_valid;
   logic                                dl_pop_ready;
   dl_beat_t                            dl_pop_beat;
+
+  logic                                side_push;
+  logic                                side_push_ready;
+  logic           [  SIDE_USED_W-1:0]  side_used;
+  logic                                side_valid;
+  hp_side_t                            side_head;
 
   logic                                hrf_push;
   hrf_entry_t                          hrf_push_entry;
@@ -263,6 +272,7 @@ module mi_top
       .i_rst_n         (i_rst_n),
       .i_slot          (rx_slot),
       .o_slot          (stage_slot[0]),
+      .o_side          (prs_side),
       .i_rb_req        (rb_req),
       .o_rb_rsp        (rsp_prs),
       .i_switch_pending(switch_pending),
@@ -323,13 +333,36 @@ module mi_top
   );
 
   // ===========================================================================
+  // Side fields
+  // ===========================================================================
+  // The container locations leave the header path at mi_prs and wait here.
+  // The path has a fixed length and drops no frame, so the head entry always
+  // belongs to the frame that reaches the header-result FIFO.
+  assign side_push = (stage_slot[0].kind == SLOT_FRAME);
+
+  mi_fifo_dw #(
+      .DEPTH(SIDE_DEPTH),
+      .WIDTH($bits(hp_side_t))
+  ) u_side (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(side_push),
+      .o_push_ready(side_push_ready),
+      .i_push_data (prs_side),
+      .o_pop_valid (side_valid),
+      .i_pop_ready (hrf_push),
+      .o_pop_data  (side_head),
+      .o_used      (side_used)
+  );
+
+  // ===========================================================================
   // End of header path
   // ===========================================================================
   always_comb begin
     hrf_push_entry           = '0;
-    hrf_push_entry.hv        = tmd_slot.hv;
+    hrf_push_entry.hv        = tmd_slot.body.hv[NUM_CONT-1:0];
     hrf_push_entry.dirty     = tmd_slot.dirty;
-    hrf_push_entry.loc       = tmd_slot.loc;
+    hrf_push_entry.loc       = side_head.loc;
     hrf_push_entry.meta      = tmd_slot.meta;
     hrf_push_entry.tel       = tmd_tel;
     hrf_push_entry.tel.report    = fw_report;
@@ -341,8 +374,8 @@ module mi_top
   assign maint_done = (tmd_slot.kind == SLOT_MAINT);
 
   always_comb begin
-    maint_result = tmd_slot.maint;
-    if (tmd_slot.maint.table_id == TBL_FW_REC || tmd_slot.maint.table_id == TBL_FW_QUEUE) begin
+    maint_result = tmd_slot.body.maint.req;
+    if (tmd_slot.body.maint.req.table_id inside {TBL_FW_REC, TBL_FW_QUEUE}) begin
       maint_result = fw_maint;
     end
   end
@@ -433,6 +466,10 @@ module mi_top
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  if (SIDE_DEPTH < SIDE_LAT) begin : g_side_depth_check
+    $error("mi_top: SIDE_DEPTH is below the header-path frames in flight");
+  end
+
 `ifndef SYNTHESIS
   logic [15:0] hrf_tag_expected;
 
@@ -451,6 +488,14 @@ module mi_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hrf_push |-> hrf_push_ready);
   a_hrf_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hrf_used <= HRF_USED_W'(HRF_DEPTH));
+  // The side FIFO is never empty when a frame leaves the header path
+  a_side_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) side_push |-> side_push_ready);
+  a_side_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(side_used) <= SIDE_LAT);
+  a_side_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hrf_push |-> side_valid && side_head.tag == tmd_slot.meta.tag);
   // Every result has its frame in the delay line
   a_join_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

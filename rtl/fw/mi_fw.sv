@@ -100,23 +100,23 @@ module mi_fw
     carry_in.collector = i_slot.ctrl.collector;
     carry_in.qid       = i_slot.meta.sb.qid;
     carry_in.deq_depth = i_slot.meta.sb.deq_depth;
-    carry_in.op        = i_slot.maint.op;
-    carry_in.table_id  = i_slot.maint.table_id;
-    carry_in.stage     = i_slot.maint.stage;
-    carry_in.index     = i_slot.maint.index;
-    carry_in.data      = i_slot.maint.data[TABLE_WORDS*32-1:0];
+    carry_in.op        = i_slot.body.maint.req.op;
+    carry_in.table_id  = i_slot.body.maint.req.table_id;
+    carry_in.stage     = i_slot.body.maint.req.stage;
+    carry_in.index     = i_slot.body.maint.req.index;
+    carry_in.data      = i_slot.body.maint.req.data[TABLE_WORDS*32-1:0];
     if (watched_in) begin
       carry_in.record = FW_ACC_FRAME;
       carry_in.hyst   = FW_ACC_FRAME;
-    end else if (maint_in && (i_slot.maint.table_id == TBL_FW_REC)) begin
-      case (i_slot.maint.op)
+    end else if (maint_in && (i_slot.body.maint.req.table_id == TBL_FW_REC)) begin
+      case (i_slot.body.maint.req.op)
         MOP_READ:  carry_in.record = FW_ACC_READ;
         MOP_WRITE: carry_in.record = FW_ACC_WRITE;
         MOP_SCRUB: carry_in.record = FW_ACC_SCRUB;
         default:   carry_in.record = FW_ACC_NONE;
       endcase
-    end else if (maint_in && (i_slot.maint.table_id == TBL_FW_QUEUE)) begin
-      case (i_slot.maint.op)
+    end else if (maint_in && (i_slot.body.maint.req.table_id == TBL_FW_QUEUE)) begin
+      case (i_slot.body.maint.req.op)
         MOP_READ:  carry_in.hyst = FW_ACC_READ;
         MOP_WRITE: carry_in.hyst = FW_ACC_WRITE;
         default:   carry_in.hyst = FW_ACC_NONE;
@@ -160,7 +160,7 @@ module mi_fw
   mi_fw_hash u_hash (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_hv        (i_slot.hv),
+      .i_hv        (i_slot.body.hv[NUM_CONT-1:0]),
       .i_hash_valid(hash_valid),
       .i_hash_cont (hash_cont),
       .o_crc       (crc)
@@ -399,8 +399,8 @@ module mi_fw
 
   a_queue_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(maint_in && i_slot.maint.table_id == TBL_FW_QUEUE) ||
-      (32'(i_slot.maint.index) < NUM_QUEUES))
+      !(maint_in && i_slot.body.maint.req.table_id == TBL_FW_QUEUE) ||
+      (32'(i_slot.body.maint.req.index) < NUM_QUEUES))
   else $error("mi_fw: hysteresis index out of range");
 
 endmodule

@@ -10,6 +10,7 @@ module mi_prs
     input  logic     i_rst_n,
     input  rx_slot_t i_slot,
     output hp_slot_t o_slot,
+    output hp_side_t o_side,
     input  rb_req_t  i_rb_req,
     output rb_rsp_t  o_rb_rsp,
     input  logic     i_switch_pending,
@@ -138,6 +139,7 @@ module mi_prs
   // Extraction
   // ===========================================================================
   hp_slot_t extract_slot;
+  hp_side_t extract_side;
 
   mi_prs_extract u_extract (
       .i_clk   (i_clk),
@@ -148,7 +150,8 @@ module mi_prs
       .i_ctx   (step_ctx[PRS_STEPS]),
       .i_info  (step_info[PRS_STEPS]),
       .i_window(step_window[PRS_STEPS]),
-      .o_slot  (extract_slot)
+      .o_slot  (extract_slot),
+      .o_side  (extract_side)
   );
 
   // ===========================================================================
@@ -156,12 +159,15 @@ module mi_prs
   // ===========================================================================
   if (EXTRA_STAGES > 0) begin : g_pad
     hp_slot_t [EXTRA_STAGES-1:0] pad_r;
+    hp_side_t [EXTRA_STAGES-1:0] pad_side_r;
 
     // Only the kind is reset, the rest is data.
     always_ff @(posedge i_clk) begin
-      pad_r[0] <= extract_slot;
+      pad_r[0]      <= extract_slot;
+      pad_side_r[0] <= extract_side;
       for (int p = 1; p < EXTRA_STAGES; p++) begin
-        pad_r[p] <= pad_r[p-1];
+        pad_r[p]      <= pad_r[p-1];
+        pad_side_r[p] <= pad_side_r[p-1];
       end
       if (!i_rst_n) begin
         for (int p = 0; p < EXTRA_STAGES; p++) begin
@@ -171,8 +177,10 @@ module mi_prs
     end
 
     assign o_slot = pad_r[EXTRA_STAGES-1];
+    assign o_side = pad_side_r[EXTRA_STAGES-1];
   end else begin : g_no_pad
     assign o_slot = extract_slot;
+    assign o_side = extract_side;
   end
 
   // ===========================================================================
@@ -216,10 +224,15 @@ module mi_prs
       o_slot.kind == SLOT_FRAME |-> o_slot.dirty == '0 && o_slot.ctrl == '0)
   else $error("mi_prs: frame leaves with dirty or control bits set");
 
+  a_side_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_slot.kind == SLOT_FRAME |-> o_side.tag == o_slot.meta.tag)
+  else $error("mi_prs: side fields out of step with the slot");
+
   a_bypass_unparsed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_slot.kind == SLOT_FRAME && o_slot.meta.rx != '0 |->
-      o_slot.meta.hdr == '0 && o_slot.hv == '0 && o_slot.meta.prs == '0)
+      o_slot.meta.hdr == '0 && o_slot.body.hv == '0 && o_slot.meta.prs == '0)
   else $error("mi_prs: bypass frame carries parse results");
 
 endmodule

@@ -14,7 +14,8 @@ module mi_prs_extract
     input  prs_ctx_t                              i_ctx,
     input  prs_info_t                             i_info,
     input  logic        [WIN_W-1:0]               i_window,
-    output hp_slot_t                              o_slot
+    output hp_slot_t                              o_slot,
+    output hp_side_t                              o_side
 );
 
   localparam logic [LEN_W-1:0] LEN_MAX = '1;
@@ -256,14 +257,18 @@ module mi_prs_extract
   // ===========================================================================
   hp_slot_t slot_nxt;
   hp_slot_t slot_r;
+  hp_side_t side_r;
 
-  // Slots that are not frames carry their maintenance field in the window.
+  // Slots that are not frames carry their maintenance request in the window
+  // and hand it on in the body.
   always_comb begin
     slot_nxt = '0;
     slot_nxt.kind = kind_addr_r;
-    slot_nxt.maint = (kind_addr_r == SLOT_FRAME) ? '0 : maint_t'(window_addr_r[MAINT_W-1:0]);
-    slot_nxt.hv = cont_value;
-    slot_nxt.loc = cont_loc;
+    if (kind_addr_r == SLOT_FRAME) begin
+      slot_nxt.body.hv[NUM_CONT-1:0] = cont_value;
+    end else begin
+      slot_nxt.body.maint.req = maint_t'(window_addr_r[MAINT_W-1:0]);
+    end
     slot_nxt.meta.sb = info_addr_r.sb;
     slot_nxt.meta.frame_len = frame_len;
     slot_nxt.meta.len_from_ip = len_from_ip;
@@ -289,7 +294,13 @@ module mi_prs_extract
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    side_r.loc <= cont_loc;
+    side_r.tag <= info_addr_r.tag;
+  end
+
   assign o_slot = slot_r;
+  assign o_side = side_r;
 
   // ===========================================================================
   // Assertions

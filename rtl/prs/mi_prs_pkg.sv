@@ -14,7 +14,6 @@ package mi_prs_pkg;
   localparam int HLEN_W = 16;
   localparam int DSCP_W = 6;
   localparam int DSCP_RAW_W = 10;
-  localparam int MAINT_W = $bits(maint_t);
   localparam int PG_IDX_W = $clog2(PG_ENTRIES);
   localparam int EXTRA_STAGES = PRS_LAT - 2 * PRS_STEPS - 3;
 

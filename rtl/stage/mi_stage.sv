@@ -105,17 +105,17 @@ module mi_stage
 
   always_comb begin
     skip_in = (i_slot.meta.rx != '0) || i_slot.meta.prs.truncated || i_slot.meta.prs.parse_err;
-    own_in = (i_slot.kind == SLOT_MAINT) && (32'(i_slot.maint.stage) == STAGE);
+    own_in = (i_slot.kind == SLOT_MAINT) && (32'(i_slot.body.maint.req.stage) == STAGE);
 
     route_in.active = (i_slot.kind == SLOT_FRAME) && cfg.enable && !skip_in;
-    route_in.em = own_in && (i_slot.maint.table_id == TBL_EM);
-    route_in.tcm = own_in && (i_slot.maint.table_id inside {TBL_TCM, TBL_TCM_RES});
-    route_in.act = own_in && (i_slot.maint.table_id == TBL_ACT);
-    route_in.sal = own_in && (i_slot.maint.table_id == TBL_SAL);
+    route_in.em = own_in && (i_slot.body.maint.req.table_id == TBL_EM);
+    route_in.tcm = own_in && (i_slot.body.maint.req.table_id inside {TBL_TCM, TBL_TCM_RES});
+    route_in.act = own_in && (i_slot.body.maint.req.table_id == TBL_ACT);
+    route_in.sal = own_in && (i_slot.body.maint.req.table_id == TBL_SAL);
   end
 
   always_comb begin
-    src_in = source_space(i_slot.hv, i_slot.meta, i_slot.ctrl);
+    src_in = source_space(i_slot.body.hv[NUM_CONT-1:0], i_slot.meta, i_slot.ctrl);
     for (int k = 0; k < KEY_WORDS; k++) begin
       em_key_nxt[KEY_W-CONT_W*(k+1)+:CONT_W]  = src_in[cfg.em_sel[k]];
       tcm_key_nxt[KEY_W-CONT_W*(k+1)+:CONT_W] = src_in[cfg.tcm_sel[k]];
@@ -124,7 +124,7 @@ module mi_stage
     tcm_key_nxt = tcm_key_nxt & cfg.tcm_mask;
 
     if (route_in.sal) begin
-      sal_index_nxt = i_slot.maint.index[SAL_IDX_W-1:0];
+      sal_index_nxt = i_slot.body.maint.req.index[SAL_IDX_W-1:0];
     end else begin
       sal_index_nxt = src_in[cfg.sal_ctrl.index_src][SAL_IDX_W-1:0];
     end
@@ -158,7 +158,7 @@ module mi_stage
       .i_lookup      (route_r[CYC_LOOKUP].active),
       .i_key         (em_key_r),
       .i_maint_valid (route_r[CYC_LOOKUP].em),
-      .i_maint       (slot_r[CYC_LOOKUP].maint),
+      .i_maint       (slot_r[CYC_LOOKUP].body.maint.req),
       .o_hit         (em_hit),
       .o_action      (em_action),
       .o_data        (em_data),
@@ -176,7 +176,7 @@ module mi_stage
       .i_lookup      (route_r[CYC_LOOKUP].active),
       .i_key         (tcm_key_r),
       .i_maint_valid (route_r[CYC_LOOKUP].tcm),
-      .i_maint       (slot_r[CYC_LOOKUP].maint),
+      .i_maint       (slot_r[CYC_LOOKUP].body.maint.req),
       .o_hit         (tcm_hit),
       .o_action      (tcm_action),
       .o_data        (tcm_data),
@@ -217,10 +217,10 @@ module mi_stage
   always_comb begin
     slot_result = slot_r[CYC_RESULT];
     if (route_r[CYC_RESULT].em) begin
-      slot_result.maint = em_maint;
+      slot_result.body.maint.req = em_maint;
     end
     if (route_r[CYC_RESULT].tcm) begin
-      slot_result.maint = tcm_maint;
+      slot_result.body.maint.req = tcm_maint;
     end
   end
 
@@ -263,7 +263,9 @@ module mi_stage
   logic                             act_maint_double;
   ecc_event_t                       act_ecc;
 
-  assign src_ops = source_space(slot_r[CYC_OPS].hv, slot_r[CYC_OPS].meta, slot_r[CYC_OPS].ctrl);
+  assign src_ops = source_space(
+      slot_r[CYC_OPS].body.hv[NUM_CONT-1:0], slot_r[CYC_OPS].meta, slot_r[CYC_OPS].ctrl
+  );
 
   mi_act u_act (
       .i_clk         (i_clk),
@@ -271,7 +273,7 @@ module mi_stage
       .i_read        (lookup),
       .i_action      (action),
       .i_maint_valid (route_r[CYC_RESULT].act),
-      .i_maint       (slot_r[CYC_RESULT].maint),
+      .i_maint       (slot_r[CYC_RESULT].body.maint.req),
       .i_src         (src_ops),
       .i_data        (action_data_r),
       .i_hit         (hit_r),
@@ -310,7 +312,7 @@ module mi_stage
   logic                      sal_ecc_double;
   ecc_event_t                sal_ecc;
 
-  assign sal_maint = slot_r[CYC_OPS].maint;
+  assign sal_maint = slot_r[CYC_OPS].body.maint.req;
 
   always_comb begin
     if (route_r[CYC_OPS].sal) begin
@@ -373,8 +375,8 @@ module mi_stage
     if (route_r[CYC_EXEC].active) begin
       for (int c = 0; c < NUM_CONT; c++) begin
         if (act_write[c]) begin
-          slot_out.hv[c]    = act_value[c];
-          slot_out.dirty[c] = 1'b1;
+          slot_out.body.hv[c] = act_value[c];
+          slot_out.dirty[c]   = 1'b1;
         end
       end
       if (act_ctrl_write) begin
@@ -382,8 +384,8 @@ module mi_stage
       end
       for (int c = 0; c < NUM_CONT; c++) begin
         if (sal_valid && cfg.sal_ctrl.out_enable && (32'(cfg.sal_ctrl.out_cont) == c)) begin
-          slot_out.hv[c]    = sal_out;
-          slot_out.dirty[c] = 1'b1;
+          slot_out.body.hv[c] = sal_out;
+          slot_out.dirty[c]   = 1'b1;
         end
       end
       if (sal_valid && cfg.sal_ctrl.pred_enable) begin
@@ -392,26 +394,26 @@ module mi_stage
     end
 
     if (route_r[CYC_EXEC].act) begin
-      slot_out.maint.done = 1'b1;
-      if (slot_r[CYC_EXEC].maint.op != MOP_WRITE) begin
-        slot_out.maint.ecc_single = act_maint_single;
-        slot_out.maint.ecc_double = act_maint_double;
+      slot_out.body.maint.req.done = 1'b1;
+      if (slot_r[CYC_EXEC].body.maint.req.op != MOP_WRITE) begin
+        slot_out.body.maint.req.ecc_single = act_maint_single;
+        slot_out.body.maint.req.ecc_double = act_maint_double;
       end
-      if (slot_r[CYC_EXEC].maint.op == MOP_READ) begin
-        slot_out.maint.data = act_maint_data;
+      if (slot_r[CYC_EXEC].body.maint.req.op == MOP_READ) begin
+        slot_out.body.maint.req.data = act_maint_data;
       end
     end
 
     if (route_r[CYC_EXEC].sal) begin
-      slot_out.maint.done = 1'b1;
-      if (slot_r[CYC_EXEC].maint.op != MOP_WRITE) begin
-        slot_out.maint.ecc_single = sal_ecc_single;
-        slot_out.maint.ecc_double = sal_ecc_double;
+      slot_out.body.maint.req.done = 1'b1;
+      if (slot_r[CYC_EXEC].body.maint.req.op != MOP_WRITE) begin
+        slot_out.body.maint.req.ecc_single = sal_ecc_single;
+        slot_out.body.maint.req.ecc_double = sal_ecc_double;
       end
-      if (slot_r[CYC_EXEC].maint.op == MOP_READ) begin
-        slot_out.maint.data                             = '0;
-        slot_out.maint.data[SAL_LO_WORD*CONT_W+:CONT_W] = sal_old[CONT_W-1:0];
-        slot_out.maint.data[SAL_HI_WORD*CONT_W+:CONT_W] = sal_old[2*CONT_W-1:CONT_W];
+      if (slot_r[CYC_EXEC].body.maint.req.op == MOP_READ) begin
+        slot_out.body.maint.req.data                             = '0;
+        slot_out.body.maint.req.data[SAL_LO_WORD*CONT_W+:CONT_W] = sal_old[CONT_W-1:0];
+        slot_out.body.maint.req.data[SAL_HI_WORD*CONT_W+:CONT_W] = sal_old[2*CONT_W-1:CONT_W];
       end
     end
   end
@@ -484,7 +486,7 @@ module mi_stage
   a_maint_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) settled && $past(
       route_in.act || route_in.sal, CYC_OUT
-  ) |-> o_slot.maint.done)
+  ) |-> o_slot.body.maint.req.done)
   else $error("mi_stage: maintenance slot left without done");
 
 endmodule

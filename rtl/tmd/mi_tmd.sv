@@ -222,7 +222,7 @@ module mi_tmd
   logic [CONT_W-1:0] user_word;
 
   assign user_word = (32'(user_cont) < NUM_CONT) ?
-      slot_r[ST_READ].hv[user_cont[CONT_SEL_W-1:0]] : '0;
+      slot_r[ST_READ].body.hv[user_cont[CONT_SEL_W-1:0]] : '0;
 
   always_ff @(posedge i_clk) begin
     egress_time_update_r <= egress_time_r;

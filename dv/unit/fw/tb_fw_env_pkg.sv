@@ -211,7 +211,7 @@ package tb_fw_env_pkg;
       slot.kind = SLOT_EMPTY;
       if (s.kind == ST_FRAME) begin
         slot.kind = SLOT_FRAME;
-        slot.hv = s.frame.hv;
+        slot.body.hv[NUM_CONT-1:0] = s.frame.hv;
         slot.meta.sb.qid = s.frame.qid;
         slot.meta.sb.deq_depth = s.frame.deq_depth;
         slot.meta.sb.ig_ts = s.frame.ig_ts;
@@ -222,13 +222,13 @@ package tb_fw_env_pkg;
         slot.ctrl.collector = s.collector;
       end else if (s.kind == ST_MAINT) begin
         slot.kind = SLOT_MAINT;
-        slot.maint.op = s.op;
-        slot.maint.table_id = s.table_id;
-        slot.maint.index = MAINT_IDX_W'(s.index);
-        slot.maint.data[95:0] = s.data;
-        slot.maint.done = 1'b0;
-        slot.maint.ecc_single = 1'b0;
-        slot.maint.ecc_double = 1'b0;
+        slot.body.maint.req.op = s.op;
+        slot.body.maint.req.table_id = s.table_id;
+        slot.body.maint.req.index = MAINT_IDX_W'(s.index);
+        slot.body.maint.req.data[95:0] = s.data;
+        slot.body.maint.req.done = 1'b0;
+        slot.body.maint.req.ecc_single = 1'b0;
+        slot.body.maint.req.ecc_double = 1'b0;
       end
       return slot;
     endfunction

@@ -120,9 +120,11 @@ package mi_prs_tb_pkg;
     };
   endfunction
 
-  // Walks the spec rules over one frame slot with the given bank.
+  // Walks the spec rules over one frame slot with the given bank. The
+  // container locations come back beside the slot, as mi_prs hands them on.
   function automatic hp_slot_t ref_parse(ref tb_bank_t bank, input rx_slot_t slot,
-                                         input bit bank_id, output tb_walk_info_t info);
+                                         input bit bank_id, output tb_walk_info_t info,
+                                         output hp_side_t side);
     hp_slot_t          out;
     tb_view_t          view;
     int unsigned       state;
@@ -140,6 +142,8 @@ package mi_prs_tb_pkg;
     int unsigned       tel_offset;
 
     out           = '0;
+    side          = '0;
+    side.tag      = slot.tag;
     out.kind      = SLOT_FRAME;
     out.meta.sb   = slot.sb;
     out.meta.rx   = slot.rx;
@@ -282,12 +286,12 @@ package mi_prs_tb_pkg;
       if (map[31] && out.meta.hdr[inst].valid && addr + 4 <= WINDOW && addr + 4 <= view.end_len) begin
         for (int k = 0; k < 4; k++) begin
           if (map[3-k]) begin
-            out.hv[c][(3-k)*8+:8] = view_byte(view, addr + k);
+            out.body.hv[c][(3-k)*8+:8] = view_byte(view, addr + k);
           end
         end
-        out.loc[c].valid     = 1;
-        out.loc[c].offset    = 8'(addr);
-        out.loc[c].byte_mask = map[3:0];
+        side.loc[c].valid     = 1;
+        side.loc[c].offset    = 8'(addr);
+        side.loc[c].byte_mask = map[3:0];
       end
     end
 

@@ -24,6 +24,7 @@ module tb_prs;
   logic     rst_n;
   rx_slot_t slot_in;
   hp_slot_t slot_out;
+  hp_side_t side_out;
   rb_req_t  rb_req;
   rb_rsp_t  rb_rsp;
   logic     switch_pending;
@@ -50,6 +51,7 @@ module tb_prs;
       .i_rst_n         (rst_n),
       .i_slot          (slot_in),
       .o_slot          (slot_out),
+      .o_side          (side_out),
       .i_rb_req        (rb_req),
       .o_rb_rsp        (rb_rsp),
       .i_switch_pending(switch_pending),
@@ -72,6 +74,7 @@ module tb_prs;
       bit         check_maint;
       maint_t     maint;
       hp_slot_t   slot;
+      hp_side_t   side;
     } exp_slot_t;
 
     typedef struct {
@@ -118,23 +121,27 @@ module tb_prs;
       end
     endfunction
 
-    function void check_frame(input hp_slot_t want, input hp_slot_t got);
+    function void check_frame(input hp_slot_t want, input hp_side_t want_side, input hp_slot_t got,
+                              input hp_side_t got_side);
       string tag;
       tag = $sformatf("frame tag %0d", want.meta.tag);
+      if (got_side.tag !== want_side.tag) begin
+        fail($sformatf("%s side tag %0d", tag, got_side.tag));
+      end
       for (int c = 0; c < NUM_CONT; c++) begin
-        if (got.hv[c] !== want.hv[c] || got.loc[c] !== want.loc[c]) begin
+        if (got.body.hv[c] !== want.body.hv[c] || got_side.loc[c] !== want_side.loc[c]) begin
           fail($sformatf(
                "%s container %0d: got %08h loc %0b/%0d/%h, want %08h loc %0b/%0d/%h",
                tag,
                c,
-               got.hv[c],
-               got.loc[c].valid,
-               got.loc[c].offset,
-               got.loc[c].byte_mask,
-               want.hv[c],
-               want.loc[c].valid,
-               want.loc[c].offset,
-               want.loc[c].byte_mask
+               got.body.hv[c],
+               got_side.loc[c].valid,
+               got_side.loc[c].offset,
+               got_side.loc[c].byte_mask,
+               want.body.hv[c],
+               want_side.loc[c].valid,
+               want_side.loc[c].offset,
+               want_side.loc[c].byte_mask
                ));
         end
       end
@@ -224,12 +231,12 @@ module tb_prs;
       end else if (slot_out.kind !== want.kind) begin
         fail($sformatf("slot kind %0d, want %0d", slot_out.kind, want.kind));
       end else if (want.kind == SLOT_FRAME) begin
-        check_frame(want.slot, slot_out);
-      end else if (want.check_maint && slot_out.maint !== want.maint) begin
+        check_frame(want.slot, want.side, slot_out, side_out);
+      end else if (want.check_maint && slot_out.body.maint.req !== want.maint) begin
         fail($sformatf(
              "maintenance field changed: table %0d done %0b, want table %0d done %0b",
-             slot_out.maint.table_id,
-             slot_out.maint.done,
+             slot_out.body.maint.req.table_id,
+             slot_out.body.maint.req.done,
              want.maint.table_id,
              want.maint.done
              ));
@@ -299,9 +306,16 @@ module tb_prs;
       rst_n = 1'b1;
       model_bank_next = model_bank;
 
-      want = '{valid: 1'b1, kind: slot.kind, check_maint: 1'b1, maint: slot.maint, slot: '0};
+      want = '{
+          valid: 1'b1,
+          kind: slot.kind,
+          check_maint: 1'b1,
+          maint: slot.maint,
+          slot: '0,
+          side: '0
+      };
       if (slot.kind == SLOT_FRAME) begin
-        want.slot = ref_parse(shadow[model_bank], slot, model_bank, info);
+        want.slot = ref_parse(shadow[model_bank], slot, model_bank, info, want.side);
         count_outcome(want.slot, info, slot);
       end else if (slot.kind == SLOT_MAINT) begin
         n_maint++;
@@ -332,7 +346,7 @@ module tb_prs;
       switch_pending = 1'b0;
       for (int k = 1; k <= PRS_LAT; k++) begin
         ring[ring_index(k)] = '{valid: 1'b1, kind: SLOT_EMPTY, check_maint: 1'b0, maint: '0,
-                                slot: '0};
+                                slot: '0, side: '0};
       end
       rsp_next        = '{0, 0, '0};
       model_bank_next = 1'b0;
@@ -813,10 +827,11 @@ module tb_prs;
                      input int want_state);
       rx_slot_t      slot;
       hp_slot_t      want;
+      hp_side_t      want_side;
       tb_walk_info_t info;
       frame.finish(total);
       slot = frame_slot(frame, total, '0, 16'(n_frames));
-      want = ref_parse(shadow[model_bank], slot, model_bank, info);
+      want = ref_parse(shadow[model_bank], slot, model_bank, info, want_side);
       if ((want_trunc >= 0 && 32'(want.meta.prs.truncated) != want_trunc) ||
           (want_err >= 0 && 32'(want.meta.prs.parse_err) != want_err) ||
           (want_shim >= 0 && 32'(want.meta.prs.shim_found) != want_shim) ||

@@ -197,7 +197,7 @@ module tb_stage;
   function automatic logic [31:0] source_word(input hp_slot_t slot, input int index);
     int unsigned md[MD_WORDS];
     md_words(slot.meta, slot.ctrl, md);
-    if (index < NUM_CONT) return slot.hv[index];
+    if (index < NUM_CONT) return slot.body.hv[index];
     if (index >= 64 && index <= 80) return md[index-64];
     return '0;
   endfunction
@@ -300,35 +300,36 @@ module tb_stage;
       return;
     end
     if (due.check == CHECK_ALL_BUT_DATA) begin
-      got.maint.data  = '0;
-      want.maint.data = '0;
+      got.body.maint.req.data  = '0;
+      want.body.maint.req.data = '0;
     end
     if (due.check == CHECK_ALL_BUT_FLAGS) begin
-      got.maint.ecc_single = want.maint.ecc_single;
-      got.maint.ecc_double = want.maint.ecc_double;
+      got.body.maint.req.ecc_single = want.body.maint.req.ecc_single;
+      got.body.maint.req.ecc_double = want.body.maint.req.ecc_double;
     end
     if (got !== want) begin
       errors++;
       $display("ERROR cycle %0d: slot kind %0d differs", cycle, want.kind);
       for (int c = 0; c < NUM_CONT; c++) begin
-        if (got.hv[c] !== want.hv[c]) begin
-          $display("  container %0d: %h, expected %h", c, got.hv[c], want.hv[c]);
+        if (got.body.hv[c] !== want.body.hv[c]) begin
+          $display("  container %0d: %h, expected %h", c, got.body.hv[c], want.body.hv[c]);
         end
       end
       if (got.dirty !== want.dirty) $display("  dirty %h, expected %h", got.dirty, want.dirty);
       if (got.ctrl !== want.ctrl) $display("  ctrl %h, expected %h", got.ctrl, want.ctrl);
-      if (got.maint !== want.maint) begin
+      if (got.body.maint.req !== want.body.maint.req) begin
         $display("  maint op %0d table %0d index %0d done %b flags %b%b, expected done %b",
-                 got.maint.op, got.maint.table_id, got.maint.index, got.maint.done,
-                 got.maint.ecc_single, got.maint.ecc_double, want.maint.done);
+                 got.body.maint.req.op, got.body.maint.req.table_id, got.body.maint.req.index,
+                 got.body.maint.req.done, got.body.maint.req.ecc_single,
+                 got.body.maint.req.ecc_double, want.body.maint.req.done);
         for (int w = 0; w < MAINT_WORDS; w++) begin
-          if (got.maint.data[32*w+:32] !== want.maint.data[32*w+:32]) begin
-            $display("  word %0d: %h, expected %h", w, got.maint.data[32*w+:32],
-                     want.maint.data[32*w+:32]);
+          if (got.body.maint.req.data[32*w+:32] !== want.body.maint.req.data[32*w+:32]) begin
+            $display("  word %0d: %h, expected %h", w, got.body.maint.req.data[32*w+:32],
+                     want.body.maint.req.data[32*w+:32]);
           end
         end
       end
-      if (got.meta !== want.meta || got.loc !== want.loc) $display("  meta or locations changed");
+      if (got.meta !== want.meta) $display("  meta changed");
     end else if (want.kind == SLOT_MAINT) begin
       maint_checked++;
     end
@@ -351,11 +352,12 @@ module tb_stage;
     slot.kind = SLOT_FRAME;
     flow      = int'(rng.below(FLOWS));
     for (int k = 0; k < 4; k++) begin
-      slot.hv[k] = flow_word[flow][k];
+      slot.body.hv[k] = flow_word[flow][k];
     end
-    slot.hv[SAL_SRC_CONT] = rng.chance(90) ? 32'(hot_index[rng.below(HOT_INDEXES)]) : slot.hv[4];
+    slot.body.hv[SAL_SRC_CONT] = rng.chance(90) ? 32'(hot_index[rng.below(HOT_INDEXES)]) :
+        slot.body.hv[4];
     for (int c = 5; c < NUM_CONT; c++) begin
-      if (rng.chance(30)) slot.hv[c] = 32'(rng.below(8));
+      if (rng.chance(30)) slot.body.hv[c] = 32'(rng.below(8));
     end
     slot.meta.rx            = '0;
     slot.meta.prs.truncated = 1'b0;
@@ -376,16 +378,16 @@ module tb_stage;
                                           input int stage, input int index,
                                           input logic [MAINT_DATA_W-1:0] data);
     hp_slot_t slot;
-    slot                  = hp_slot_t'(rng.bits($bits(hp_slot_t)));
-    slot.kind             = SLOT_MAINT;
-    slot.maint.op         = op;
-    slot.maint.table_id   = table_id;
-    slot.maint.stage      = 3'(stage);
-    slot.maint.index      = MAINT_IDX_W'(index);
-    slot.maint.data       = data;
-    slot.maint.done       = 1'b0;
-    slot.maint.ecc_single = 1'b0;
-    slot.maint.ecc_double = 1'b0;
+    slot                           = hp_slot_t'(rng.bits($bits(hp_slot_t)));
+    slot.kind                      = SLOT_MAINT;
+    slot.body.maint.req.op         = op;
+    slot.body.maint.req.table_id   = table_id;
+    slot.body.maint.req.stage      = 3'(stage);
+    slot.body.maint.req.index      = MAINT_IDX_W'(index);
+    slot.body.maint.req.data       = data;
+    slot.body.maint.req.done       = 1'b0;
+    slot.body.maint.req.ecc_single = 1'b0;
+    slot.body.maint.req.ecc_double = 1'b0;
     return slot;
   endfunction
 
@@ -435,14 +437,14 @@ module tb_stage;
       if (stage_enable && !skip) begin
         active_frames++;
         for (int c = 0; c < 64; c++) begin
-          cont[c] = (c < NUM_CONT) ? slot.hv[c] : 0;
+          cont[c] = (c < NUM_CONT) ? slot.body.hv[c] : 0;
         end
         md_words(slot.meta, slot.ctrl, md);
         tb_stage_counts(STAGE, count_before[0], count_before[1], count_before[2], count_before[3]);
         tb_stage_run(STAGE, cont, md, dirty_lo, dirty_hi, ctrl_word);
         tb_stage_counts(STAGE, count_after[0], count_after[1], count_after[2], count_after[3]);
         for (int c = 0; c < NUM_CONT; c++) begin
-          want.slot.hv[c] = cont[c];
+          want.slot.body.hv[c] = cont[c];
         end
         want.slot.dirty = slot.dirty | NUM_CONT'({dirty_hi, dirty_lo});
         want.slot.ctrl  = ctrl_t'(ctrl_word[CTRL_W-1:0]);
@@ -451,33 +453,33 @@ module tb_stage;
           lookups_hit[k] += int'(want.pulses[3-k]);
         end
       end
-    end else if (32'(slot.maint.stage) == STAGE &&
-                 slot.maint.table_id inside {TBL_EM, TBL_TCM, TBL_TCM_RES, TBL_ACT, TBL_SAL}) begin
-      want.slot.maint.done = 1'b1;
+    end else if (32'(slot.body.maint.req.stage) == STAGE &&
+                 slot.body.maint.req.table_id inside {TBL_EM, TBL_TCM, TBL_TCM_RES, TBL_ACT, TBL_SAL}) begin
+      want.slot.body.maint.req.done = 1'b1;
       // single flips are injected into these two, so their flags are free
-      if (slot.maint.table_id inside {TBL_ACT, TBL_SAL} && slot.maint.op != MOP_WRITE) begin
+      if (slot.body.maint.req.table_id inside {TBL_ACT, TBL_SAL} && slot.body.maint.req.op != MOP_WRITE) begin
         want.check = CHECK_ALL_BUT_FLAGS;
       end
       // a write or a scrub leaves a clean word once it has landed
-      if (slot.maint.table_id == TBL_ACT && slot.maint.op != MOP_READ) begin
-        act_flipped[slot.maint.index[ACT_IDX_W-1:0]] = 1'b0;
-        act_touched[slot.maint.index[ACT_IDX_W-1:0]] = cycle;
+      if (slot.body.maint.req.table_id == TBL_ACT && slot.body.maint.req.op != MOP_READ) begin
+        act_flipped[slot.body.maint.req.index[ACT_IDX_W-1:0]] = 1'b0;
+        act_touched[slot.body.maint.req.index[ACT_IDX_W-1:0]] = cycle;
       end
       for (int h = 0; h < HOT_INDEXES; h++) begin
-        if (slot.maint.table_id == TBL_SAL && slot.maint.op != MOP_READ &&
-            slot.maint.index[SAL_IDX_W-1:0] == hot_index[h]) begin
+        if (slot.body.maint.req.table_id == TBL_SAL && slot.body.maint.req.op != MOP_READ &&
+            slot.body.maint.req.index[SAL_IDX_W-1:0] == hot_index[h]) begin
           sal_flipped[h] = 1'b0;
           sal_touched[h] = cycle;
         end
       end
-      if (slot.maint.op == MOP_SCRUB) begin
-        if (slot.maint.table_id inside {TBL_EM, TBL_TCM_RES}) begin
+      if (slot.body.maint.req.op == MOP_SCRUB) begin
+        if (slot.body.maint.req.table_id inside {TBL_EM, TBL_TCM_RES}) begin
           want.check = CHECK_ALL_BUT_DATA;
         end
       end else begin
-        want.slot.maint.data = model_table(slot.maint);
-        if (slot.maint.op == MOP_WRITE) begin
-          want.slot.maint.data = slot.maint.data;
+        want.slot.body.maint.req.data = model_table(slot.body.maint.req);
+        if (slot.body.maint.req.op == MOP_WRITE) begin
+          want.slot.body.maint.req.data = slot.body.maint.req.data;
         end
       end
     end
@@ -784,7 +786,7 @@ module tb_stage;
     u_dut.u_act.u_ram.g_flop.mem[act_dead][first] ^= 1'b1;
     u_dut.u_act.u_ram.g_flop.mem[act_dead][second] ^= 1'b1;
     slot = maint_slot(MOP_WRITE, TBL_ACT, STAGE, act_dead, '0);
-    void'(model_table(slot.maint));
+    void'(model_table(slot.body.maint.req));
   endtask
 
   // ===========================================================================

@@ -283,7 +283,7 @@ package mi_tmd_tb_pkg;
       if (bitmap[8]) words.push_back(32'(util_word));
       if (bitmap[7]) words.push_back({11'h0, slot.meta.sb.enq_depth});
       if (bitmap[6]) begin
-        words.push_back((cfg_eff.user_cont < NUM_CONT) ? slot.hv[cfg_eff.user_cont] : 32'h0);
+        words.push_back((cfg_eff.user_cont < NUM_CONT) ? slot.body.hv[cfg_eff.user_cont] : 32'h0);
       end
       for (int i = 0; i < words.size(); i++) begin
         tel.md[i] = words[i];
