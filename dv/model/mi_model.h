@@ -70,6 +70,11 @@ void mi_model_rx_discard(int beats);
 /* One full scrub walk of the flow records ending at time now_ns */
 void mi_model_fw_age(uint64_t now_ns);
 
+/* Copies of the whole model state, so a caller can try several orders of
+ * events and keep one. Slots 0 and 1. */
+void mi_model_save(int slot);
+void mi_model_restore(int slot);
+
 /* o_irq as the registers give it */
 int mi_model_irq(void);
 

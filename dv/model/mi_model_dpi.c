@@ -41,6 +41,16 @@ int mi_dpi_reg_read(unsigned int addr, unsigned int *data)
   return resp;
 }
 
+void mi_dpi_save(int slot)
+{
+  mi_model_save(slot);
+}
+
+void mi_dpi_restore(int slot)
+{
+  mi_model_restore(slot);
+}
+
 void mi_dpi_util_interval(unsigned int count0, unsigned int count1, unsigned int count2,
                           unsigned int count3, unsigned int count4, unsigned int count5,
                           unsigned int count6, unsigned int count7)

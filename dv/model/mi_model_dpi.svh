@@ -13,6 +13,8 @@ import "DPI-C" function int mi_dpi_reg_read(
   input  int unsigned addr,
   output int unsigned data
 );
+import "DPI-C" function void mi_dpi_save(input int slot);
+import "DPI-C" function void mi_dpi_restore(input int slot);
 import "DPI-C" function void mi_dpi_util_interval(
   input int unsigned count0,
   input int unsigned count1,

@@ -7,6 +7,7 @@
 #include "mi_model_int.h"
 
 static mi_model_t model_state;
+static mi_model_t saved_state[2];
 mi_model_t       *mi_model = &model_state;
 
 #define RESP_OKAY   0
@@ -39,6 +40,24 @@ void mi_model_regs_reset(void)
 void mi_model_reset(void)
 {
   mi_model_regs_reset();
+}
+
+void mi_model_save(int slot)
+{
+  if (slot < 0 || slot > 1) {
+    mi_model_error("save slot out of range");
+    return;
+  }
+  memcpy(&saved_state[slot], mi_model, sizeof(*mi_model));
+}
+
+void mi_model_restore(int slot)
+{
+  if (slot < 0 || slot > 1) {
+    mi_model_error("restore slot out of range");
+    return;
+  }
+  memcpy(mi_model, &saved_state[slot], sizeof(*mi_model));
 }
 
 void mi_model_count(int counter)

@@ -204,6 +204,82 @@ static void test_checksum(void)
   check("skip bytes", (uint64_t)memcmp(in, out, 40), 0);
 }
 
+/* A checksum field written by a container, with nothing else changed in its
+ * span, leaves in the form written (UDP 0x0000 goes out as 0xFFFF) */
+static uint16_t form_after(int hclass, int inner, int field_off, uint16_t input,
+                           uint16_t written)
+{
+  static mi_edit_t edit;
+  uint8_t          in[128];
+  uint8_t          out[192];
+  int              l4  = inner ? 20 + 8 + 8 + 14 + 20 : 20;
+  int              len = 120;
+  int              c   = 0;
+
+  memset(in, 0, sizeof(in));
+  memset(&edit, 0, sizeof(edit));
+  in[0] = 0x45;
+  in[9] = inner ? 17 : (uint8_t)(hclass == MI_CLASS_UDP ? 17 : 6);
+  edit.hdr[0].valid  = 1;
+  edit.hdr[0].hclass = MI_CLASS_IPV4;
+  edit.hdr[0].offset = 0;
+  if (inner) {
+    /* outer UDP with checksum zero, VXLAN, inner Ethernet and IPv4 */
+    edit.hdr[1].valid  = 1;
+    edit.hdr[1].hclass = MI_CLASS_UDP;
+    edit.hdr[1].offset = 20;
+    in[36 + 14] = 0x45;
+    in[36 + 14 + 9] = 6;
+    edit.hdr[2].valid  = 1;
+    edit.hdr[2].hclass = MI_CLASS_IPV4;
+    edit.hdr[2].offset = 36 + 14;
+  }
+  edit.hdr[3].valid  = 1;
+  edit.hdr[3].hclass = hclass;
+  edit.hdr[3].offset = l4;
+  if (hclass == MI_CLASS_TCP) {
+    in[l4 + 12] = 0x50;
+  }
+  for (c = 0; c < len; c += 7) {
+    if (c > l4 + 20) {
+      in[c] = (uint8_t)(c * 13);
+    }
+  }
+  mi_put_be16(&in[field_off], input);
+  edit.cont[0].valid     = 1;
+  edit.cont[0].offset    = field_off;
+  edit.cont[0].byte_mask = 0xC;
+  edit.cont[0].value     = (uint32_t)written << 16;
+  edit.cont[0].dirty     = 1;
+  if (mi_model_edit(in, len, &edit, out) != len) {
+    check("checksum form length", 0, 1);
+  }
+  if (inner) {
+    check("checksum form outer UDP zero kept", mi_be16(&out[26]), 0x0000);
+  }
+  return mi_be16(&out[field_off]);
+}
+
+static void test_checksum_form(void)
+{
+  check("TCP written 0xFFFF", form_after(MI_CLASS_TCP, 0, 36, 0x1234, 0xFFFF), 0xFFFF);
+  check("TCP written 0x0000", form_after(MI_CLASS_TCP, 0, 36, 0x1234, 0x0000), 0x0000);
+  check("TCP 0xFFFF over 0x0000", form_after(MI_CLASS_TCP, 0, 36, 0x0000, 0xFFFF), 0xFFFF);
+  check("TCP 0x0000 over 0xFFFF", form_after(MI_CLASS_TCP, 0, 36, 0xFFFF, 0x0000), 0x0000);
+  check("IPv4 written 0x0000", form_after(MI_CLASS_TCP, 0, 10, 0xABCD, 0x0000), 0x0000);
+  check("IPv4 written 0xFFFF", form_after(MI_CLASS_TCP, 0, 10, 0xABCD, 0xFFFF), 0xFFFF);
+  check("UDP written 0x0000", form_after(MI_CLASS_UDP, 0, 26, 0x1111, 0x0000), 0xFFFF);
+  check("UDP written 0xFFFF", form_after(MI_CLASS_UDP, 0, 26, 0x1111, 0xFFFF), 0xFFFF);
+  check("inner TCP written 0xFFFF",
+        form_after(MI_CLASS_TCP, 1, 70 + 16, 0x2222, 0xFFFF), 0xFFFF);
+  check("inner TCP written 0x0000",
+        form_after(MI_CLASS_TCP, 1, 70 + 16, 0x2222, 0x0000), 0x0000);
+  check("inner IPv4 written 0x0000",
+        form_after(MI_CLASS_TCP, 1, 50 + 10, 0x3333, 0x0000), 0x0000);
+  check("inner IPv4 written 0xFFFF",
+        form_after(MI_CLASS_TCP, 1, 50 + 10, 0x3333, 0xFFFF), 0xFFFF);
+}
+
 static void test_crc(void)
 {
   static const uint32_t key[4] = {0x76543210u, 0xFEDCBA98u, 0x89ABCDEFu, 0x01234567u};
@@ -844,6 +920,7 @@ int main(void)
   bus = mi_drv_model_bus();
 
   test_checksum();
+  test_checksum_form();
   test_crc();
   test_registers();
   test_receive();
