@@ -4,7 +4,10 @@
 # =============================================================================
 """Dissects every frame of a capture with tshark, checksum validation on, and
 fails on a malformed frame, a bad IPv4, UDP or TCP checksum, or any expert
-error. Frames listed in the skip file (frame numbers from 1) are not checked."""
+error. Frames listed in the skip file (frame numbers from 1) are not checked.
+Frames listed in the expect file ("N tcp", for example) must be flagged with a
+bad checksum of that protocol and nothing else: tshark takes a TCP checksum of
+0xFFFF for wrong where the sum gives 0x0000, though both forms are zero."""
 
 import argparse
 import shutil
@@ -51,6 +54,7 @@ def main():
     args.add_argument("pcap")
     args.add_argument("--skip", help="file of frame numbers to leave out")
     args.add_argument("--count", type=int, required=True, help="frames the capture must hold")
+    args.add_argument("--expect-bad", help="file of frame numbers and the checksum tshark flags")
     args.add_argument("--data-port", type=int, action="append", default=[],
                       help="UDP or TCP port whose payload is dissected as data")
     options = args.parse_args()
@@ -70,6 +74,13 @@ def main():
     if options.skip:
         with open(options.skip, encoding="ascii") as skip:
             skipped = {int(line) for line in skip if line.strip()}
+    expect_bad = {}
+    if options.expect_bad:
+        with open(options.expect_bad, encoding="ascii") as expect:
+            for line in expect:
+                if line.strip():
+                    number, protocol = line.split()
+                    expect_bad[int(number)] = "bad %s checksum" % protocol
 
     command = [tshark, "-n", "-r", options.pcap,
                "-o", "ip.check_checksum:TRUE",
@@ -110,6 +121,10 @@ def main():
         severities = [int(value, 0) for value in record["_ws.expert.severity"].split("|") if value]
         if any(value >= SEVERITY_ERROR for value in severities):
             problems.append("expert error: " + record["_ws.expert.message"])
+        if expected in expect_bad:
+            if problems == [expect_bad[expected]]:
+                continue
+            problems.append("expected only: " + expect_bad[expected])
         if problems:
             failures += 1
             print("FAIL check_pcap: frame %d (%s): %s" % (expected, record["frame.protocols"],

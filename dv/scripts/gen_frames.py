@@ -429,12 +429,129 @@ def axil(f):
     f.add(f.udp(100, tel=f.tel(0xF000)))
 
 
+RACE_DESTINATION = "10.9.0.1"
+TUNNEL_SOURCE_PORT = 50000
+
+
+def race(f):
+    """One-beat frames of one flow and one exact-match key, each with its
+    number in the first payload word so a report names its frame."""
+    report_templates(f)
+    f.settings.update(report_bitmap=0xC400)
+    for index in range(64):
+        packet = (f.ether() / IP(src="10.0.0.1", dst=RACE_DESTINATION, ttl=64) /
+                  UDP(sport=SOURCE_PORT, dport=OTHER_PORT) /
+                  Raw(struct.pack("!I", index) + f.random_bytes(12)))
+        f.add(Frames.fill(packet, f.rng.choice((80, 100, 128)), f.rng), qid=index % 4)
+
+
+# Checksum form cases, by the last byte of the outer IPv4 source address:
+# (header whose checksum a program writes, form written, outer UDP checksum)
+CSUM_CASES = {1: ("tcp", 0x0000), 2: ("tcp", 0xFFFF), 3: ("udp", 0x0000), 4: ("udp", 0xFFFF),
+              5: ("inner_tcp", 0x0000), 6: ("inner_tcp", 0xFFFF),
+              7: ("inner_ipv4", 0x0000), 8: ("inner_ipv4", 0xFFFF),
+              9: ("ipv4", 0x0000), 10: ("ipv4", 0xFFFF),
+              11: ("inner_tcp_outer_sum", 0x0000), 12: ("inner_tcp_outer_sum", 0xFFFF)}
+
+
+def put16(raw, offset, value):
+    raw[offset:offset + 2] = struct.pack("!H", value & 0xFFFF)
+
+
+def l4_sum(raw, ip_off, l4_off, protocol):
+    """Ones' sum of the IPv4 pseudo-header and the L4 bytes up to the end."""
+    segment = bytes(raw[l4_off:])
+    pseudo = bytes(raw[ip_off + 12:ip_off + 20]) + struct.pack("!xBH", protocol, len(segment))
+    return ones_sum(pseudo + segment)
+
+
+def set_l4_checksum(raw, ip_off, l4_off, field, protocol):
+    put16(raw, field, 0)
+    value = (~l4_sum(raw, ip_off, l4_off, protocol)) & 0xFFFF
+    if protocol == 17 and value == 0:
+        value = 0xFFFF
+    put16(raw, field, value)
+
+
+def zero_l4_sum(raw, ip_off, l4_off, field, adjust, protocol):
+    """Sets a payload word so that the correct checksum is zero, which makes
+    0x0000 and 0xFFFF both valid in the checksum field."""
+    put16(raw, field, 0)
+    put16(raw, adjust, 0)
+    put16(raw, adjust, ~l4_sum(raw, ip_off, l4_off, protocol))
+
+
+def zero_ipv4_sum(raw, ip_off):
+    put16(raw, ip_off + 10, 0)
+    put16(raw, ip_off + 4, 0)
+    put16(raw, ip_off + 4, ~ones_sum(bytes(raw[ip_off:ip_off + 20])))
+
+
+def csum_form_frame(f, case):
+    kind, written = CSUM_CASES[case]
+    inner = kind.startswith("inner")
+    length = f.rng.choice((128, 180, 240) if inner else (80, 100, 128, 200))
+    outer_ip = IP(src="10.0.0.%d" % case, dst="10.1.0.%d" % f.rng.randrange(1, 255), ttl=64)
+    inner_tcp = TCP(sport=SOURCE_PORT, dport=OTHER_PORT, flags="PA", seq=f.rng.getrandbits(32),
+                    ack=f.rng.getrandbits(32), urgptr=0)
+    if inner:
+        # A source port outside PORTS_AS_DATA of check_pcap.py, so that tshark
+        # dissects the inner headers and checks their checksums
+        packet = (f.ether() / outer_ip / UDP(sport=TUNNEL_SOURCE_PORT, dport=VXLAN_PORT, chksum=0) /
+                  VXLAN(vni=42) / f.ether(inner=True) /
+                  IP(src="10.2.0.1", dst="10.2.0.2", ttl=32) / inner_tcp)
+    elif kind == "udp":
+        packet = f.ether() / outer_ip / UDP(sport=SOURCE_PORT, dport=OTHER_PORT)
+    else:
+        packet = f.ether() / outer_ip / inner_tcp
+    packet = Frames.fill(packet / Raw(bytes(4)), length, f.rng)
+    raw = bytearray(bytes(packet))
+
+    # Offsets in the frame
+    ip_off = 14
+    l4_off = 34
+    inner_ip = 14 + 20 + 8 + 8 + 14
+    inner_l4 = inner_ip + 20
+    # The input field holds the other form, or a wrong value for UDP
+    other = 0xFFFF if written == 0 else 0x0000
+    if kind == "tcp":
+        zero_l4_sum(raw, ip_off, l4_off, l4_off + 16, l4_off + 20, 6)
+        put16(raw, l4_off + 16, other)
+    elif kind == "udp":
+        zero_l4_sum(raw, ip_off, l4_off, l4_off + 6, l4_off + 8, 17)
+        put16(raw, l4_off + 6, 0x1234)
+    elif kind == "ipv4":
+        zero_ipv4_sum(raw, ip_off)
+        put16(raw, ip_off + 10, other)
+    elif kind == "inner_ipv4":
+        zero_ipv4_sum(raw, inner_ip)
+        put16(raw, inner_ip + 10, other)
+    else:
+        zero_l4_sum(raw, inner_ip, inner_l4, inner_l4 + 16, inner_l4 + 20, 6)
+        put16(raw, inner_l4 + 16, other)
+    if kind == "inner_tcp_outer_sum":
+        set_l4_checksum(raw, ip_off, l4_off, l4_off + 6, 17)
+    return Ether(bytes(raw))
+
+
+def csum_form(f):
+    for _ in range(4):
+        for case in sorted(CSUM_CASES):
+            kind, written = CSUM_CASES[case]
+            # tshark flags a TCP checksum of 0xFFFF where it computes 0x0000
+            meta = {"tshark_bad_tcp": 1} if kind != "udp" and "ipv4" not in kind and \
+                written == 0xFFFF else {}
+            f.add(csum_form_frame(f, case), **meta)
+
+
 TESTS = {"smoke": smoke, "sweep": sweep, "jumbo": jumbo, "latency": latency,
          "backpressure": backpressure, "rx_errors": rx_errors, "bitmap": bitmap, "hops": hops,
          "time_wrap": time_wrap, "mtu": mtu, "parser": parser, "udp_zero": udp_zero,
          "insert_128_129": insert_128_129, "reset_mid": reset_mid, "axil": axil,
          "util_qavg": util_qavg, "stages": stages, "reports": reports,
-         "reset_mid_report": reset_mid_report, "report_rate": report_rate}
+         "reset_mid_report": reset_mid_report, "report_rate": report_rate,
+         "race": race,
+         "csum_form": csum_form}
 
 
 def main():

@@ -19,17 +19,20 @@ class tb_axil_req;
   bit     [31:0] model_data;
   longint        issue_cycle;
   longint        done_cycle;
+  bit     [31:0] tbl_index;
+  bit     [31:0] tbl_wdata    [17];
+  longint        finish_cycle;
 endclass
 
 class tb_axil;
 
   // Requests not yet started, started, and on each channel
-  tb_axil_req        write_queue   [$];
-  tb_axil_req        read_queue    [$];
-  tb_axil_req        write_flight  [$];
-  tb_axil_req        read_flight   [$];
-  tb_axil_req        aw_queue      [$];
-  tb_axil_req        w_queue       [$];
+  tb_axil_req        write_queue    [ $];
+  tb_axil_req        read_queue     [ $];
+  tb_axil_req        write_flight   [ $];
+  tb_axil_req        read_flight    [ $];
+  tb_axil_req        aw_queue       [ $];
+  tb_axil_req        w_queue        [ $];
   tb_axil_req        aw_current;
   tb_axil_req        w_current;
   tb_axil_req        ar_current;
@@ -64,8 +67,15 @@ class tb_axil;
   bit         [ 1:0] prev_rresp;
 
   // Completed writes, for the register mirrors of the environment
-  tb_axil_req        completed     [$];
+  tb_axil_req        completed      [ $];
   longint            last_progress;
+
+  // Table commands and bank switches held back from the model, with the
+  // indirect registers they were written with
+  bit                defer_commands;
+  tb_axil_req        deferred       [ $];
+  bit         [31:0] tbl_index;
+  bit         [31:0] tbl_wdata      [17];
 
   function new();
     ready_pct   = 100;
@@ -242,7 +252,22 @@ class tb_axil;
     req.resp       = bresp;
     req.done       = 1'b1;
     req.done_cycle = c;
-    req.model_resp = 2'(mi_dpi_reg_write(32'(req.addr), req.data, 32'(req.strb)));
+    if (req.addr == REG_TBL_INDEX) begin
+      tbl_index = req.data;
+    end
+    if (req.addr >= REG_TBL_WDATA && req.addr < REG_TBL_WDATA + 16'd68) begin
+      tbl_wdata[(req.addr-REG_TBL_WDATA)/4] = req.data;
+    end
+    if (defer_commands && (req.addr == REG_TBL_CMD || req.addr == REG_BANK_SWITCH)) begin
+      req.model_resp = RESP_OKAY;
+      req.tbl_index  = tbl_index;
+      req.tbl_wdata  = tbl_wdata;
+      if (bresp == RESP_OKAY) begin
+        deferred.push_back(req);
+      end
+    end else begin
+      req.model_resp = 2'(mi_dpi_reg_write(32'(req.addr), req.data, 32'(req.strb)));
+    end
     if (req.check && req.resp != req.model_resp) begin
       tb_error($sformatf(
                "axil: write 0x%04h = 0x%08h strb %h: resp %0d, model %0d",

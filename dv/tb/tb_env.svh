@@ -33,6 +33,10 @@ class tb_env;
   int unsigned     frames_checked;
   int unsigned     reports_checked;
   int unsigned     frames_lost;
+
+  // Frames held back from the model until a test places its table writes
+  bit              hold_frames;
+  tb_frame         held                   [$];
   int unsigned     outputs_cut;
   bit              report_exact;
 
@@ -59,6 +63,7 @@ class tb_env;
   int unsigned     pcap_frames;
   int unsigned     pcap_reports;
   int              skip_file;
+  int              bad_file;
   bit              capture_open;
 
   function new();
@@ -259,6 +264,10 @@ class tb_env;
   function void model_frames();
     while (to_model.size() > 0 && to_model[0].complete) begin
       tb_frame frame = to_model.pop_front();
+      if (hold_frames) begin
+        held.push_back(frame);
+        continue;
+      end
       while (intervals_sent < frame.util_epoch) begin
         int unsigned counts[LOCAL_PORTS];
         counts = interval_counts[0];
@@ -345,8 +354,12 @@ class tb_env;
       out_frames++;
 
       capture(PCAP_FRAMES, out.bytes, out.last_cycle, frame.excluded || out.err || frame.exp_err);
+      if (capture_open && frame.tshark_bad != "") begin
+        $fdisplay(bad_file, "%0d %s", pcap_frames, frame.tshark_bad);
+      end
     end
-    if (mac.done.size() > 0 && to_sample.size() == 0 && to_model.size() == 0) begin
+    if (mac.done.size() > 0 && to_sample.size() == 0 && to_model.size() == 0 && !hold_frames &&
+        held.size() == 0) begin
       tb_error($sformatf("mac: frame of %0d bytes with no frame expected", mac.done[0].bytes.size()
                ));
       void'(mac.done.pop_front());
@@ -377,7 +390,8 @@ class tb_env;
         capture(PCAP_REPORTS, out.bytes, out.last_cycle, 1'b0);
       end
     end
-    if (report_exact && col.done.size() > 0 && to_sample.size() == 0 && to_model.size() == 0) begin
+    if (report_exact && col.done.size() > 0 && to_sample.size() == 0 && to_model.size() == 0 &&
+        !hold_frames && held.size() == 0) begin
       tb_error($sformatf(
                "collector: report of %0d bytes with no report expected", col.done[0].bytes.size()));
       void'(col.done.pop_front());
@@ -413,8 +427,9 @@ class tb_env;
       return;
     end
     skip_file = $fopen({base, "_out.skip"}, "w");
-    if (skip_file == 0) begin
-      tb_error($sformatf("cannot write %s_out.skip", base));
+    bad_file  = $fopen({base, "_out.bad"}, "w");
+    if (skip_file == 0 || bad_file == 0) begin
+      tb_error($sformatf("cannot write %s_out.skip or %s_out.bad", base, base));
       return;
     end
     capture_open = 1'b1;
@@ -448,6 +463,7 @@ class tb_env;
       tb_error("capture close failed");
     end
     $fclose(skip_file);
+    $fclose(bad_file);
     capture_open = 1'b0;
   endfunction
 

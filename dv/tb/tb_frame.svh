@@ -15,6 +15,7 @@ class tb_frame;
   bit                              stray;
   longint                          not_before;
   bit                              excluded;
+  string                           tshark_bad;
 
   // Sideband
   bit              [         15:0] ig_port;

@@ -133,6 +133,14 @@ package tb_pkg;
     input int stage,
     input int index
   );
+  import "DPI-C" function int tb_prog_em_row(
+    input int          bank,
+    input int unsigned key [4]
+  );
+  import "DPI-C" function int unsigned tb_prog_flow_hash(
+    input int unsigned words[4],
+    input int          count
+  );
 
   // ==========================================================================
   // Constants

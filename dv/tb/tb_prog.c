@@ -4,6 +4,7 @@
 #include <stdint.h>
 
 #include "mi_driver.h"
+#include "mi_model_int.h"
 
 /* Imported by the testbench over DPI-C */
 #ifdef __cplusplus
@@ -136,6 +137,19 @@ void tb_prog_table_write(int table, int stage, int index, const unsigned int *wo
 
 void tb_prog_table_read(int table, int stage, int index) {
   mi_drv_table_read(&record_bus, table, stage, (uint32_t)index);
+}
+
+/* ========================================================================= */
+/* Hashes for placing entries by hand                                        */
+/* ========================================================================= */
+
+int tb_prog_em_row(int bank, const unsigned int *key) {
+  return (int)(mi_crc32_key(bank ? MI_EM_POLY1 : MI_EM_POLY0, (const uint32_t *)key) &
+               (MI_EM_ROWS - 1u));
+}
+
+unsigned int tb_prog_flow_hash(const unsigned int *words, int count) {
+  return mi_crc32_words(MI_EM_POLY0, (const uint32_t *)words, count);
 }
 
 #ifdef __cplusplus

@@ -60,6 +60,11 @@ class tb_test;
       "reports":          test_reports();
       "reset_mid_report": test_reset_mid_report();
       "report_rate":      test_report_rate();
+      "race_cuckoo":      test_race_cuckoo();
+      "race_tables":      test_race_tables();
+      "race_flow":        test_race_flow();
+      "race_bank":        test_race_bank();
+      "csum_form":        test_csum_form();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -257,6 +262,7 @@ class tb_test;
     if (value >= 0) frame.ig_ts = 48'(env.time_next + 64'(value));
     frame.sb_err   = tb_meta(index, "sb_err", 0) != 0;
     frame.excluded = tb_meta(index, "exclude", 0) != 0;
+    if (tb_meta(index, "tshark_bad_tcp", 0) != 0) frame.tshark_bad = "tcp";
 
     // Beats and their defects
     frame.make_beats();
@@ -371,8 +377,9 @@ class tb_test;
     string command;
     int    status;
     command = $sformatf(
-        "python3 %s/check_pcap.py %s_out.pcap --skip %s_out.skip --count %0d",
+        "python3 %s/check_pcap.py %s_out.pcap --skip %s_out.skip --expect-bad %s_out.bad --count %0d",
         scripts,
+        base,
         base,
         base,
         env.pcap_frames
@@ -390,6 +397,8 @@ class tb_test;
       tb_error($sformatf("dissector check of the reports failed (%0d)", status));
     end
   endtask
+
+  `include "tb_test_race.svh"
 
   // ==========================================================================
   // Tests
