@@ -42,7 +42,9 @@ No.   Failing case                                Severity  Fix                 
       option length 2 get wrong lengths, and                shifted and scaled field. Twelve parse       top-level test ``parser``
       a deep stack needs more than ten steps                steps, stage budget 8 cycles.
 6     2,500 random keys do not fit two banks of   High      Each bank has 512 rows of five ways, so      Unit tests ``em_cuckoo``,
-      one-entry buckets                                     4,096 entries sit at 80% load.               ``em_race``
+      one-entry buckets                                     4,096 entries sit at 80% load.               ``em_race``, top-level test
+                                                                                                         ``race_cuckoo`` (moves in all
+                                                                                                         six stages racing lookups)
 7     A reset of the block alone in mid-frame     High      Start-of-frame bits on all streams. mi_rx    Top-level tests ``reset_mid``
       makes the rest of the frame look like a               discards beats until a start-of-frame        and ``reset_mid_report``, unit
       new frame with stale sideband                         beat. Partners drop a cut frame.             test ``rx_reset``
@@ -71,8 +73,8 @@ table.
 No.   Failing case                                Severity  Fix                                         Covered by
 ====  ==========================================  ========  ==========================================  ==============================
 13    A container map or parse graph change       High      Two parse banks switched by a maintenance    Unit test ``prs_random_prog``
-      under traffic makes a waiting frame                   slot. Each frame carries the container       (bank switches under traffic)
-      write a dirty container back through the              locations it was parsed with to the
+      under traffic makes a waiting frame                   slot. Each frame carries the container       (bank switches under traffic),
+      write a dirty container back through the              locations it was parsed with to the          top-level test ``race_bank``
       new map, or be parsed with a half-written             deparser. Writes to the active bank, or
       entry                                                 during a switch, are refused.
 14    Whether a late-errored frame is reported    Medium    A report is never cancelled for an error     Top-level test ``rx_errors``

@@ -102,7 +102,8 @@ Each line gives an open item and its reason.
 | make synth and make pnr | Not written or run. Timing at 360 MHz is unverified beyond rough per-unit checks outside the project flow. |
 | Coverage | No coverage target yet. The 90% line and branch target is unmeasured. |
 | Inserter proof | Bounded at depth 16 with 8-byte beats. The stateful ALU forwarding proof is unbounded (k-induction). |
-| Error injection at the top level | SECDED errors, scrubbing and cuckoo moves racing lookups are tested in unit testbenches only. The reference model has no ECC. |
+| Error injection at the top level | SECDED errors and scrubbing are tested in unit testbenches only. The reference model has no ECC. |
+| Refusals while a command is pending | The reference model completes table commands and bank switches at once, so the SLVERR refusals while TBL_STATUS.busy or STATUS.switch_pending is high are not checked at the top level. The race tests read both with checks off. |
 | Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em, mi_sal, mi_fw and mi_rpt check against references written by the same engineer as the unit. Only the top-level tests and the deparser and stage tests use the C reference model. |
 | Long scrub slots | A three-cycle scrub slot holds the input ready low for two cycles. |
 | Output ready fan-out | ``i_m_tready`` reaches about 20,000 flop enables in mi_dep with no skid buffer, a timing risk. |
