@@ -18,6 +18,7 @@ extern "C" {
 #define TB_MAX_FRAMES   65536
 #define TB_MAX_FILES    4
 #define TB_MAX_KEYS     64
+#define TB_GLOBAL_KEYS  512
 #define TB_KEY_CHARS    32
 #define PCAP_MAGIC_US   0xA1B2C3D4u
 #define PCAP_MAGIC_NS   0xA1B23C4Du
@@ -31,9 +32,15 @@ typedef struct {
   long long value[TB_MAX_KEYS];
 } tb_in_frame_t;
 
+typedef struct {
+  int       keys;
+  char      key[TB_GLOBAL_KEYS][TB_KEY_CHARS];
+  long long value[TB_GLOBAL_KEYS];
+} tb_global_t;
+
 static tb_in_frame_t in_frames[TB_MAX_FRAMES];
 static int           in_count;
-static tb_in_frame_t in_global;
+static tb_global_t   in_global;
 
 static uint32_t get32(const uint8_t *p, int swap) {
   uint32_t v = (uint32_t)p[0] | ((uint32_t)p[1] << 8) | ((uint32_t)p[2] << 16) |
@@ -53,43 +60,74 @@ static void free_frames(void) {
   in_count = 0;
 }
 
-static void add_key(tb_in_frame_t *frame, const char *key, long long value) {
-  for (int k = 0; k < frame->keys; k++) {
-    if (strcmp(frame->key[k], key) == 0) {
-      frame->value[k] = value;
-      return;
+/* Returns -1 when the table is full or the key too long, so no setting is
+ * lost without notice */
+static int add_key(int *keys, char (*key)[TB_KEY_CHARS], long long *value, int capacity,
+                   const char *name, long long number) {
+  for (int k = 0; k < *keys; k++) {
+    if (strcmp(key[k], name) == 0) {
+      value[k] = number;
+      return 0;
     }
   }
-  if (frame->keys < TB_MAX_KEYS) {
-    snprintf(frame->key[frame->keys], TB_KEY_CHARS, "%s", key);
-    frame->value[frame->keys] = value;
-    frame->keys++;
+  if (*keys >= capacity || strlen(name) >= TB_KEY_CHARS) {
+    fprintf(stderr, "ERROR: side file key %s does not fit\n", name);
+    return -1;
   }
+  snprintf(key[*keys], TB_KEY_CHARS, "%s", name);
+  value[*keys] = number;
+  (*keys)++;
+  return 0;
+}
+
+static long long find_key(int keys, const char (*key)[TB_KEY_CHARS], const long long *value,
+                          const char *name, long long fallback) {
+  for (int k = 0; k < keys; k++) {
+    if (strcmp(key[k], name) == 0) {
+      return value[k];
+    }
+  }
+  return fallback;
 }
 
 /* Side file: lines "global key=value ..." or "<index> key=value ..." */
 static int read_meta(const char *path) {
   FILE *file = fopen(path, "r");
-  char  line[8192];
+  char  line[32768];
   if (file == NULL) {
     return 0;
   }
   while (fgets(line, sizeof(line), file) != NULL) {
-    char          *save = NULL;
-    char          *token = strtok_r(line, " \t\r\n", &save);
-    tb_in_frame_t *frame;
+    char *save = NULL;
+    char *token;
+    int  *keys;
+    char (*key)[TB_KEY_CHARS];
+    long long *value;
+    int        capacity;
+    if (strchr(line, '\n') == NULL && !feof(file)) {
+      fprintf(stderr, "ERROR: side file line longer than %d characters\n", (int)sizeof(line));
+      fclose(file);
+      return -1;
+    }
+    token = strtok_r(line, " \t\r\n", &save);
     if (token == NULL || token[0] == '#') {
       continue;
     }
     if (strcmp(token, "global") == 0) {
-      frame = &in_global;
+      keys     = &in_global.keys;
+      key      = in_global.key;
+      value    = in_global.value;
+      capacity = TB_GLOBAL_KEYS;
     } else {
       int index = atoi(token);
       if (index < 0 || index >= in_count) {
         fclose(file);
         return -1;
       }
-      frame = &in_frames[index];
+      keys     = &in_frames[index].keys;
+      key      = in_frames[index].key;
+      value    = in_frames[index].value;
+      capacity = TB_MAX_KEYS;
     }
     while ((token = strtok_r(NULL, " \t\r\n", &save)) != NULL) {
       char *equal = strchr(token, '=');
@@ -98,7 +136,10 @@ static int read_meta(const char *path) {
         return -1;
       }
       *equal = '\0';
-      add_key(frame, token, strtoll(equal + 1, NULL, 0));
+      if (add_key(keys, key, value, capacity, token, strtoll(equal + 1, NULL, 0)) != 0) {
+        fclose(file);
+        return -1;
+      }
     }
   }
   fclose(file);
@@ -167,18 +208,12 @@ int tb_pcap_byte(int index, int offset) {
 
 /* Side-file value of a frame (index -1 for the global line) */
 long long tb_meta(int index, const char *key, long long fallback) {
-  const tb_in_frame_t *frame;
   if (index == -1) {
-    frame = &in_global;
-  } else if (index >= 0 && index < in_count) {
-    frame = &in_frames[index];
-  } else {
-    return fallback;
+    return find_key(in_global.keys, in_global.key, in_global.value, key, fallback);
   }
-  for (int k = 0; k < frame->keys; k++) {
-    if (strcmp(frame->key[k], key) == 0) {
-      return frame->value[k];
-    }
+  if (index >= 0 && index < in_count) {
+    return find_key(in_frames[index].keys, in_frames[index].key, in_frames[index].value, key,
+                    fallback);
   }
   return fallback;
 }
