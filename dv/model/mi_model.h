@@ -70,6 +70,10 @@ void mi_model_rx_discard(int beats);
 /* One full scrub walk of the flow records ending at time now_ns */
 void mi_model_fw_age(uint64_t now_ns);
 
+/* Reports of a collector that the block dropped for lack of a token (cause
+ * 0) or a full FIFO (cause 1), which the model counted as sent */
+void mi_model_rpt_dropped(int collector, int cause, uint32_t count);
+
 /* o_irq as the registers give it */
 int mi_model_irq(void);
 

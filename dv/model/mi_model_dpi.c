@@ -178,6 +178,11 @@ void mi_dpi_fw_age(unsigned long long now_ns)
   mi_model_fw_age(now_ns);
 }
 
+void mi_dpi_rpt_dropped(int collector, int cause, unsigned int count)
+{
+  mi_model_rpt_dropped(collector, cause, count);
+}
+
 int mi_dpi_irq(void)
 {
   return mi_model_irq();

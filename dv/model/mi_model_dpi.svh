@@ -66,6 +66,11 @@ import "DPI-C" function int unsigned mi_dpi_out_rpt_reasons();
 // Events the frame calls do not carry
 import "DPI-C" function void mi_dpi_rx_discard(input int beats);
 import "DPI-C" function void mi_dpi_fw_age(input longint unsigned now_ns);
+import "DPI-C" function void mi_dpi_rpt_dropped(
+  input int          collector,
+  input int          cause,
+  input int unsigned count
+);
 import "DPI-C" function int mi_dpi_irq();
 import "DPI-C" function int mi_dpi_model_errors();
 

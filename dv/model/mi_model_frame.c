@@ -211,6 +211,24 @@ void mi_model_fw_age(uint64_t now_ns)
   }
 }
 
+void mi_model_rpt_dropped(int collector, int cause, uint32_t count)
+{
+  mi_model_t *m = mi_model;
+
+  if (count == 0) {
+    return;
+  }
+  if (collector < 0 || collector >= MI_COLLECTORS || cause < 0 || cause > 1 ||
+      m->counter[MI_CNT_RPT_SENT] < count || m->collector[collector].seq < count) {
+    mi_model_error("report drop outside the reports sent");
+    return;
+  }
+  m->counter[MI_CNT_RPT_SENT] -= count;
+  m->counter[cause ? MI_CNT_RPT_DROP_FULL : MI_CNT_RPT_DROP_TOKEN] += count;
+  m->collector[collector].seq -= count;
+  m->irq_status |= MI_IRQ_RPT_DROP;
+}
+
 /* ========================================================================= */
 /* Report                                                                    */
 /* ========================================================================= */
