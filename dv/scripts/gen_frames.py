@@ -419,14 +419,459 @@ def reset_mid_report(f):
 
 
 def report_rate(f):
+    """Sixteen flows that miss every stage table, so the default action of the
+    last stage turns the flow watch on for each frame. A refresh after one
+    time unit makes nearly every frame report, and the Egress word makes every
+    report differ."""
     report_templates(f)
     f.settings.update(fw_refresh=1, repeat=100000)
-    for index in range(8):
-        f.add(stage_frame(f, STAGE_DESTINATIONS[index], 0), qid=index % 4)
+    for index in range(16):
+        f.add(stage_frame(f, "10.8.0.%d" % index, 0x0400), qid=2 * (index % 2))
 
 
 def axil(f):
     f.add(f.udp(100, tel=f.tel(0xF000)))
+
+
+# -----------------------------------------------------------------------------
+# Flow watch
+# -----------------------------------------------------------------------------
+
+MASK30 = (1 << 30) - 1
+MASK48 = (1 << 48) - 1
+REASON_LATENCY, REASON_DEPTH, REASON_NEW, REASON_EVICT = 0x01, 0x02, 0x04, 0x08
+REASON_REFRESH, REASON_UP, REASON_DOWN = 0x10, 0x20, 0x40
+FW_SOURCE = "10.0.0.1"
+FW_REGISTERS = ("fw_lat_shift", "fw_depth_shift", "fw_lat_delta", "fw_depth_delta",
+                "fw_refresh", "fw_time_shift", "ctrl", "report_bitmap")
+# Hashed containers: IPv4 destination (or IPv6 source word 2), then IPv4
+# source (IPv6 source word 1), through FW_HASH_SEL0 and FW_HASH_SEL3
+FW_HASH_SEL = {0: 10, 3: 9}
+FW_DISABLE_PORT = 4
+TOKENS_PER_NS = 0xFFFFFFFF / 2 ** 32
+BURST = 255
+
+
+def crc32_words(words):
+    crc = 0
+    for word in words:
+        for bit in range(31, -1, -1):
+            feedback = ((crc >> 31) ^ (word >> bit)) & 1
+            crc = ((crc << 1) & 0xFFFFFFFF) ^ (0x04C11DB7 if feedback else 0)
+    return crc
+
+
+def flow_words(frame_bytes, vlans=0):
+    """Containers 10 and 9 of the default container map: words 4 and 3 of
+    the outer IP header."""
+    offset = 14 + 4 * vlans
+    return [struct.unpack("!I", frame_bytes[offset + 16:offset + 20])[0],
+            struct.unpack("!I", frame_bytes[offset + 12:offset + 16])[0]]
+
+
+class Watch:
+    """Report reasons of the flow watch as the specification gives them, kept
+    apart from the C model so that each checks the other."""
+
+    def __init__(self, f):
+        self.f = f
+        self.regs = {name: 0 for name in FW_REGISTERS}
+        self.regs["ctrl"] = 3
+        self.records = {}
+        self.hyst = {}
+        self.now = None
+        self.tokens = [0.0] * 4
+        self.batch_reports = 0
+
+    def setting(self, **values):
+        self.regs.update(values)
+        self.f.settings.update(values)
+
+    def queue(self, qid, high, low, depth_metric, enable=True):
+        self.hyst[qid] = [high, low, depth_metric, enable, 0]
+        self.f.settings["hyst%d_high" % qid] = high & 0xFFFFFFFF
+        self.f.settings["hyst%d_low" % qid] = low & 0xFFFFFFFF
+        self.f.settings["hyst%d_ctl" % qid] = ((high >> 32) & 1) | ((low >> 32) & 1) << 1 | \
+            int(depth_metric) << 2 | int(enable) << 3
+
+    def index_of(self, words):
+        return crc32_words(words) & 0xFFFF
+
+    def reasons(self, words, latency, depth, egress, qid, enabled):
+        regs = self.regs
+        if not enabled or not regs["ctrl"] & 1:
+            return 0
+        crc = crc32_words(words)
+        index, signature = crc & 0xFFFF, crc >> 16
+        latency_word = min(latency, 0xFFFFFFFF)
+        lat_bucket = min(latency_word >> regs["fw_lat_shift"], 255)
+        depth_bucket = min(depth >> regs["fw_depth_shift"], 255)
+        now = (egress >> regs["fw_time_shift"]) & MASK30
+        record = self.records.get(index)
+        reasons = 0
+        if record is None:
+            reasons |= REASON_NEW
+        elif record["signature"] != signature:
+            reasons |= REASON_EVICT
+        else:
+            delta = regs["fw_lat_delta"]
+            if delta and abs(lat_bucket - record["lat"]) >= delta:
+                reasons |= REASON_LATENCY
+            delta = regs["fw_depth_delta"]
+            if delta and abs(depth_bucket - record["depth"]) >= delta:
+                reasons |= REASON_DEPTH
+            refresh = regs["fw_refresh"]
+            if record["due"] or (refresh and ((now - record["time"]) & MASK30) >= refresh):
+                reasons |= REASON_REFRESH
+        if reasons:
+            self.records[index] = {"signature": signature, "lat": lat_bucket,
+                                   "depth": depth_bucket, "time": now, "due": False}
+        entry = self.hyst.get(qid)
+        if entry and entry[3]:
+            metric = depth if entry[2] else min(latency, 1 << 32)
+            if not entry[4] and metric >= entry[0]:
+                entry[4] = 1
+                reasons |= REASON_UP
+            elif entry[4] and metric <= entry[1]:
+                entry[4] = 0
+                reasons |= REASON_DOWN
+        return reasons
+
+    def age(self, now_ns):
+        now = (now_ns >> self.regs["fw_time_shift"]) & MASK30
+        for record in self.records.values():
+            if ((now - record["time"]) & MASK30) >= 1 << 29:
+                record["due"] = True
+
+    def record_of(self, packet, vlans=0):
+        crc = crc32_words(flow_words(bytes(packet), vlans))
+        return crc & 0xFFFF, crc >> 16
+
+    def write_record(self, meta, index, valid, due, signature, lat, depth, time):
+        """A flow record written through the table registers before the frame."""
+        value = valid << 63 | due << 62 | signature << 46 | lat << 38 | depth << 30 | time
+        meta.update(record_index=index, record_lo=value & 0xFFFFFFFF, record_hi=value >> 32)
+        if valid:
+            self.records[index] = {"signature": signature, "lat": lat, "depth": depth,
+                                   "time": time, "due": bool(due)}
+        else:
+            self.records.pop(index, None)
+
+    def send(self, packet, at, latency=100, depth=0, qid=0, collector=1, enabled=True, vlans=0,
+             record=None, **extra):
+        """Adds one frame at egress time 'at' with an exact hop latency, and
+        its expected reasons. Time only moves forward."""
+        raw = bytes(packet)
+        meta = dict(extra)
+        if self.now is None or at != self.now:
+            if self.now is not None and at < self.now:
+                raise ValueError("time moves back from %d to %d" % (self.now, at))
+            gained = BURST if self.now is None else (at - self.now) * TOKENS_PER_NS
+            self.tokens = [min(BURST, value + gained) for value in self.tokens]
+            self.batch_reports = 0
+            meta["at"] = at
+            self.now = at
+        for name in FW_REGISTERS:
+            if name in meta:
+                self.regs[name] = meta[name]
+        if record is not None:
+            self.write_record(meta, *record)
+        reasons = self.reasons(flow_words(raw, vlans), latency & MASK48, depth, at, qid,
+                               enabled)
+        if reasons and self.regs["ctrl"] & 2:
+            self.tokens[collector] -= 1
+            self.batch_reports += 1
+            if self.tokens[collector] < 0:
+                raise ValueError("frame %d would find no token" % len(self.f.frames))
+        meta.update(ts_offset=latency, deq_depth=depth, qid=qid, expect=reasons,
+                    ig_port=collector | (0 if enabled else FW_DISABLE_PORT))
+        return self.f.add(Ether(raw), **meta)
+
+
+def fw_packet(f, destination, kind="udp", length=200, bitmap=0xF000, **tel_args):
+    """One frame of the flow to 'destination' from FW_SOURCE."""
+    ether = Ether(dst="02:00:00:00:10:01", src="02:00:00:00:10:02")
+    if kind == "tcp":
+        packet = (ether / IP(src=FW_SOURCE, dst=destination, tos=SHIM_DSCP << 2) /
+                  TCP(sport=SOURCE_PORT, dport=OTHER_PORT, flags="A") /
+                  Raw(f.tel(bitmap, **tel_args)))
+    elif kind == "plain":
+        packet = ether / IP(src=FW_SOURCE, dst=destination) / UDP(sport=SOURCE_PORT,
+                                                                   dport=OTHER_PORT)
+    elif kind == "ipv6":
+        packet = (ether / IPv6(src="2001:db8:%s::1" % destination.replace(".", ":"),
+                               dst="2001:db8::2") /
+                  UDP(sport=SOURCE_PORT, dport=SHIM_PORT) / Raw(f.tel(bitmap, **tel_args)))
+    else:
+        packet = (ether / IP(src=FW_SOURCE, dst=destination) /
+                  UDP(sport=SOURCE_PORT, dport=SHIM_PORT) / Raw(f.tel(bitmap, **tel_args)))
+    return Frames.fill(packet, length, f.rng)
+
+
+def source_word():
+    return struct.unpack("!I", bytes(int(x) for x in FW_SOURCE.split(".")))[0]
+
+
+def index_basis():
+    """Row-reduced effect of each of the low 24 destination bits on the
+    record index, which is linear in them, and the combinations of bits that
+    leave the index unchanged."""
+    pivots = {}
+    kernel = []
+    for bit in range(24):
+        vector, combination = crc32_words([1 << bit, 0]) & 0xFFFF, 1 << bit
+        while vector:
+            top = vector.bit_length() - 1
+            if top not in pivots:
+                pivots[top] = (vector, combination)
+                break
+            vector ^= pivots[top][0]
+            combination ^= pivots[top][1]
+        if not vector:
+            kernel.append(combination)
+    return pivots, kernel
+
+
+def dotted(address):
+    return ".".join(str(address >> shift & 0xFF) for shift in (24, 16, 8, 0))
+
+
+def destination_for_index(index):
+    """An IPv4 destination 10.x.y.z whose flow from FW_SOURCE has the given
+    record index."""
+    base = 10 << 24
+    pivots, _ = index_basis()
+    target = index ^ (crc32_words([base, source_word()]) & 0xFFFF)
+    change = 0
+    while target:
+        top = target.bit_length() - 1
+        if top not in pivots:
+            raise ValueError("record index %d cannot be reached" % index)
+        target ^= pivots[top][0]
+        change ^= pivots[top][1]
+    return dotted(base ^ change)
+
+
+def colliding_destinations(count):
+    """Destinations whose flows share one record index. A nonzero change in
+    the kernel keeps the index and changes the signature, because the CRC of
+    one word is one to one."""
+    _, kernel = index_basis()
+    if len(kernel) < 2 or count > 4:
+        raise ValueError("no record index shared by %d flows" % count)
+    base = (10 << 24) | (30 << 16) | 1
+    changes = [0, kernel[0], kernel[1], kernel[0] ^ kernel[1]][:count]
+    return [dotted(base ^ change) for change in changes]
+
+
+def report_stall(f):
+    """Frames of two to four beats, each raising a refresh, spread over the
+    four collectors."""
+    report_templates(f)
+    f.settings.update(fw_refresh=1, fw_time_shift=0)
+    for index in range(3000):
+        destination = "10.21.0.%d" % (index % 24)
+        f.add(fw_packet(f, destination, length=f.rng.randint(200, 500), bitmap=0xFFFF),
+              ig_port=index % 4, qid=0, deq_depth=f.rng.getrandbits(20))
+
+
+def fw_ageing(f):
+    """Flows idle across the wrap of the report time, aged by the scrub walk
+    while time stands in the second half of the wrap."""
+    report_templates(f)
+    watch = Watch(f)
+    watch.setting(fw_time_shift=3, fw_refresh=1 << 29, fw_lat_delta=0, fw_depth_delta=0)
+    wrap = (1 << 30) << 3
+    start = 1 << 40
+    # Records in the first and the last word of the walk
+    destinations = [destination_for_index(index) for index in (0, 3, 65532, 65535)]
+    for destination in destinations:
+        watch.send(fw_packet(f, destination), start)
+    f.settings["window_at"] = start + wrap // 2 + wrap // 8
+    f.settings["aged_first"] = len(f.frames)
+    watch.age(f.settings["window_at"])
+    watch.send(fw_packet(f, "10.22.99.1"), f.settings["window_at"])
+    for destination in destinations + ["10.22.99.1"]:
+        watch.send(fw_packet(f, destination), start + wrap + 100)
+    f.settings["read_records"] = len(watch.records)
+    for number, index in enumerate(sorted(watch.records)):
+        f.settings["record%d" % number] = index
+
+
+def fw_reasons(f):
+    """Every report reason with its edges, on frozen time so that each
+    frame's egress time and hop latency are exact."""
+    report_templates(f)
+    watch = Watch(f)
+    watch.setting(fw_lat_shift=4, fw_depth_shift=6, fw_lat_delta=3, fw_depth_delta=2,
+                  fw_refresh=0, fw_time_shift=4, report_bitmap=0xA4C0)
+    watch.queue(1, 1, 0, depth_metric=False)
+    watch.queue(2, 1 << 32, (1 << 32) - 1, depth_metric=False)
+    watch.queue(3, 1000, 500, depth_metric=True)
+    watch.queue(4, 1 << 20, (1 << 20) - 1, depth_metric=True)
+    watch.queue(5, 1, 0, depth_metric=False, enable=False)
+    send = watch.send
+    at = 1 << 40
+
+    # New flows of every frame kind and collector
+    send(fw_packet(f, "10.20.0.1", bitmap=0xFFFF), at, latency=170, depth=640, collector=0)
+    send(fw_packet(f, "10.20.0.2", "plain", 150), at, latency=170, depth=640)
+    send(fw_packet(f, "10.20.0.3", "tcp", 120), at, latency=170, depth=640, collector=2)
+    send(fw_packet(f, "10.20.0.4", length=64, bitmap=0), at, depth=640, collector=3)
+    send(fw_packet(f, "10.20.0.5", "ipv6", 300, bitmap=0x8C00), at, depth=640)
+    send(fw_packet(f, "10.20.0.6", length=100, shim_type=2), at, collector=0, quiet=1)
+    send(fw_packet(f, "10.20.0.7", length=180, bitmap=0xC000, rhc=0), at, collector=2)
+    send(fw_packet(f, "10.20.0.8", length=100), at, enabled=False, quiet=1)
+    send(fw_packet(f, "10.20.0.9", length=128, bitmap=0xFFFF, hop_ml=3), at, collector=3)
+    send(fw_packet(f, "10.20.0.8", length=100), at, quiet=1)
+
+    # Latency bucket edges, shift 4 and delta 3, back to back on one flow
+    at += 10000
+    for latency in (200, 208, 150, 159, 191, 192, 0xFFFFFFFF, 1 << 40, 252 * 16, 253 * 16 + 15,
+                    250 * 16):
+        send(fw_packet(f, "10.20.0.1", bitmap=0xFFFF), at, latency=latency, depth=640,
+             collector=0)
+
+    # Depth bucket edges, shift 6 and delta 2
+    for depth in (700, 767, 768, 600, 1 << 20, (1 << 21) - 1, 0, 127, 128):
+        send(fw_packet(f, "10.20.0.2", "plain", 150), at, latency=170, depth=depth)
+    send(fw_packet(f, "10.20.0.3", "tcp", 120), at, latency=400, depth=1000, collector=2)
+
+    # A delta of zero turns its reason off, and the stored bucket stays
+    at += 10000
+    send(fw_packet(f, "10.20.0.1", bitmap=0xFFFF), at, latency=16, depth=640, collector=0,
+         fw_lat_delta=0)
+    send(fw_packet(f, "10.20.0.1", bitmap=0xFFFF), at, latency=16, depth=64000, collector=0)
+    at += 10000
+    send(fw_packet(f, "10.20.0.1", bitmap=0xFFFF), at, latency=16, depth=0, collector=0,
+         fw_depth_delta=0)
+    at += 10000
+    send(fw_packet(f, "10.20.0.1", bitmap=0xFFFF), at, latency=16, depth=0, collector=0,
+         fw_lat_delta=3, fw_depth_delta=2)
+    send(fw_packet(f, "10.20.0.1", bitmap=0xFFFF), at, latency=16, depth=0, collector=0)
+
+    # Shifts at their ends: 32 and more leave latency bucket 0
+    at += 10000
+    send(fw_packet(f, "10.20.0.1", bitmap=0xFFFF), at, latency=0xFFFFFFFF, depth=0,
+         collector=0, fw_lat_shift=32)
+    send(fw_packet(f, "10.20.0.1", bitmap=0xFFFF), at, latency=0xFFFFFFFF, depth=0,
+         collector=0)
+    at += 10000
+    send(fw_packet(f, "10.20.0.1", bitmap=0xFFFF), at, latency=0xFFFFFFFF, depth=0,
+         collector=0, fw_lat_shift=31)
+    send(fw_packet(f, "10.20.0.1", bitmap=0xFFFF), at, latency=3 << 30, depth=0, collector=0,
+         fw_lat_shift=29)
+    at += 10000
+    send(fw_packet(f, "10.20.0.1", bitmap=0xFFFF), at, latency=3 << 30, depth=(1 << 21) - 1,
+         collector=0, fw_lat_shift=63, fw_depth_shift=31)
+    at += 10000
+    send(fw_packet(f, "10.20.0.1", bitmap=0xFFFF), at, latency=170, depth=640, collector=0,
+         fw_lat_shift=4, fw_depth_shift=6)
+
+    # Refresh after FW_REFRESH time units of 16 ns, and across the 30-bit wrap
+    at = (at + 0x2000) & ~0xFFF
+    send(fw_packet(f, "10.20.0.4", length=64, bitmap=0), at, depth=640, collector=3,
+         fw_refresh=100)
+    at += 99 * 16
+    send(fw_packet(f, "10.20.0.4", length=64, bitmap=0), at, depth=640, collector=3)
+    at += 16
+    send(fw_packet(f, "10.20.0.4", length=64, bitmap=0), at, depth=640, collector=3)
+    at += 100 * 16 - 1
+    send(fw_packet(f, "10.20.0.4", length=64, bitmap=0), at, depth=640, collector=3)
+    at += 1
+    send(fw_packet(f, "10.20.0.4", length=64, bitmap=0), at, depth=640, collector=3)
+    at += (1 << 30) * 16 + 50 * 16
+    send(fw_packet(f, "10.20.0.4", length=64, bitmap=0), at, depth=640, collector=3)
+    at += 60 * 16
+    send(fw_packet(f, "10.20.0.4", length=64, bitmap=0), at, depth=640, collector=3)
+    at += 2000
+    send(fw_packet(f, "10.20.0.4", length=64, bitmap=0), at, depth=640, collector=3,
+         fw_time_shift=0, fw_refresh=1)
+    at += (1 << 29) - 1
+    send(fw_packet(f, "10.20.0.4", length=64, bitmap=0), at, depth=640, collector=3,
+         fw_refresh=1 << 29)
+    at += 1
+    send(fw_packet(f, "10.20.0.4", length=64, bitmap=0), at, depth=640, collector=3)
+    at += 1
+    send(fw_packet(f, "10.20.0.4", length=64, bitmap=0), at, depth=640, collector=3)
+    at += 5000
+    send(fw_packet(f, "10.20.0.4", length=64, bitmap=0), at, depth=640, collector=3,
+         fw_time_shift=4, fw_refresh=0)
+
+    # Records written with refresh_due set: a refresh for the same signature
+    # even with the timeout off, an eviction for another, a new flow if invalid
+    at += 10000
+    now = (at >> watch.regs["fw_time_shift"]) & MASK30
+    packet = fw_packet(f, "10.20.0.4", length=64, bitmap=0)
+    index, signature = watch.record_of(packet)
+    send(packet, at, depth=640, collector=3, record=(index, 1, 1, signature, 6, 10, now))
+    send(packet, at, depth=640, collector=3)
+    at += 10000
+    send(packet, at, depth=640, collector=3,
+         record=(index, 1, 1, signature ^ 0x8001, 6, 10, now))
+    at += 10000
+    send(packet, at, depth=640, collector=3, record=(index, 0, 1, signature, 6, 10, now))
+
+    # Hysteresis at 1 ns, at 2^32 ns and on depth up to 2^20 cells
+    at += 10000
+    for latency in (0, 1, 1, 5, 0, 0, 1):
+        send(fw_packet(f, "10.20.1.1"), at, latency=latency, qid=1)
+    for latency in ((1 << 32) - 1, 1 << 32, 1 << 40, (1 << 32) - 1, MASK48, 1 << 32, 0):
+        send(fw_packet(f, "10.20.1.2"), at, latency=latency, qid=2)
+    for depth in (999, 1000, 501, 500, 1 << 20, 1000, 500):
+        send(fw_packet(f, "10.20.1.3"), at, depth=depth, qid=3)
+    for depth in ((1 << 20) - 1, 1 << 20, (1 << 21) - 1, (1 << 20) - 1, 1 << 20):
+        send(fw_packet(f, "10.20.1.4"), at, depth=depth, qid=4)
+    send(fw_packet(f, "10.20.1.5"), at, latency=1 << 40, qid=5)
+    send(fw_packet(f, "10.20.1.1"), at, latency=0, qid=1, enabled=False)
+    send(fw_packet(f, "10.20.1.1"), at, latency=0, qid=1)
+
+    # Egress time and latency across the 2^48 wrap of the timestamps
+    at = ((at >> 48) + 1 << 48) + 100
+    for latency in (50, 100, 101, 5000, 1 << 33):
+        send(fw_packet(f, "10.20.0.1", bitmap=0xFFFF), at, latency=latency, depth=640,
+             collector=0, qid=2)
+    at += 10000
+    send(fw_packet(f, "10.20.0.5", "ipv6", 300, bitmap=0x8C00), at, latency=MASK48 - 5,
+         depth=640)
+
+    # Flows that share a record index with other signatures, one frame per
+    # cycle, then one at a time
+    first, second, third = colliding_destinations(3)
+    at += 10000
+    for destination in (first, second, second, first, first, second, third, first):
+        send(fw_packet(f, destination, length=64, bitmap=0), at)
+    at += 10000
+    for destination in (first, second, first, second):
+        send(fw_packet(f, destination, length=200, bitmap=0xF000), at, quiet=1)
+
+    # Serial results: one flow every cycle, each frame depending on the last
+    at += 10000
+    for latency in (160, 224, 224, 176, 176, 240, 240, 160, 161, 210):
+        send(fw_packet(f, "10.20.2.1", length=64, bitmap=0x2000), at, latency=latency)
+    for depth in (0, 1000, 1000, 0, 0, 1000):
+        send(fw_packet(f, "10.20.2.2", length=64, bitmap=0), at, depth=depth, qid=3)
+
+    # Reports off, then the flow watch off
+    at += 10000
+    send(fw_packet(f, "10.20.3.1"), at, ctrl=1)
+    send(fw_packet(f, "10.20.3.2", "plain", 90), at)
+    at += 10000
+    send(fw_packet(f, "10.20.3.1"), at, ctrl=3)
+    send(fw_packet(f, "10.20.3.3"), at, ctrl=2)
+    at += 10000
+    send(fw_packet(f, "10.20.3.3"), at, ctrl=3)
+
+    # Frames without a telemetry block and REPORT_BITMAP of no word
+    at += 10000
+    send(fw_packet(f, "10.20.3.4", "plain", 70), at, report_bitmap=0)
+    send(fw_packet(f, "10.20.3.5", length=100, shim_type=3), at, collector=2)
+    send(fw_packet(f, "10.20.3.6", "tcp", 300, bitmap=0x0300), at, collector=3)
+
+    # Records and queue entries read back at the end
+    f.settings["read_records"] = len(watch.records)
+    for number, index in enumerate(sorted(watch.records)):
+        f.settings["record%d" % number] = index
 
 
 TESTS = {"smoke": smoke, "sweep": sweep, "jumbo": jumbo, "latency": latency,
@@ -434,7 +879,8 @@ TESTS = {"smoke": smoke, "sweep": sweep, "jumbo": jumbo, "latency": latency,
          "time_wrap": time_wrap, "mtu": mtu, "parser": parser, "udp_zero": udp_zero,
          "insert_128_129": insert_128_129, "reset_mid": reset_mid, "axil": axil,
          "util_qavg": util_qavg, "stages": stages, "reports": reports,
-         "reset_mid_report": reset_mid_report, "report_rate": report_rate}
+         "reset_mid_report": reset_mid_report, "report_rate": report_rate,
+         "fw_reasons": fw_reasons, "report_stall": report_stall, "fw_ageing": fw_ageing}
 
 
 def main():

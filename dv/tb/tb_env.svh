@@ -18,6 +18,8 @@ class tb_env;
   int              reset_count;
   longint unsigned time_next;
   longint unsigned time_step;
+  longint unsigned time_target;
+  bit              time_load;
   longint          watchdog_cycles;
   longint          budget_cycles;
   longint          last_progress;
@@ -35,6 +37,10 @@ class tb_env;
   int unsigned     frames_lost;
   int unsigned     outputs_cut;
   bit              report_exact;
+  bit              report_subset;
+  int unsigned     reports_skipped;
+  int unsigned     rpt_seq_next           [4];
+  int unsigned     skipped_by_collector   [4];
 
   // Utilization intervals
   int unsigned     interval_pos;
@@ -83,6 +89,12 @@ class tb_env;
   // --------------------------------------------------------------------------
   function void request_reset(int cycles);
     reset_left = cycles;
+  endfunction
+
+  // i_time_ns of the next cycle, in place of the usual step
+  function void set_time(longint unsigned value);
+    time_target = value;
+    time_load   = 1'b1;
   endfunction
 
   // Reset input of the next cycle, decided before the agents step
@@ -174,7 +186,8 @@ class tb_env;
       apply_writes();
     end
 
-    time_next = time_now + time_step;
+    time_next = time_load ? time_target : time_now + time_step;
+    time_load = 1'b0;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -291,6 +304,7 @@ class tb_env;
     frame.exp_discarded = flags[0];
     frame.exp_err = flags[1];
     frame.exp_report = flags[2];
+    frame.exp_reasons = mi_dpi_out_rpt_reasons();
     frame.exp_words = mi_dpi_out_words();
     frames_modeled++;
     if (!frame.exp_discarded) begin
@@ -354,6 +368,10 @@ class tb_env;
   endfunction
 
   function void compare_reports();
+    if (report_subset) begin
+      compare_report_subset();
+      return;
+    end
     while (col.done.size() > 0 && expect_rpt.size() > 0 && report_exact) begin
       tb_out   out = col.done.pop_front();
       tb_frame frame = expect_rpt.pop_front();
@@ -382,6 +400,74 @@ class tb_env;
                "collector: report of %0d bytes with no report expected", col.done[0].bytes.size()));
       void'(col.done.pop_front());
     end
+  endfunction
+
+  // Reports that a bucket or a full FIFO may drop: every report that leaves
+  // must be the model's report of a later frame than the one before, with
+  // the next sequence number of its collector.
+  function void compare_report_subset();
+    while (col.done.size() > 0) begin
+      tb_out   out = col.done[0];
+      tb_frame frame;
+      int      match = -1;
+      foreach (expect_rpt[j]) begin
+        if (report_matches(out, expect_rpt[j])) begin
+          match = j;
+          break;
+        end
+      end
+      if (match < 0) begin
+        if (to_sample.size() > 0 || to_model.size() > 0) begin
+          return;
+        end
+        tb_error($sformatf(
+                 "collector: report of %0d bytes matches no report the model expects",
+                 out.bytes.size()));
+        void'(col.done.pop_front());
+        continue;
+      end
+      repeat (match) skip_report();
+      frame = expect_rpt.pop_front();
+      void'(col.done.pop_front());
+      reports_checked++;
+      if (report_sequence(out) != rpt_seq_next[out.collector]) begin
+        tb_error($sformatf(
+                 "%s: report sequence %0d to collector %0d, %0d expected",
+                 frame.describe(),
+                 report_sequence(out),
+                 out.collector,
+                 rpt_seq_next[out.collector]
+                 ));
+      end
+      rpt_seq_next[out.collector] = report_sequence(out) + 1;
+      capture(PCAP_REPORTS, out.bytes, out.last_cycle, 1'b0);
+    end
+  endfunction
+
+  function void skip_report();
+    tb_frame frame = expect_rpt.pop_front();
+    reports_skipped++;
+    skipped_by_collector[frame.exp_collector]++;
+  endfunction
+
+  function bit report_matches(tb_out out, tb_frame frame);
+    if (out.bytes.size() != frame.exp_rpt.size() || out.collector != 2'(frame.exp_collector)) begin
+      return 1'b0;
+    end
+    foreach (out.bytes[i]) begin
+      if ((i < RPT_SEQ_BYTE || i >= RPT_SEQ_BYTE + 4) && out.bytes[i] != frame.exp_rpt[i]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function int unsigned report_sequence(tb_out out);
+    int unsigned value = 0;
+    for (int i = 0; i < 4 && RPT_SEQ_BYTE + i < out.bytes.size(); i++) begin
+      value = (value << 8) | 32'(out.bytes[RPT_SEQ_BYTE+i]);
+    end
+    return value;
   endfunction
 
   function void compare_bytes(string what, tb_frame frame, byte unsigned got[$],

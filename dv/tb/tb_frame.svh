@@ -42,6 +42,7 @@ class tb_frame;
   bit                              exp_err;
   byte unsigned                    exp_bytes     [$];
   bit                              exp_report;
+  int unsigned                     exp_reasons;
   int                              exp_collector;
   byte unsigned                    exp_rpt       [$];
   int                              exp_words;

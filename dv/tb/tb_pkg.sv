@@ -147,6 +147,7 @@ package tb_pkg;
   localparam int LOCAL_PORTS = 8;
   localparam int SWEEP_CYCLES = 16384;
   localparam int UTIL_DEFAULT = 'h10000;
+  localparam int RPT_SEQ_BYTE = 46;
   localparam real CLOCK_MHZ = 360.0;
 
   // Register map

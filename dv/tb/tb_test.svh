@@ -60,6 +60,9 @@ class tb_test;
       "reports":          test_reports();
       "reset_mid_report": test_reset_mid_report();
       "report_rate":      test_report_rate();
+      "fw_reasons":       test_fw_reasons();
+      "report_stall":     test_report_stall();
+      "fw_ageing":        test_fw_ageing();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -547,8 +550,8 @@ class tb_test;
   task test_time_wrap();
     standard_setup("time_wrap");
     // Time jumps to just before the 48-bit wrap, so the frames cross it
-    env.time_next = (64'd1 << 48) - 64'd600;
-    wait_cycles(1);
+    env.set_time((64'd1 << 48) - 64'd600);
+    wait_cycles(2);
     env.tm.gap_out_pct = 50;
     send_frames(0, frame_count);
     finish();
@@ -841,16 +844,21 @@ class tb_test;
     finish();
   endtask
 
-  // Reports offered far above the token rate of their collector
+  // Reports offered far above the token rate of their collector. Every frame
+  // reports to collector 1, whose bucket is full at the start, so the
+  // reports that leave are the burst plus the tokens earned between the
+  // first and the last frame's egress time.
   task test_report_rate();
     localparam int unsigned RATE = 32'd214748365;
     localparam int unsigned BURST = 8;
     int                     repeats;
-    longint unsigned        first_time;
-    longint unsigned        last_time;
+    tb_frame                first;
+    tb_frame                last;
+    real                    elapsed;
     real                    expected;
-    bit              [31:0] sent;
-    bit              [31:0] dropped;
+    real                    deviation;
+    int unsigned            dropped;
+    int unsigned            reports;
     standard_setup("report_rate");
     load_stage_tables();
     configure_reports();
@@ -860,31 +868,34 @@ class tb_test;
       reg_write(base_addr + REG_RPT_BURST, BURST);
     end
     idle_cycles(200);
-    env.report_exact = 1'b0;
+    begin_report_subset();
+    reports = env.reports_checked;
     repeats = int'(tb_meta(-1, "repeat", 1000));
-    for (int i = 0; i < repeats; i++) begin
-      env.tm.push(make_frame(i % frame_count));
-      if (i == 0) first_time = env.time_next;
-    end
-    wait_quiet();
-    last_time = env.time_next;
-    reg_read(REG_RPT_SENT, sent, 1'b0);
-    reg_read(REG_RPT_DROP_TOKEN, dropped, 1'b0);
+    for (int i = 0; i < repeats && !stop_request; i++) begin
+      last = make_frame(i % frame_count);
+      if (i == 0) first = last;
+      env.tm.push(last);
 
-    // Every report goes to one collector, whose bucket was full at the start
-    expected = real'(BURST) + real'(last_time - first_time) * real'(RATE) / 4294967296.0;
-    $display("MEASURE report_rate frames=%0d reports=%0d dropped=%0d expected=%0.1f", repeats,
-             env.reports_checked, dropped, expected);
-    if (sent != env.reports_checked || dropped == 0) begin
-      tb_error(
-          $sformatf(
-          "RPT_SENT %0d, reports seen %0d, RPT_DROP_TOKEN %0d", sent, env.reports_checked, dropped
-          ));
+      // Keep the traffic manager queue short
+      while (env.tm.queue.size() > 64 && !stop_request) @(tick);
     end
-    if (real'(env.reports_checked) > expected * 1.01 ||
-        real'(env.reports_checked) < expected * 0.99) begin
+    end_report_subset(0, dropped);
+    reports = env.reports_checked - reports;
+
+    elapsed  = real'(last.egress_time - first.egress_time);
+    expected = real'(BURST) + elapsed * real'(RATE) / 4294967296.0;
+    deviation = 100.0 * (real'(reports) - expected) / expected;
+    $display(
+        "MEASURE report_rate frames=%0d offered=%0d reports=%0d dropped=%0d expected=%0.1f deviation_pct=%0.3f",
+        repeats, reports + dropped, reports, dropped, expected, deviation);
+    if (dropped <= reports) begin
       tb_error($sformatf(
-               "%0d reports, %0.1f expected at the set rate", env.reports_checked, expected));
+               "%0d reports offered, not well above the %0d the rate allows", reports + dropped,
+               reports));
+    end
+    if (deviation > 1.0 || deviation < -1.0) begin
+      tb_error($sformatf(
+               "%0d reports, %0.1f expected at the set rate", reports, expected));
     end
     finish();
   endtask
@@ -1042,5 +1053,7 @@ class tb_test;
     reg_write(REG_COUNTER_CLEAR, 32'h1);
     finish();
   endtask
+
+  `include "tb_test_fw.svh"
 
 endclass
