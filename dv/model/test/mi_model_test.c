@@ -833,6 +833,14 @@ static void test_report(void)
   check("dropped report", (uint64_t)frame_out.has_report, 0);
   check("RPT_DROP_OFF", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_DROP_OFF), 1);
   check("RPT_SEQ after drop", reg(MI_REG_RPT_BASE + 0x40u + MI_RPT_SEQ), 1);
+
+  /* a drop the testbench saw moves the report from sent to its cause */
+  mi_model_rpt_dropped(1, 1, 1);
+  check("RPT_SENT after FIFO drop", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_SENT), 0);
+  check("RPT_DROP_FULL", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_DROP_FULL), 1);
+  check("RPT_DROP_TOKEN", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_DROP_TOKEN), 0);
+  check("RPT_SEQ after FIFO drop", reg(MI_REG_RPT_BASE + 0x40u + MI_RPT_SEQ), 0);
+  check("report dropped interrupt", reg(MI_REG_IRQ_STATUS) & MI_IRQ_RPT_DROP, MI_IRQ_RPT_DROP);
 }
 
 /* ========================================================================= */
