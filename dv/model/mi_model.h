@@ -74,6 +74,9 @@ void mi_model_fw_age(uint64_t now_ns);
  * events and keep one. Slots 0 and 1. */
 void mi_model_save(int slot);
 void mi_model_restore(int slot);
+/* Reports of a collector that the block dropped for lack of a token (cause
+ * 0) or a full FIFO (cause 1), which the model counted as sent */
+void mi_model_rpt_dropped(int collector, int cause, uint32_t count);
 
 /* o_irq as the registers give it */
 int mi_model_irq(void);
