@@ -25,13 +25,13 @@ The findings are listed in the following table.
 ====  ==========================================  ========  ==========================================  ==============================
 No.   Failing case                                Severity  Fix                                         Covered by
 ====  ==========================================  ========  ==========================================  ==============================
-1     A correcting scrub of a read-modify-write   High      Scrubs of the stateful arrays are one-cycle  Unit tests ``sal_ecc``,
-      array reads entry X, a frame updates X                identity updates at the frames' own read     ``sal_b2b``, ``fw_ecc``; no
-      first, and the scrub writes back the old              and write points, through the same           top-level scrub test yet
-      value or adds a second write in a cycle               forwarding. Three-cycle scrubs only on
-                                                            lookup-only tables.
-2     A giant frame with a shim is processed as   High      Errors found after the slot only flag the    Top-level test ``rx_errors``
-      good and flagged only at its last beat,               last output beat. The header-path length
+1     A correcting scrub of a read-modify-write   High      Scrubs of the stateful arrays are            Unit tests ``sal_ecc``,
+      array reads entry X, a frame updates X                one-cycle identity updates at the frames'    ``sal_b2b``, ``fw_ecc``; no
+      first, and the scrub writes back the old              own read and write points, through the       top-level scrub test yet
+      value or adds a second write in a cycle               same forwarding. Three-cycle scrubs only
+                                                            on lookup-only tables.
+2     A giant frame with a shim is processed as   High      Errors found after the slot only flag the    Top-level tests ``rx_errors``
+      good and flagged only at its last beat,               last output beat. The header-path length     and ``late_giant``
       and a 1,500-byte frame has no length on               is the received length within the window,
       the header path for the MTU check                     else the outer IP length, flagged.
 3     An incremental UDP checksum comes out as    High      A UDP result of 0x0000 is sent as 0xFFFF.    Top-level test ``udp_zero``,
@@ -44,8 +44,8 @@ No.   Failing case                                Severity  Fix                 
 6     2,500 random keys do not fit two banks of   High      Each bank has 512 rows of five ways, so      Unit tests ``em_cuckoo``,
       one-entry buckets                                     4,096 entries sit at 80% load.               ``em_race``
 7     A reset of the block alone in mid-frame     High      Start-of-frame bits on all streams. mi_rx    Top-level tests ``reset_mid``
-      makes the rest of the frame look like a               discards beats until a start-of-frame        and ``reset_mid_report``, unit
-      new frame with stale sideband                         beat. Partners drop a cut frame.             test ``rx_reset``
+      makes the rest of the frame look like a               discards beats until a start-of-frame        and ``reset_mid_report`` (six
+      new frame with stale sideband                         beat. Partners drop a cut frame.             seeds), unit test ``rx_reset``
 8     Back-to-back 81-byte frames that grow to    Medium    No design change. The latency target is      Top-level test ``latency``
       129 bytes queue and wait far beyond 96                stated for frames that do not queue, and
       cycles                                                queueing is specified.
@@ -75,8 +75,8 @@ No.   Failing case                                Severity  Fix                 
       write a dirty container back through the              locations it was parsed with to the
       new map, or be parsed with a half-written             deparser. Writes to the active bank, or
       entry                                                 during a switch, are refused.
-14    Whether a late-errored frame is reported    Medium    A report is never cancelled for an error     Top-level test ``rx_errors``
-      depends on gaps and backpressure, and a               found after the slot. Such frames are
+14    Whether a late-errored frame is reported    Medium    A report is never cancelled for an error     Top-level tests ``rx_errors``
+      depends on gaps and backpressure, and a               found after the slot. Such frames are        and ``late_giant``
       dropped first report loses the new-flow               reported like good ones.
       event for good
 15    Port utilization counts the header-path     Medium    Utilization counts the bytes accepted on     Top-level test ``util_qavg``,

@@ -410,19 +410,62 @@ def reports(f):
     f.add(f.udp(200, dport=OTHER_PORT), qid=1)
 
 
-def reset_mid_report(f):
-    report_templates(f)
-    f.settings.update(fw_refresh=1)
-    for _ in range(40):
-        f.add(stage_frame(f, STAGE_DESTINATIONS[f.rng.randrange(8)], 0xFFFF),
-              qid=f.rng.randrange(4))
-
-
 def report_rate(f):
     report_templates(f)
     f.settings.update(fw_refresh=1, repeat=100000)
     for index in range(8):
         f.add(stage_frame(f, STAGE_DESTINATIONS[index], 0), qid=index % 4)
+
+
+# -----------------------------------------------------------------------------
+# Reset under traffic, late-errored first frames, random-length throughput
+# -----------------------------------------------------------------------------
+
+
+def reset_mid_report(f):
+    report_templates(f)
+    f.settings.update(fw_refresh=1, user_cont=47, report_bitmap=0xC000)
+    destinations = STAGE_DESTINATIONS + ["10.8.%d.%d" % (k, k + 1) for k in range(8)]
+    for _ in range(160):
+        bitmap = f.rng.choice((0xFFFF, 0xF000, f.rng.getrandbits(16)))
+        packet = (f.ether() / IP(src="10.0.0.1", dst=f.rng.choice(destinations),
+                                 ttl=f.rng.randrange(2, 255)) /
+                  UDP(sport=SOURCE_PORT, dport=SHIM_PORT) / Raw(f.tel(bitmap, rhc=20)))
+        f.add(Frames.fill(packet, f.rng.randint(200, 1500), f.rng), qid=f.rng.randrange(4),
+              deq_depth=f.rng.getrandbits(21))
+
+
+def late_giant(f):
+    """Groups of one flow each: a giant first frame, then good frames. The
+    giant limit is lowered so that most giants are short enough to insert."""
+    report_templates(f)
+    f.settings.update(giant_limit=1000, groups=8, group_size=5,
+                      **{"mtu%d" % port: 16383 for port in range(8)})
+    for group in range(8):
+        destination = "10.7.%d.%d" % (group, f.rng.randrange(1, 255))
+        ttl = f.rng.randrange(2, 255)
+        for member in range(5):
+            if member == 0:
+                length = 9300 if group == 3 else f.rng.randint(1001, 3000)
+            else:
+                length = f.rng.randint(120, 1000)
+            packet = (Ether(dst="02:00:00:00:07:%02x" % group, src="02:00:00:00:00:07") /
+                      IP(src="10.0.0.7", dst=destination, ttl=ttl) /
+                      UDP(sport=SOURCE_PORT, dport=SHIM_PORT) / Raw(f.tel(0xFFFF, rhc=30)))
+            f.add(Frames.fill(packet, length, f.rng), qid=0, deq_depth=4096, ts_offset=300,
+                  flow_first=int(member == 0))
+
+
+def throughput_random(f):
+    """Random lengths to 9,216 bytes, each with twelve inserted words. The MTU
+    is raised so that the longest frames still take their insertion."""
+    f.settings.update(**{"mtu%d" % port: MAX_FRAME + 48 for port in range(8)})
+    for _ in range(2000):
+        length = f.rng.randint(60, MAX_FRAME)
+        ipv6 = length >= 74 and f.rng.getrandbits(1) == 1
+        packet = (f.ether() / f.ip(ipv6) / UDP(sport=SOURCE_PORT, dport=SHIM_PORT) /
+                  Raw(f.tel(0xFFFF, rhc=64)))
+        f.add(packet / Raw(f.rng.randbytes(length - len(packet))))
 
 
 def axil(f):
@@ -435,6 +478,9 @@ TESTS = {"smoke": smoke, "sweep": sweep, "jumbo": jumbo, "latency": latency,
          "insert_128_129": insert_128_129, "reset_mid": reset_mid, "axil": axil,
          "util_qavg": util_qavg, "stages": stages, "reports": reports,
          "reset_mid_report": reset_mid_report, "report_rate": report_rate}
+
+
+TESTS.update({"late_giant": late_giant, "throughput_random": throughput_random})
 
 
 def main():

@@ -34,6 +34,7 @@ class tb_env;
   int unsigned     reports_checked;
   int unsigned     frames_lost;
   int unsigned     outputs_cut;
+  int unsigned     reports_orphaned;
   bit              report_exact;
 
   // Utilization intervals
@@ -186,6 +187,19 @@ class tb_env;
     end
     compare_frames();
     compare_reports();
+
+    // A report can leave before its frame has fully arrived, so the model has
+    // not seen that frame when the reset takes it. A whole output frame cannot.
+    if (col.done.size() > 0) begin
+      tb_note($sformatf("reset drops %0d reports of frames never modeled", col.done.size()));
+      reports_orphaned += col.done.size();
+      col.done.delete();
+    end
+    if (mac.done.size() > 0) begin
+      tb_error($sformatf("mac: %0d frames left with no frame expected before the reset",
+                         mac.done.size()));
+      mac.done.delete();
+    end
     frames_lost += to_sample.size() + to_model.size() + expect_out.size();
     while (tm.arrived.size() > 0) begin
       void'(tm.arrived.pop_front());

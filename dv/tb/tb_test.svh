@@ -60,6 +60,8 @@ class tb_test;
       "reports":          test_reports();
       "reset_mid_report": test_reset_mid_report();
       "report_rate":      test_report_rate();
+      "late_giant":       test_late_giant();
+      "throughput_random": test_throughput_random();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -814,33 +816,6 @@ class tb_test;
     finish();
   endtask
 
-  task test_reset_mid_report();
-    standard_setup("reset_mid_report");
-    load_stage_tables();
-    configure_reports();
-    env.report_exact = 1'b0;
-    send_frames(0, frame_count);
-    for (int waited = 0; waited < 20000 && !stop_request; waited++) begin
-      if (env.col.in_frame && env.mac.in_frame) break;
-      @(tick);
-    end
-    if (!env.col.in_frame) begin
-      tb_error("no report was in flight to cut");
-    end
-    env.request_reset(4);
-    wait_reset_done();
-    wait_until_sweep_end();
-    wait_quiet();
-    if (env.col.cut_frames == 0 && env.col.in_frame) begin
-      tb_error("collector: cut report never dropped");
-    end
-    load_default_program();
-    load_stage_tables();
-    configure_reports();
-    send_frames(0, frame_count);
-    finish();
-  endtask
-
   // Reports offered far above the token rate of their collector
   task test_report_rate();
     localparam int unsigned RATE = 32'd214748365;
@@ -1042,5 +1017,9 @@ class tb_test;
     reg_write(REG_COUNTER_CLEAR, 32'h1);
     finish();
   endtask
+
+  `include "tb_test_reset.svh"
+  `include "tb_test_late.svh"
+  `include "tb_test_rate.svh"
 
 endclass

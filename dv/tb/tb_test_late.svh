@@ -1,0 +1,69 @@
+// ============================================================================
+// tb_test_late.svh : late-errored first frame of a flow
+// ============================================================================
+
+  localparam int REASON_NEW_FLOW = 2;
+  localparam int REASON_EVICTION = 3;
+  localparam int REPORT_REASON_BYTE = 43;
+  localparam int FULL_INSERTION = 12;
+
+  // Each group is one flow: a giant frame that ends after its header slot,
+  // then good frames. Pairs of groups run with no shaping, idle cycles inside
+  // frames, output backpressure, and both.
+  task test_late_giant();
+    tb_frame sent[$];
+    int      groups;
+    int      size;
+    standard_setup("late_giant");
+    load_stage_tables();
+    configure_reports();
+    reg_write(REG_GIANT_LIMIT, 32'(tb_meta(-1, "giant_limit", 9216)));
+    groups = int'(tb_meta(-1, "groups", 0));
+    size   = int'(tb_meta(-1, "group_size", 0));
+    env.tm.gap_out_pct = 0;
+    env.tm.gap_max     = 3;
+
+    for (int group = 0; group < groups && !stop_request; group++) begin
+      int shape = (group / 2) % 4;
+      env.tm.gap_in_pct = shape[0] ? 50 : 0;
+      env.mac.ready_pct = shape[1] ? 40 : 100;
+      env.col.ready_pct = (shape == 3) ? 60 : 100;
+      for (int member = 0; member < size; member++) begin
+        tb_frame frame = make_frame(group * size + member);
+        frame.label = $sformatf("%s/group%0d/shape%0d", frame.label, group, shape);
+        env.tm.push(frame);
+        sent.push_back(frame);
+      end
+      wait_quiet();
+    end
+    env.mac.ready_pct = 100;
+    env.col.ready_pct = 100;
+
+    // The expectations themselves, against the rules of the specification
+    foreach (sent[i]) begin
+      check_late_expectation(sent[i], tb_meta(sent[i].source, "flow_first", 0) != 0);
+    end
+    finish();
+  endtask
+
+  function void check_late_expectation(tb_frame frame, bit first);
+    bit [7:0] reasons = 0;
+    if (frame.exp_report && frame.exp_rpt.size() > REPORT_REASON_BYTE) begin
+      reasons = frame.exp_rpt[REPORT_REASON_BYTE];
+    end
+    if (!frame.sampled) begin
+      tb_error($sformatf("%s never reached the model", frame.describe()));
+      return;
+    end
+    if (first) begin
+      if (!frame.exp_err || !frame.exp_report || !reasons[REASON_NEW_FLOW] ||
+          frame.exp_words != FULL_INSERTION) begin
+        tb_error($sformatf(
+                 "%s: model gives err %0d, report %0d, reasons 0x%02h, %0d words for a late giant",
+                 frame.describe(), frame.exp_err, frame.exp_report, reasons, frame.exp_words));
+      end
+    end else if (frame.exp_err || reasons[REASON_NEW_FLOW] || reasons[REASON_EVICTION]) begin
+      tb_error($sformatf("%s: model gives err %0d, reasons 0x%02h behind the giant of its flow",
+                         frame.describe(), frame.exp_err, reasons));
+    end
+  endfunction
