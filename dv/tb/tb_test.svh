@@ -68,6 +68,8 @@ class tb_test;
       "fw_reasons":       test_fw_reasons();
       "report_stall":     test_report_stall();
       "fw_ageing":        test_fw_ageing();
+      "late_giant":       test_late_giant();
+      "throughput_random": test_throughput_random();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -826,33 +828,6 @@ class tb_test;
     finish();
   endtask
 
-  task test_reset_mid_report();
-    standard_setup("reset_mid_report");
-    load_stage_tables();
-    configure_reports();
-    env.report_exact = 1'b0;
-    send_frames(0, frame_count);
-    for (int waited = 0; waited < 20000 && !stop_request; waited++) begin
-      if (env.col.in_frame && env.mac.in_frame) break;
-      @(tick);
-    end
-    if (!env.col.in_frame) begin
-      tb_error("no report was in flight to cut");
-    end
-    env.request_reset(4);
-    wait_reset_done();
-    wait_until_sweep_end();
-    wait_quiet();
-    if (env.col.cut_frames == 0 && env.col.in_frame) begin
-      tb_error("collector: cut report never dropped");
-    end
-    load_default_program();
-    load_stage_tables();
-    configure_reports();
-    send_frames(0, frame_count);
-    finish();
-  endtask
-
   // Reports offered far above the token rate of their collector. Every frame
   // reports to collector 1, whose bucket is full at the start, so the
   // reports that leave are the burst plus the tokens earned between the
@@ -1064,5 +1039,8 @@ class tb_test;
   endtask
 
   `include "tb_test_fw.svh"
+  `include "tb_test_reset.svh"
+  `include "tb_test_late.svh"
+  `include "tb_test_rate.svh"
 
 endclass
