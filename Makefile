@@ -191,6 +191,80 @@ mutants:
 	$(PYTHON) dv/mutants/mutate.py run --jobs $(JOBS) --build-root $(BUILD)/mutants
 
 # =============================================================================
+# Layout and gate-level checks
+# =============================================================================
+# make pnr runs the stock OpenROAD flow on each design of PNR_DESIGNS in the
+# reduced configuration, from syn/pnr/config.mk and syn/pnr/constraint.sdc.
+# check_pnr.py then requires every net routed, no router DRC violation and no
+# negative setup or hold slack at the WC and BC corners. It runs outside CI.
+# The flow is run under an address-space limit so that a runaway run dies.
+PNR_DESIGNS ?= mi_csr mi_tmd
+PNR_DIR     := $(abspath $(BUILD))/pnr
+PNR_CORES   ?= 3
+PNR_MEMORY  ?= 10000000000
+
+# make gate runs checks on the synthesized netlist that the flow wrote. The
+# Icarus testbench releases reset from unknown state and requires every
+# control output known; the unit testbench runs its listed tests on the
+# netlist in place of the RTL.
+STDCELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_FLAGS     := --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
+                  --x-initial unique -j $(JOBS) +define+MI_REDUCED
+gate_netlist    = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+
+GATE_TB_mi_csr    := tb_csr
+GATE_TESTS_mi_csr := csr_directed_reduced csr_random_reduced
+GATE_SOURCES_mi_csr := dv/unit/csr/tb_csr.vlt rtl/mi_pkg.sv rtl/csr/mi_csr_pkg.sv \
+                       $(TB_COMMON)/mi_tb_pkg.sv dv/unit/csr/mi_csr_ref_pkg.sv -Idv/unit/csr \
+                       dv/unit/csr/tb_csr.sv dv/unit/csr/tb_csr_regs.c -CFLAGS -I$(CURDIR)/sw
+
+GATE_TB_mi_tmd    := tb_tmd
+GATE_TESTS_mi_tmd := tmd_all_reduced
+GATE_SOURCES_mi_tmd := dv/unit/tmd/tb_tmd.vlt rtl/mi_pkg.sv $(TB_COMMON)/mi_tb_pkg.sv \
+                       dv/unit/tmd/mi_tmd_tb_pkg.sv dv/unit/tmd/tb_tmd.sv
+
+.PHONY: pnr gate
+pnr: $(addprefix pnr-,$(PNR_DESIGNS))
+gate: $(addprefix gate-reset-,$(PNR_DESIGNS)) $(addprefix gate-test-,$(PNR_DESIGNS))
+
+define pnr_design
+.PHONY: pnr-$(1) gate-reset-$(1) gate-test-$(1)
+pnr-$(1):
+	prlimit --as=$(PNR_MEMORY) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	  DESIGN_NAME=$(1) WORK_HOME=$(PNR_DIR)/$(1) NUM_CORES=$(PNR_CORES) finish
+	$(PYTHON) syn/pnr/check_pnr.py --work $(PNR_DIR)/$(1) --design $(1)
+
+gate-reset-$(1):
+	@test -f $(call gate_netlist,$(1)) || { echo "ERROR: no netlist, run make pnr-$(1)"; exit 1; }
+	@mkdir -p $(BUILD)/gate_reset_$(1)
+	iverilog -g2012 -DMI_REDUCED -DMI_GATE_$(shell echo $(1) | tr a-z A-Z) \
+	  -o $(BUILD)/gate_reset_$(1)/tb.vvp rtl/mi_pkg.sv dv/gate/tb_gate_reset.sv \
+	  $(call gate_netlist,$(1)) $(STDCELL_MODELS) 2>&1 | grep -v "sorry: ifnone" || true
+	vvp -n $(BUILD)/gate_reset_$(1)/tb.vvp | tee $(BUILD)/gate_reset_$(1)/run.log
+	grep -q '^PASS:' $(BUILD)/gate_reset_$(1)/run.log
+
+gate-test-$(1):
+	@test -f $(call gate_netlist,$(1)) || { echo "ERROR: no netlist, run make pnr-$(1)"; exit 1; }
+	$(VERILATOR) --binary $(GATE_FLAGS) --top-module $(GATE_TB_$(1)) -Mdir $(BUILD)/gate_test_$(1) \
+	  -o Vtb $(call gate_netlist,$(1)) $(STDCELL_MODELS) $(GATE_SOURCES_$(1))
+	@for test in $(GATE_TESTS_$(1)); do \
+	  log=$(BUILD)/gate_test_$(1)/$$$$test.log; \
+	  status=0; \
+	  $(BUILD)/gate_test_$(1)/Vtb +verilator+rand+reset+2 $$$$(awk -v name=$$$$test \
+	    '$$$$1 == name { for (i = 3; i <= NF; i++) printf "%s ", $$$$i }' dv/tests.txt) \
+	    > $$$$log 2>&1 || status=$$$$?; \
+	  if [ $$$$status -ne 0 ] || grep -qE 'ERROR|FATAL|%Error|%Fatal' $$$$log \
+	      || ! grep -q '^ *TEST PASSED *$$$$' $$$$log; then \
+	    echo "gate-test-$(1): $$$$test FAIL, see $$$$log"; exit 1; \
+	  fi; \
+	  echo "gate-test-$(1): $$$$test PASS"; \
+	done
+endef
+
+$(foreach design,$(PNR_DESIGNS),$(eval $(call pnr_design,$(design))))
+
+# =============================================================================
 # Housekeeping
 # =============================================================================
 .PHONY: clean

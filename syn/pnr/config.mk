@@ -1,0 +1,59 @@
+# =============================================================================
+# config.mk : OpenROAD flow configuration, ASAP7
+# =============================================================================
+# Used by the stock flow as DESIGN_CONFIG. DESIGN_NAME selects the top level
+# or one unit, all laid out from this file and constraint.sdc.
+
+MI_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+# =============================================================================
+# Design
+# =============================================================================
+export PLATFORM        = asap7
+export DESIGN_NAME    ?= mi_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+# File lists are expanded here because the slang front end takes plain files
+MI_FILE_LIST = $(shell cd $(MI_ROOT) && awk '/^-f /{system("grep -v ^// " $$2); next} \
+                 !/^\/\// && NF {print}' rtl/mi_top.f)
+
+export VERILOG_FILES   = $(addprefix $(MI_ROOT)/,$(MI_FILE_LIST))
+export VERILOG_DEFINES = -D MI_REDUCED -D MI_ASAP7_MACROS
+export SDC_FILE        = $(MI_ROOT)/syn/pnr/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# =============================================================================
+# Macros
+# =============================================================================
+MI_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 \
+            fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach macro,$(MI_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MI_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+export ADDER_MAP_FILE  :=
+
+# =============================================================================
+# Corners
+# =============================================================================
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# =============================================================================
+# Floorplan and placement
+# =============================================================================
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.55
+
+export NUM_CORES ?= 3
+
+# Per-corner slack, cells, area and route status for check_pnr.py
+export POST_FINAL_REPORT_TCL = $(MI_ROOT)/syn/pnr/final_report.tcl
