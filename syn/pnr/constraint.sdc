@@ -14,20 +14,23 @@ create_clock -name $clock_name -period $clock_period [get_ports $clock_port]
 # =============================================================================
 # Port delays
 # =============================================================================
-# Every input and output sees the other side's flop through at most a fifth
-# of the period, and at least a clock-to-q plus a short wire.
+# The partner flop of every port sits on the same clock tree as this block,
+# so port delays are measured from the clock arrival at one register here.
+# Before clock tree synthesis that arrival is the ideal edge. The maximum
+# delay is a fifth of the period, the minimum a clock-to-q and a short wire.
 set input_delay_max  556
 set input_delay_min  30
 set output_delay_max 556
 set output_delay_min 0
 
-set data_inputs [all_inputs -no_clocks]
-set data_outputs [all_outputs]
+set data_inputs   [all_inputs -no_clocks]
+set data_outputs  [all_outputs]
+set reference_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
 
-set_input_delay -max $input_delay_max -clock $clock_name $data_inputs
-set_input_delay -min $input_delay_min -clock $clock_name $data_inputs
-set_output_delay -max $output_delay_max -clock $clock_name $data_outputs
-set_output_delay -min $output_delay_min -clock $clock_name $data_outputs
+set_input_delay -max $input_delay_max -clock $clock_name -reference_pin $reference_pin $data_inputs
+set_input_delay -min $input_delay_min -clock $clock_name -reference_pin $reference_pin $data_inputs
+set_output_delay -max $output_delay_max -clock $clock_name -reference_pin $reference_pin $data_outputs
+set_output_delay -min $output_delay_min -clock $clock_name -reference_pin $reference_pin $data_outputs
 
 # =============================================================================
 # Port drive and load
