@@ -639,7 +639,8 @@ and is not counted as a changed word of its own checksum. When no other
 word that the checksum covers changed and no words are inserted into its
 span, the sum of changes is zero and the field leaves in the form written:
 0xFFFF stays 0xFFFF, and an IPv4 or TCP checksum written as 0x0000 stays
-0x0000. A UDP checksum written as 0x0000 is sent as 0xFFFF. The inserted words
+0x0000. A UDP checksum written as 0x0000 over a nonzero input checksum is
+sent as 0xFFFF. The inserted words
 follow the metadata layout of section 6.2 in wire order. Bypass,
 truncated and parse-error frames leave byte for byte as received.
 
