@@ -107,6 +107,6 @@ Each line gives an open item and its reason.
 | Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em, mi_sal, mi_fw and mi_rpt check against references written by the same engineer as the unit. Only the top-level tests and the deparser and stage tests use the C reference model. |
 | Long scrub slots | A three-cycle scrub slot holds the input ready low for two cycles. |
 | Output ready fan-out | ``i_m_tready`` reaches about 20,000 flop enables in mi_dep with no skid buffer, a timing risk. |
-| Waived mutants | Rows 13 and 15 of the mutant table (deparser checksum masks) survive their tests and are waived with the reasons given in the table. |
+| Waived mutants | Row 15 of the mutant table (a deparser checksum mask) survives its tests and is waived with the reason given in the table. |
 | Model frame size | The reference model takes frames of at most 10,240 bytes. |
 | CI time | The full testbench build takes 6 to 9 minutes and elaboration about 8 minutes per pass, so CI runs past the ten- and thirty-minute aims. |
