@@ -125,7 +125,7 @@ Each line gives an open item and its reason.
 | top_reset_mid_report | Passes on its listed seed (20), but with +SEED=1 the reprogramming after a reset with a report in flight never completes its table commands or its bank switch. Not yet diagnosed, so the test stays in the known failures list. |
 | top_report_rate fails | Its frames raise 25,000 reports, fewer than the token rate allows, so the rate limit is never reached and the 1% target is not measured. Whether the test or the flow watch is at fault is not yet known. |
 | make synth and make pnr | Not written or run. Timing at 360 MHz is unverified beyond rough per-unit checks outside the project flow. |
-| Coverage | No coverage target yet. The 90% line and branch target is unmeasured. |
+| Coverage | `make coverage` is in place, but the figure over the whole test list has not been measured yet, so the 90% line and branch target is unverified. |
 | Inserter proof | Bounded at depth 16 with 8-byte beats. The stateful ALU forwarding proof is unbounded (k-induction). |
 | Error injection at the top level | SECDED errors, scrubbing and cuckoo moves racing lookups are tested in unit testbenches only. The reference model has no ECC. |
 | Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em, mi_sal, mi_fw and mi_rpt check against references written by the same engineer as the unit. Only the top-level tests and the deparser and stage tests use the C reference model. |
@@ -133,4 +133,4 @@ Each line gives an open item and its reason.
 | Output ready fan-out | ``i_m_tready`` reaches about 20,000 flop enables in mi_dep with no skid buffer, a timing risk. |
 | Waived mutants | Rows 13 and 15 of the mutant table (deparser checksum masks) survive their tests and are waived with the reasons given in the table. |
 | Model frame size | The reference model takes frames of at most 10,240 bytes. |
-| CI time | The full testbench build takes 6 to 9 minutes and elaboration about 8 minutes per pass, so CI runs past the ten- and thirty-minute aims. |
+| CI time | The checks of `.ci/run` now run in parallel, but no run has been timed to the end, so the thirty-minute aim is unverified. Each elaboration pass needs about 5 GB. |
