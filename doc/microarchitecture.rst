@@ -99,10 +99,10 @@ meta       meta_t          465    Read-only frame metadata
 ctrl       ctrl_t          12     Writable control word
 =========  ==============  =====  ==========================================================
 
-The slot is 2,591 bits wide. It was 3,996 bits while the maintenance
-request (573 bits) and the container locations (832 bits) had fields of
-their own. A mi_stage holds eight copies, so its slot registers fell from
-31,968 to 20,728 bits.
+The slot is 2,591 bits wide, and a mi_stage holds eight copies (20,728
+bits). Fields of their own for the maintenance request (573 bits) and the
+container locations (832 bits) would add 1,405 bits to every copy, or
+11,240 bits to every stage.
 
 ``slot_body_t`` is a packed union. A frame uses ``body.hv``, whose low
 NUM_CONT words are the containers, and a maintenance slot uses

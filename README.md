@@ -72,8 +72,8 @@ The following features are in the RTL and run at the top level.
 | mi_stage | Exact match of 4,096 keys in two cuckoo banks, 64-entry ternary match, 32 action programs of 16 operations, stateful ALU with forwarding |
 | mi_tmd | Hop latency across the 2^48 wrap, queue and port averages, 1 to 12 metadata words, hop count and MTU decisions |
 | mi_fw | 65,536 flow records, bucket, new, eviction, refresh and hysteresis reasons |
-| mi_dep | Container write-back, insertion across beats, lengths and incremental checksums |
-| mi_rpt | Report frames from four collector templates, sequence numbers, token buckets, report FIFO |
+| mi_dep | Container write-back, insertion across beats, lengths and incremental checksums, output register slice |
+| mi_rpt | Report frames from four collector templates, sequence numbers, token buckets, report FIFO, output register slice |
 | mi_csr | AXI4-Lite slave, indirect table access, reset sweep, scrubber, counters, ECC log, interrupt |
 
 ## Measured results
@@ -105,7 +105,6 @@ Each line gives an open item and its reason.
 | Error injection at the top level | SECDED errors, scrubbing and cuckoo moves racing lookups are tested in unit testbenches only. The reference model has no ECC. |
 | Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em, mi_sal, mi_fw and mi_rpt check against references written by the same engineer as the unit. Only the top-level tests and the deparser and stage tests use the C reference model. |
 | Long scrub slots | A three-cycle scrub slot holds the input ready low for two cycles. |
-| Output ready fan-out | ``i_m_tready`` reaches about 20,000 flop enables in mi_dep with no skid buffer, a timing risk. |
 | Waived mutants | Rows 13 and 15 of the mutant table (deparser checksum masks) survive their tests and are waived with the reasons given in the table. |
 | Model frame size | The reference model takes frames of at most 10,240 bytes. |
 | CI time | The full testbench build takes 6 to 9 minutes and elaboration about 8 minutes per pass, so CI runs past the ten- and thirty-minute aims. |
