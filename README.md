@@ -105,6 +105,7 @@ Each line gives an open item and its reason.
 | Error injection at the top level | SECDED errors, scrubbing and cuckoo moves racing lookups are tested in unit testbenches only. The reference model has no ECC. |
 | Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em, mi_sal, mi_fw and mi_rpt check against references written by the same engineer as the unit. Only the top-level tests and the deparser and stage tests use the C reference model. |
 | Long scrub slots | A three-cycle scrub slot holds the input ready low for two cycles. |
+| Figures after the output slices | The output slices of m_axis and r_axis add one cycle to the deparser latency (DEP_LAT is 9). The latency and throughput figures above were measured before the slices were added and have not been measured again yet. |
 | Waived mutants | Rows 13 and 15 of the mutant table (deparser checksum masks) survive their tests and are waived with the reasons given in the table. |
 | Model frame size | The reference model takes frames of at most 10,240 bytes. |
 | CI time | The full testbench build takes 6 to 9 minutes and elaboration about 8 minutes per pass, so CI runs past the ten- and thirty-minute aims. |
