@@ -97,8 +97,8 @@ The following features are in the RTL and run at the top level.
 | mi_stage | Exact match of 4,096 keys in two cuckoo banks, 64-entry ternary match, 32 action programs of 16 operations, stateful ALU with forwarding |
 | mi_tmd | Hop latency across the 2^48 wrap, queue and port averages, 1 to 12 metadata words, hop count and MTU decisions |
 | mi_fw | 65,536 flow records, bucket, new, eviction, refresh and hysteresis reasons |
-| mi_dep | Container write-back, insertion across beats, lengths and incremental checksums |
-| mi_rpt | Report frames from four collector templates, sequence numbers, token buckets, report FIFO |
+| mi_dep | Container write-back, insertion across beats, lengths and incremental checksums, output register slice |
+| mi_rpt | Report frames from four collector templates, sequence numbers, token buckets, report FIFO, output register slice |
 | mi_csr | AXI4-Lite slave, indirect table access, reset sweep, scrubber, counters, ECC log, interrupt |
 
 ## Measured results
@@ -131,7 +131,7 @@ Each line gives an open item and its reason.
 | Refusals while a command is pending | The reference model completes table commands and bank switches at once, so the SLVERR refusals while TBL_STATUS.busy or STATUS.switch_pending is high are not checked at the top level. The race tests read both with checks off. |
 | Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em, mi_sal, mi_fw and mi_rpt check against references written by the same engineer as the unit. Only the top-level tests and the deparser and stage tests use the C reference model. |
 | Long scrub slots | A three-cycle scrub slot holds the input ready low for two cycles. |
-| Output ready fan-out | ``i_m_tready`` reaches about 20,000 flop enables in mi_dep with no skid buffer, a timing risk. |
+| Figures after the output slices | The output slices of m_axis and r_axis add one cycle to the deparser latency (DEP_LAT is 9). The latency and throughput figures above were measured before the slices were added and have not been measured again yet. |
 | Waived mutants | Row 15 of the mutant table (a deparser checksum mask) survives its tests and is waived with the reason given in the table. |
 | Model frame size | The reference model takes frames of at most 10,240 bytes. |
 | CI time | The checks of `.ci/run` now run in parallel, but no run has been timed to the end, so the thirty-minute aim is unverified. Each elaboration pass needs about 5 GB. |
