@@ -175,6 +175,55 @@ elab-macro: lint-list
 	@echo "elab-macro: no latch, loop, undriven or multiply driven net"
 
 # =============================================================================
+# Synthesis and timing
+# =============================================================================
+# Each unit is synthesized at full size onto ASAP7 with the RAM wrappers on
+# the platform macros, then timed at 360 MHz at the slow corner. One stage
+# stands for the six. The top is run with the units as empty boxes and its
+# total adds their figures. Outside CI.
+SYNTH_DIR     := $(BUILD)/synth
+SYNTH_UNITS   := mi_stage mi_dep mi_prs mi_fw mi_rpt mi_rx mi_tmd mi_csr mi_top
+SYNTH_BOXES   := mi_rx mi_prs mi_stage mi_tmd mi_fw mi_dep mi_rpt mi_csr
+SYNTH_MEM_KB  ?= 8388608
+OPENROAD      ?= openroad
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_GZ_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+                 INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+                 SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_DFF_LIB := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+SYNTH_LIBS    := $(addprefix $(SYNTH_DIR)/lib/,$(notdir $(SYNTH_GZ_LIBS:.gz=))) $(SYNTH_DFF_LIB)
+
+export SYNTH_FILE_LIST  := $(TOP_LIST)
+export SYNTH_CELL_LIBS  := $(SYNTH_LIBS)
+export SYNTH_DFF_LIB
+export SYNTH_MACRO_LIBS := $(MACRO_LIBS)
+export SYNTH_ADDER_MAP  := $(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+export SYNTH_PERIOD_PS  := 2778
+export SYNTH_SDC        := syn/synth/constraints.sdc
+
+.PHONY: synth
+.SECONDARY: $(addprefix $(SYNTH_DIR)/,$(addsuffix /netlist.v,$(SYNTH_UNITS)))
+synth: $(addprefix $(SYNTH_DIR)/,$(addsuffix /timing.txt,$(SYNTH_UNITS)))
+	$(PYTHON) syn/synth/report.py $(SYNTH_DIR) $(SYNTH_UNITS)
+
+# abc reads plain Liberty, so the compressed cell libraries are unpacked first
+$(SYNTH_DIR)/lib/%.lib: $(ASAP7_LIB_DIR)/%.lib.gz
+	@mkdir -p $(@D)
+	gzip -dc $< > $@
+
+# Address space is capped so a runaway run stops instead of the machine
+$(SYNTH_DIR)/%/netlist.v: $(SIM_DEPS) $(SYNTH_LIBS) syn/synth/synth.tcl
+	@test -n "$(MACRO_LIBS)" || { echo "ERROR: no macro Liberty files under $(FLOW_HOME)"; exit 1; }
+	@mkdir -p $(@D)
+	SYNTH_UNIT=$* SYNTH_OUT=$(@D) \
+	  SYNTH_BLACK_BOXES="$(if $(filter mi_top,$*),$(SYNTH_BOXES))" \
+	  /usr/bin/time -v -o $(@D)/time.txt prlimit --as=$$(( $(SYNTH_MEM_KB) * 1024 )) \
+	  $(YOSYS) -q -l $(@D)/synth.log -c syn/synth/synth.tcl
+
+$(SYNTH_DIR)/%/timing.txt: $(SYNTH_DIR)/%/netlist.v $(SYNTH_SDC) syn/synth/sta.tcl
+	SYNTH_UNIT=$* SYNTH_OUT=$(@D) $(OPENROAD) -no_init -exit syn/synth/sta.tcl > $(@D)/sta.log
+
+# =============================================================================
 # Formal
 # =============================================================================
 # Each proof target lives in the build.mk of its unit.

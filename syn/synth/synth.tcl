@@ -1,0 +1,89 @@
+# =============================================================================
+# synth.tcl : Yosys synthesis of one unit onto ASAP7
+# =============================================================================
+
+yosys -import
+
+# =============================================================================
+# Settings
+# =============================================================================
+set unit        $::env(SYNTH_UNIT)
+set out_dir     $::env(SYNTH_OUT)
+set file_list   $::env(SYNTH_FILE_LIST)
+set cell_libs   $::env(SYNTH_CELL_LIBS)
+set dff_lib     $::env(SYNTH_DFF_LIB)
+set macro_libs  $::env(SYNTH_MACRO_LIBS)
+set adder_map   $::env(SYNTH_ADDER_MAP)
+set period_ps   $::env(SYNTH_PERIOD_PS)
+set black_boxes [expr {[info exists ::env(SYNTH_BLACK_BOXES)] ? $::env(SYNTH_BLACK_BOXES) : ""}]
+
+set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+set lib_args {}
+foreach lib $cell_libs {
+  lappend lib_args -liberty $lib
+}
+set dont_use_args {}
+foreach cell $dont_use {
+  lappend dont_use_args -dont_use $cell
+}
+
+# =============================================================================
+# Read
+# =============================================================================
+foreach lib $macro_libs {
+  read_liberty -lib $lib
+}
+set box_args {}
+foreach box $black_boxes {
+  lappend box_args --blackboxed-module $box
+}
+read_slang --ignore-assertions -D MI_ASAP7_MACROS -f $file_list --top $unit {*}$box_args
+hierarchy -check -top $unit
+
+# Units timed on their own are cut out of the top run, and their pins become
+# ports of the glue so the glue is timed like a unit
+foreach box $black_boxes {
+  expose -evert t:$box
+}
+
+# =============================================================================
+# Generic synthesis
+# =============================================================================
+# SAT-based sharing is skipped because it ran past 15 minutes on mi_dep
+synth -top $unit -flatten -run :fine -noshare -extra-map $adder_map
+# Generic abc is skipped because the Liberty mapping below replaces it
+synth -top $unit -run fine: -noabc -extra-map $adder_map
+chformal -remove
+delete t:\$print
+opt -purge
+
+# Name each flop after the register it holds, so timing paths can be read
+yosys rename -wire -suffix _reg t:\$_*DFF*
+
+# =============================================================================
+# Cell mapping
+# =============================================================================
+dfflibmap -liberty $dff_lib {*}$dont_use_args
+opt
+setundef -zero
+
+set constr [open $out_dir/abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
+abc {*}$lib_args {*}$dont_use_args -constr $out_dir/abc.constr -D $period_ps
+
+splitnets
+opt_clean -purge
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+
+# =============================================================================
+# Reports and netlist
+# =============================================================================
+set stat_args $lib_args
+foreach lib $macro_libs {
+  lappend stat_args -liberty $lib
+}
+write_verilog -noattr -noexpr -nohex -nodec $out_dir/netlist.v
+tee -q -o $out_dir/stat.txt stat {*}$stat_args
