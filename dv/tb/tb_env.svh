@@ -195,7 +195,7 @@ class tb_env;
     to_model.delete();
     expect_out.delete();
     expect_rpt.delete();
-    if (mac.in_frame) begin
+    if (mac.last_cut == c) begin
       outputs_cut++;
     end
     mi_dpi_reset();

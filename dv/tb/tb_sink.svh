@@ -33,6 +33,7 @@ class tb_sink;
   // Statistics
   int unsigned                 util_count    [LOCAL_PORTS];
   int unsigned                 cut_frames;
+  longint                      last_cut;
   longint                      beats;
   longint                      last_accept;
 
@@ -43,6 +44,7 @@ class tb_sink;
     ready      = 1'b1;
     ready_now  = 1'b0;
     prev_rst_n = 1'b1;
+    last_cut   = -1;
   endfunction
 
   function bit idle();
@@ -95,8 +97,15 @@ class tb_sink;
       take(c, data, keep, last, sof, side);
     end
 
+    // A reset drops the frame in flight, so nothing of it is awaited
     if (!rst_n && in_frame) begin
-      cut = 1'b1;
+      in_frame = 1'b0;
+      cut      = 1'b1;
+      cut_frames++;
+      last_cut = c;
+    end
+    if (!rst_n) begin
+      waiting_start = 1'b0;
     end
 
     prev_rst_n = rst_n;
@@ -121,11 +130,7 @@ class tb_sink;
     // Start of frame
     if (sof) begin
       if (in_frame) begin
-        if (cut) begin
-          cut_frames++;
-        end else begin
-          tb_error($sformatf("%s: start beat inside a frame", name));
-        end
+        tb_error($sformatf("%s: start beat inside a frame", name));
       end
       current             = new();
       current.eg_port     = side[15:0];
@@ -136,11 +141,10 @@ class tb_sink;
       in_frame            = 1'b1;
       cut                 = 1'b0;
       waiting_start       = 1'b0;
-    end else if (!in_frame || cut) begin
+    end else if (!in_frame) begin
       tb_error($sformatf("%s: beat without a start beat %s", name,
                          cut ? "first after a reset" : "outside a frame"));
-      in_frame = 1'b0;
-      cut      = 1'b0;
+      cut = 1'b0;
       return;
     end
 
