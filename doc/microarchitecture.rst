@@ -91,6 +91,13 @@ unit answers all zero. mi_csr ORs the answers and gives SLVERR when none
 acknowledges. A write takes effect at the edge that ends the response
 cycle.
 
+The receive, telemetry, flow watch and report registers answer through
+mi_rb_slave. It matches the request against a list of register addresses,
+holds a write for one cycle with its register number, and registers the
+answer. The unit gives it the read value of the addressed register as it
+will be after the held write, so a read right behind a write returns the
+written value.
+
 3.2 Reset sweep
 ---------------
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// common.f : shared RAM wrappers, FIFO and SECDED
+// common.f : shared RAM wrappers, FIFO, SECDED and register slave
 // =============================================================================
 rtl/common/mi_secded_pkg.sv
 rtl/common/mi_secded_enc.sv
@@ -7,3 +7,4 @@ rtl/common/mi_secded_dec.sv
 rtl/common/mi_ram_1p.sv
 rtl/common/mi_ram_2p.sv
 rtl/common/mi_fifo_dw.sv
+rtl/common/mi_rb_slave.sv

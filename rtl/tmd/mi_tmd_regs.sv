@@ -27,28 +27,54 @@ module mi_tmd_regs
   // ===========================================================================
   // Address map
   // ===========================================================================
-  localparam logic [RB_ADDR_W-1:0] ADDR_NODE_ID = RB_TMD + 16'h0000;
-  localparam logic [RB_ADDR_W-1:0] ADDR_QAVG_K = RB_TMD + 16'h0004;
-  localparam logic [RB_ADDR_W-1:0] ADDR_UTIL_K = RB_TMD + 16'h0008;
-  localparam logic [RB_ADDR_W-1:0] ADDR_UTIL_INTERVAL = RB_TMD + 16'h000C;
-  localparam logic [RB_ADDR_W-1:0] ADDR_USER_CONT = RB_TMD + 16'h0010;
-  localparam logic [RB_ADDR_W-1:0] ADDR_REPORT_BITMAP = RB_TMD + 16'h0014;
+  // Registers 0 to 5 from RB_TMD, and the MTU of port p as register
+  // MTU_FIRST + p, so the port is the low bits of the register number
+  localparam int NUM_SINGLE = 6;
+  localparam int MTU_FIRST = 1 << LPORT_W;
+  localparam int NUM_REGS = 2 * MTU_FIRST;
+  localparam int INDEX_W = $clog2(NUM_REGS);
   localparam logic [RB_ADDR_W-1:0] ADDR_MTU_BASE = RB_TMD + 16'h0020;
-  localparam int MTU_STRIDE = 4;
+  localparam int REG_STRIDE = 4;
 
   localparam logic [USER_W-1:0] USER_CONT_RESET = 6'h3F;
   localparam logic [LEN_W-1:0] MTU_RESET_VALUE = LEN_W'(MTU_RESET);
 
-  typedef enum logic [3:0] {
-    REG_NONE          = 4'd0,
-    REG_NODE_ID       = 4'd1,
-    REG_QAVG_K        = 4'd2,
-    REG_UTIL_K        = 4'd3,
-    REG_UTIL_INTERVAL = 4'd4,
-    REG_USER_CONT     = 4'd5,
-    REG_REPORT_BITMAP = 4'd6,
-    REG_MTU           = 4'd7
+  typedef enum logic [INDEX_W-1:0] {
+    REG_NODE_ID       = INDEX_W'(0),
+    REG_QAVG_K        = INDEX_W'(1),
+    REG_UTIL_K        = INDEX_W'(2),
+    REG_UTIL_INTERVAL = INDEX_W'(3),
+    REG_USER_CONT     = INDEX_W'(4),
+    REG_REPORT_BITMAP = INDEX_W'(5)
   } reg_e;
+
+  if (NUM_SINGLE > MTU_FIRST || NUM_LPORTS > MTU_FIRST) begin : g_map_check
+    $error("mi_tmd_regs: the MTU registers overlap the others");
+  end
+
+  function automatic logic [NUM_REGS-1:0][RB_ADDR_W-1:0] reg_addrs();
+    logic [NUM_REGS-1:0][RB_ADDR_W-1:0] addrs;
+    addrs = '0;
+    for (int r = 0; r < NUM_SINGLE; r++) begin
+      addrs[r] = RB_TMD + RB_ADDR_W'(REG_STRIDE * r);
+    end
+    for (int p = 0; p < NUM_LPORTS; p++) begin
+      addrs[MTU_FIRST+p] = ADDR_MTU_BASE + RB_ADDR_W'(REG_STRIDE * p);
+    end
+    return addrs;
+  endfunction
+
+  function automatic logic [NUM_REGS-1:0] reg_present();
+    logic [NUM_REGS-1:0] present;
+    present = '0;
+    for (int r = 0; r < NUM_SINGLE; r++) begin
+      present[r] = 1'b1;
+    end
+    for (int p = 0; p < NUM_LPORTS; p++) begin
+      present[MTU_FIRST+p] = 1'b1;
+    end
+    return present;
+  endfunction
 
   typedef struct packed {
     logic [31:0]                      node_id;
@@ -61,81 +87,77 @@ module mi_tmd_regs
   } regs_t;
 
   // ===========================================================================
-  // Decode
+  // Register bus
   // ===========================================================================
-  reg_e               request_reg;
-  logic [LPORT_W-1:0] request_port;
+  logic [INDEX_W-1:0] request_reg;
+  logic [INDEX_W-1:0] write_reg;
+  logic               write;
+  logic [       31:0] write_data;
+  logic [       31:0] read_data;
 
-  always_comb begin
-    request_reg  = REG_NONE;
-    request_port = '0;
-    if (i_rb_req.valid) begin
-      case (i_rb_req.addr)
-        ADDR_NODE_ID:       request_reg = REG_NODE_ID;
-        ADDR_QAVG_K:        request_reg = REG_QAVG_K;
-        ADDR_UTIL_K:        request_reg = REG_UTIL_K;
-        ADDR_UTIL_INTERVAL: request_reg = REG_UTIL_INTERVAL;
-        ADDR_USER_CONT:     request_reg = REG_USER_CONT;
-        ADDR_REPORT_BITMAP: request_reg = REG_REPORT_BITMAP;
-        default: begin
-          for (int p = 0; p < NUM_LPORTS; p++) begin
-            if (i_rb_req.addr == ADDR_MTU_BASE + RB_ADDR_W'(MTU_STRIDE * p)) begin
-              request_reg  = REG_MTU;
-              request_port = LPORT_W'(p);
-            end
-          end
-        end
-      endcase
-    end
-  end
+  mi_rb_slave #(
+      .ADDR_W  (RB_ADDR_W),
+      .NUM_REGS(NUM_REGS),
+      .ADDRS   (reg_addrs()),
+      .PRESENT (reg_present())
+  ) u_slave (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req_valid  (i_rb_req.valid),
+      .i_req_write  (i_rb_req.write),
+      .i_req_addr   (i_rb_req.addr),
+      .i_req_wdata  (i_rb_req.wdata),
+      .o_rsp_ack    (o_rb_rsp.ack),
+      .o_rsp_err    (o_rb_rsp.err),
+      .o_rsp_rdata  (o_rb_rsp.rdata),
+      .o_index      (request_reg),
+      .i_rdata      (read_data),
+      .o_write      (write),
+      .o_write_index(write_reg),
+      .o_write_data (write_data)
+  );
 
   // ===========================================================================
   // Registers
   // ===========================================================================
-  // A write is held for one cycle and lands at the edge that ends its
-  // response cycle. Reads see regs_nxt, so a read right behind a write
-  // returns the written value.
-  regs_t                 regs_r;
-  regs_t                 regs_nxt;
-  logic                  write_pending_r;
-  reg_e                  write_reg_r;
-  logic    [LPORT_W-1:0] write_port_r;
-  logic    [       31:0] write_data_r;
-  rb_rsp_t               rsp_r;
-  rb_rsp_t               rsp_nxt;
+  // Reads see regs_nxt, so a read right behind a write returns the written
+  // value.
+  regs_t regs_r;
+  regs_t regs_nxt;
 
   always_comb begin
     regs_nxt = regs_r;
-    if (write_pending_r) begin
-      case (write_reg_r)
-        REG_NODE_ID:       regs_nxt.node_id = write_data_r;
-        REG_QAVG_K:        regs_nxt.qavg_k = write_data_r[K_W-1:0];
-        REG_UTIL_K:        regs_nxt.util_k = write_data_r[K_W-1:0];
-        REG_UTIL_INTERVAL: regs_nxt.util_interval = write_data_r[INTERVAL_W-1:0];
-        REG_USER_CONT:     regs_nxt.user_cont = write_data_r[USER_W-1:0];
-        REG_REPORT_BITMAP: regs_nxt.report_bitmap = write_data_r[BITMAP_W-1:0];
-        REG_MTU:           regs_nxt.mtu[write_port_r] = write_data_r[LEN_W-1:0];
-        default:           regs_nxt = regs_r;
-      endcase
+    if (write) begin
+      if (write_reg[LPORT_W]) begin
+        regs_nxt.mtu[write_reg[LPORT_W-1:0]] = write_data[LEN_W-1:0];
+      end else begin
+        case (write_reg)
+          REG_NODE_ID:       regs_nxt.node_id = write_data;
+          REG_QAVG_K:        regs_nxt.qavg_k = write_data[K_W-1:0];
+          REG_UTIL_K:        regs_nxt.util_k = write_data[K_W-1:0];
+          REG_UTIL_INTERVAL: regs_nxt.util_interval = write_data[INTERVAL_W-1:0];
+          REG_USER_CONT:     regs_nxt.user_cont = write_data[USER_W-1:0];
+          REG_REPORT_BITMAP: regs_nxt.report_bitmap = write_data[BITMAP_W-1:0];
+          default:           regs_nxt = regs_r;
+        endcase
+      end
     end
   end
 
-  // Read response
+  // Read value
   always_comb begin
-    rsp_nxt = '0;
-    if (request_reg != REG_NONE) begin
-      rsp_nxt.ack = 1'b1;
-    end
-    if (!i_rb_req.write) begin
+    read_data = '0;
+    if (request_reg[LPORT_W]) begin
+      read_data = 32'(regs_nxt.mtu[request_reg[LPORT_W-1:0]]);
+    end else begin
       case (request_reg)
-        REG_NODE_ID:       rsp_nxt.rdata = regs_nxt.node_id;
-        REG_QAVG_K:        rsp_nxt.rdata = 32'(regs_nxt.qavg_k);
-        REG_UTIL_K:        rsp_nxt.rdata = 32'(regs_nxt.util_k);
-        REG_UTIL_INTERVAL: rsp_nxt.rdata = 32'(regs_nxt.util_interval);
-        REG_USER_CONT:     rsp_nxt.rdata = 32'(regs_nxt.user_cont);
-        REG_REPORT_BITMAP: rsp_nxt.rdata = 32'(regs_nxt.report_bitmap);
-        REG_MTU:           rsp_nxt.rdata = 32'(regs_nxt.mtu[request_port]);
-        default:           rsp_nxt.rdata = '0;
+        REG_NODE_ID:       read_data = regs_nxt.node_id;
+        REG_QAVG_K:        read_data = 32'(regs_nxt.qavg_k);
+        REG_UTIL_K:        read_data = 32'(regs_nxt.util_k);
+        REG_UTIL_INTERVAL: read_data = 32'(regs_nxt.util_interval);
+        REG_USER_CONT:     read_data = 32'(regs_nxt.user_cont);
+        REG_REPORT_BITMAP: read_data = 32'(regs_nxt.report_bitmap);
+        default:           read_data = '0;
       endcase
     end
   end
@@ -149,25 +171,14 @@ module mi_tmd_regs
       regs_r.user_cont     <= USER_CONT_RESET;
       regs_r.report_bitmap <= '0;
       regs_r.mtu           <= {NUM_LPORTS{MTU_RESET_VALUE}};
-      write_pending_r      <= 1'b0;
-      write_reg_r          <= REG_NONE;
-      write_port_r         <= '0;
-      write_data_r         <= '0;
-      rsp_r                <= '0;
     end else begin
-      regs_r          <= regs_nxt;
-      write_pending_r <= (request_reg != REG_NONE) && i_rb_req.write;
-      write_reg_r     <= request_reg;
-      write_port_r    <= request_port;
-      write_data_r    <= i_rb_req.wdata;
-      rsp_r           <= rsp_nxt;
+      regs_r <= regs_nxt;
     end
   end
 
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign o_rb_rsp        = rsp_r;
   assign o_node_id       = regs_r.node_id;
   assign o_qavg_k        = regs_r.qavg_k;
   assign o_util_k        = regs_r.util_k;
@@ -179,20 +190,12 @@ module mi_tmd_regs
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  // Answer exactly the cycle after a request to an own address
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (request_reg != REG_NONE) |=> o_rb_rsp.ack)
-  else $error("own address not acknowledged");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (request_reg == REG_NONE) |=> !o_rb_rsp.ack && o_rb_rsp.rdata == '0)
-  else $error("response to an address of another unit");
-
+  a_no_err :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rb_rsp.err)
-  else $error("telemetry registers never refuse an access");
+  else $error("mi_tmd_regs: telemetry registers never refuse an access");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   write_pending_r |-> write_reg_r != REG_NONE)
-  else $error("pending write without a register");
+  a_held_without_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !write |=> $stable(regs_r))
+  else $error("mi_tmd_regs: register changed without a write");
 
 endmodule

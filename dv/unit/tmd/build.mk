@@ -4,7 +4,7 @@
 
 SIM_BUILDS += unit_tmd
 unit_tmd_TOP     := tb_tmd
-unit_tmd_SOURCES := dv/unit/tmd/tb_tmd.vlt rtl/mi_pkg.sv -f rtl/tmd/tmd.f \
+unit_tmd_SOURCES := dv/unit/tmd/tb_tmd.vlt rtl/mi_pkg.sv -f $(COMMON_LIST) -f rtl/tmd/tmd.f \
                     $(TB_COMMON)/mi_tb_pkg.sv dv/unit/tmd/mi_tmd_tb_pkg.sv dv/unit/tmd/tb_tmd.sv
 
 # Reduced configuration: sixteen containers, so some User word selects are empty
