@@ -233,7 +233,10 @@ unit's events), the stage pulses, ``i_ecc`` (``NUM_RAMS`` events),
 
 Every RAM sits behind mi_ram_1p or mi_ram_2p. Arrays over 4,096 bits map to
 the ASAP7 fakeram7 (one port) and fakeregfile (one read, one write port)
-macros when MI_ASAP7_MACROS is defined, and are behavioural otherwise. The
+macros when MI_ASAP7_MACROS is defined, and are behavioural otherwise.
+Both wrappers build the macro array in mi_ram_tiles, which takes the shape
+of least footprint from the table in mi_ram_pkg, enables one row of tiles
+per access and holds the last read word. The
 delay line and the header-result FIFO are mi_fifo_dw, a FIFO on one
 one-port RAM of twice the entry width that writes two entries on one cycle
 and reads two on another. Every table RAM stores SECDED code words from

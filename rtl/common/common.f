@@ -4,6 +4,8 @@
 rtl/common/mi_secded_pkg.sv
 rtl/common/mi_secded_enc.sv
 rtl/common/mi_secded_dec.sv
+rtl/common/mi_ram_pkg.sv
+rtl/common/mi_ram_tiles.sv
 rtl/common/mi_ram_1p.sv
 rtl/common/mi_ram_2p.sv
 rtl/common/mi_fifo_dw.sv

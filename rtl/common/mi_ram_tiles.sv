@@ -1,0 +1,195 @@
+// =============================================================================
+// mi_ram_tiles.sv : RAM built from tiled ASAP7 macros
+// =============================================================================
+
+module mi_ram_tiles
+  import mi_ram_pkg::*;
+#(
+    parameter  int WORDS    = 64,
+    parameter  int WIDTH    = 32,
+    parameter  bit TWO_PORT = 1'b0,
+    localparam int ADDR_W   = $clog2(WORDS)
+) (
+    input  logic              i_clk,
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rd_data,
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wr_data
+);
+
+`ifdef MI_ASAP7_MACROS
+  // ===========================================================================
+  // Tiling
+  // ===========================================================================
+  localparam int SHAPE = best_shape(WORDS, WIDTH, TWO_PORT);
+  localparam int TILE_WORDS = shape_words(SHAPE);
+  localparam int TILE_WIDTH = shape_width(SHAPE);
+  localparam int TILE_ADDR_W = $clog2(TILE_WORDS);
+  localparam int ROWS = tile_rows(WORDS, SHAPE);
+  localparam int COLUMNS = tile_columns(WIDTH, SHAPE);
+  localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int PADDED_W = COLUMNS * TILE_WIDTH;
+
+  logic [TILE_ADDR_W-1:0]               rd_tile_addr;
+  logic [TILE_ADDR_W-1:0]               wr_tile_addr;
+  logic [      ROW_W-1:0]               rd_row;
+  logic [      ROW_W-1:0]               wr_row;
+  logic [   PADDED_W-1:0]               wr_data_padded;
+  logic [       ROWS-1:0]               row_rd_en;
+  logic [       ROWS-1:0]               row_wr_en;
+  logic [       ROWS-1:0][PADDED_W-1:0] row_rd_data;
+
+  assign rd_tile_addr   = TILE_ADDR_W'(i_rd_addr);
+  assign wr_tile_addr   = TILE_ADDR_W'(i_wr_addr);
+  assign rd_row         = (ROWS > 1) ? ROW_W'(i_rd_addr >> TILE_ADDR_W) : '0;
+  assign wr_row         = (ROWS > 1) ? ROW_W'(i_wr_addr >> TILE_ADDR_W) : '0;
+  assign wr_data_padded = PADDED_W'(i_wr_data);
+
+  // ===========================================================================
+  // Macros
+  // ===========================================================================
+  for (genvar r = 0; r < ROWS; r++) begin : g_row
+    assign row_rd_en[r] = i_rd_en & (rd_row == ROW_W'(r));
+    assign row_wr_en[r] = i_wr_en & (wr_row == ROW_W'(r));
+
+    for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+      logic [TILE_WIDTH-1:0] wd;
+      logic [TILE_WIDTH-1:0] rd;
+
+      assign wd = wr_data_padded[c*TILE_WIDTH+:TILE_WIDTH];
+      assign row_rd_data[r][c*TILE_WIDTH+:TILE_WIDTH] = rd;
+
+      if (!TWO_PORT) begin : g_one_port
+        logic                   ce;
+        logic [TILE_ADDR_W-1:0] addr;
+
+        assign ce   = row_rd_en[r] | row_wr_en[r];
+        assign addr = i_wr_en ? wr_tile_addr : rd_tile_addr;
+
+        if (SHAPE == SHAPE_256X256) begin : g_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (i_clk),
+              .ce_in  (ce),
+              .we_in  (i_wr_en),
+              .addr_in(addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else if (SHAPE == SHAPE_64X256) begin : g_64x256
+          fakeram7_64x256 u_macro (
+              .clk    (i_clk),
+              .ce_in  (ce),
+              .we_in  (i_wr_en),
+              .addr_in(addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else if (SHAPE == SHAPE_2048X39) begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (i_clk),
+              .ce_in  (ce),
+              .we_in  (i_wr_en),
+              .addr_in(addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else if (SHAPE == SHAPE_128X64) begin : g_128x64
+          fakeram7_128x64 u_macro (
+              .clk    (i_clk),
+              .ce_in  (ce),
+              .we_in  (i_wr_en),
+              .addr_in(addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else begin : g_256x32
+          fakeram7_256x32 u_macro (
+              .clk    (i_clk),
+              .ce_in  (ce),
+              .we_in  (i_wr_en),
+              .addr_in(addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end
+      end else begin : g_two_port
+        if (SHAPE == SHAPE_RF_128X64) begin : g_rf_128x64
+          fakeregfile_128x64 u_macro (
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .ren_in   (row_rd_en[r]),
+              .wen_in   (row_wr_en[r]),
+              .raddr_in (rd_tile_addr),
+              .waddr_in (wr_tile_addr),
+              .wdata_in (wd),
+              .wmask_in ({TILE_WIDTH{1'b1}}),
+              .rdata_out(rd)
+          );
+        end else if (SHAPE == SHAPE_RF_64X64) begin : g_rf_64x64
+          fakeregfile_64x64 u_macro (
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .ren_in   (row_rd_en[r]),
+              .wen_in   (row_wr_en[r]),
+              .raddr_in (rd_tile_addr),
+              .waddr_in (wr_tile_addr),
+              .wdata_in (wd),
+              .wmask_in ({TILE_WIDTH{1'b1}}),
+              .rdata_out(rd)
+          );
+        end else begin : g_rf_32x46
+          fakeregfile_32x46 u_macro (
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .ren_in   (row_rd_en[r]),
+              .wen_in   (row_wr_en[r]),
+              .raddr_in (rd_tile_addr),
+              .waddr_in (wr_tile_addr),
+              .wdata_in (wd),
+              .wmask_in ({TILE_WIDTH{1'b1}}),
+              .rdata_out(rd)
+          );
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read select and hold
+  // ===========================================================================
+  // The macro output is undefined after a cycle without a read, so the last
+  // read word is held here.
+  logic                read_r;
+  logic [   ROW_W-1:0] rd_row_r;
+  logic [PADDED_W-1:0] rd_data_selected;
+  logic [   WIDTH-1:0] hold_r;
+
+  always_ff @(posedge i_clk) begin
+    read_r <= i_rd_en;
+    if (read_r) begin
+      hold_r <= rd_data_selected[WIDTH-1:0];
+    end
+    if (i_rd_en) begin
+      rd_row_r <= rd_row;
+    end
+  end
+
+  assign rd_data_selected = row_rd_data[rd_row_r];
+  assign o_rd_data        = read_r ? rd_data_selected[WIDTH-1:0] : hold_r;
+
+  logic unused_padding;
+  assign unused_padding = ^rd_data_selected;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_one_port_one_access :
+  assert property (@(posedge i_clk) TWO_PORT || !(i_rd_en && i_wr_en))
+  else $error("mi_ram_tiles: read and write in one cycle on a one-port RAM");
+`endif
+`endif
+
+endmodule
