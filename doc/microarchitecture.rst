@@ -168,6 +168,13 @@ unit answers all zero. mi_csr ORs the answers and gives SLVERR when none
 acknowledges. A write takes effect at the edge that ends the response
 cycle.
 
+The receive, telemetry, flow watch and report registers answer through
+mi_rb_slave. It matches the request against a list of register addresses,
+holds a write for one cycle with its register number, and registers the
+answer. The unit gives it the read value of the addressed register as it
+will be after the held write, so a read right behind a write returns the
+written value.
+
 5.2 Reset sweep
 ---------------
 
@@ -306,9 +313,12 @@ unit's events), the stage pulses, ``i_ecc`` (``NUM_RAMS`` events),
 
 Every RAM sits behind mi_ram_1p or mi_ram_2p. Arrays over 4,096 bits map to
 the ASAP7 fakeram7 (one port) and fakeregfile (one read, one write port)
-macros when MI_ASAP7_MACROS is defined, and are behavioural otherwise. The
-delay line, the side FIFO and the header-result FIFO are mi_fifo_dw, a
-FIFO on one one-port RAM of twice the entry width that writes two entries
-on one cycle and reads two on another. Every table RAM stores SECDED code words from
+macros when MI_ASAP7_MACROS is defined, and are behavioural otherwise.
+Both wrappers build the macro array in mi_ram_tiles, which takes the shape
+of least footprint from the table in mi_ram_pkg, enables one row of tiles
+per access and holds the last read word. The
+delay line, the side FIFO and the header-result FIFO are mi_fifo_dw, a FIFO on one
+one-port RAM of twice the entry width that writes two entries on one cycle
+and reads two on another. Every table RAM stores SECDED code words from
 mi_secded_enc and checks them with mi_secded_dec. The exact-match banks
 are one RAM per way, so an entry write never needs a read.

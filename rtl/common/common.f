@@ -1,10 +1,13 @@
 // =============================================================================
-// common.f : shared RAM wrappers, FIFO, slice and SECDED
+// common.f : shared RAM wrappers, FIFO, slice, SECDED and register slave
 // =============================================================================
 rtl/common/mi_secded_pkg.sv
 rtl/common/mi_secded_enc.sv
 rtl/common/mi_secded_dec.sv
+rtl/common/mi_ram_pkg.sv
+rtl/common/mi_ram_tiles.sv
 rtl/common/mi_ram_1p.sv
 rtl/common/mi_ram_2p.sv
 rtl/common/mi_fifo_dw.sv
 rtl/common/mi_skid.sv
+rtl/common/mi_rb_slave.sv
