@@ -45,8 +45,9 @@ class tb_sink;
     prev_rst_n = 1'b1;
   endfunction
 
+  // A frame cut by a reset waits only for the start beat that drops it
   function bit idle();
-    return !in_frame && done.size() == 0;
+    return (!in_frame || cut) && done.size() == 0;
   endfunction
 
   function void clear_util();

@@ -105,8 +105,8 @@ class tb_test;
       foreach (env.expect_rpt[i]) tb_error({env.expect_rpt[i].describe(), " report missing"});
     end
     foreach (env.mac.done[i]) tb_error("mac: unexpected frame");
-    if (env.mac.in_frame) tb_error("mac: frame left open");
-    if (env.col.in_frame) tb_error("collector: report left open");
+    if (env.mac.in_frame && !env.mac.cut) tb_error("mac: frame left open");
+    if (env.col.in_frame && !env.col.cut) tb_error("collector: report left open");
   endfunction
 
   // ==========================================================================

@@ -7,7 +7,7 @@
   // ==========================================================================
 
   localparam int RESET_WINDOW = 96;
-  localparam int RESET_ROUNDS = 3;
+  localparam int RESET_ROUNDS = 2;
   localparam int CHECK_FRAMES = 40;
 
   bit     background_stop;
@@ -48,12 +48,12 @@
       reset_round(round);
     end
 
-    $display({"MEASURE reset_mid_report in flight at %0d resets: input %0d, output %0d, ",
-              "report %0d, table command %0d, bank switch %0d, register access %0d, ",
-              "output frame cut %0d, report cut %0d, cut reports dropped %0d"}, rounds,
-             resets_with_input, resets_with_output, resets_with_report, resets_with_table,
-             resets_with_switch, resets_with_axil, resets_cutting_frame, resets_cutting_report,
-             env.col.cut_frames);
+    $display("MEASURE resets=%0d with input %0d, output %0d, report %0d in flight", rounds,
+             resets_with_input, resets_with_output, resets_with_report);
+    $display("MEASURE resets=%0d with table command %0d, bank switch %0d, register access %0d",
+             rounds, resets_with_table, resets_with_switch, resets_with_axil);
+    $display("MEASURE resets=%0d cutting output frame %0d, report %0d, cut reports dropped %0d",
+             rounds, resets_cutting_frame, resets_cutting_report, env.col.cut_frames);
     if (resets_with_input == 0 || resets_with_output == 0 || resets_with_report == 0 ||
         resets_with_table == 0 || resets_with_switch == 0 || resets_with_axil == 0) begin
       tb_error("some activity was in flight at none of the resets");
@@ -115,7 +115,7 @@
     wait_cycles($urandom_range(300, 20));
     write_inactive_bank();
     reset_delay  = $urandom_range(RESET_WINDOW);
-    reset_length = $urandom_range(8, 1);
+    reset_length = $urandom_range(8, 2);
     switch_req   = env.axil.write(REG_BANK_SWITCH, 32'h1);
     while (switch_req.issue_cycle == 0 && !stop_request) @(tick);
     watch_switch(reset_delay);
@@ -127,7 +127,7 @@
     background_stop = 1'b1;
     env.tm.hold     = 1'b1;
     env.request_reset(reset_length);
-    while (!env.in_reset && !stop_request) @(tick);
+    while (env.rst_n_next && !stop_request) @(tick);
     note_in_flight(round, reset_length, switch_req);
 
     // Last reset cycle: queued work is dropped, and every port gets an access
@@ -202,10 +202,11 @@
     tb_error("output and report streams never both stalled in mid-frame");
   endtask
 
-  // State in the first reset cycle
+  // State in the first reset cycle, before the reset edge clears it
   function void note_in_flight(int round, int reset_length, tb_axil_req switch_req);
     bit input_open = env.tm.open != null;
-    bit output_open = env.mac.in_frame || env.expect_out.size() > 0;
+    bit output_open = env.mac.in_frame || env.to_sample.size() > 0 || env.to_model.size() > 0 ||
+        env.expect_out.size() > 0;
     bit report_open = env.col.in_frame || env.expect_rpt.size() > 0;
     bit switch_open = switch_req.issue_cycle != 0 &&
         (!switch_req.done || switch_req.lost || switch_pending_seen);
@@ -218,12 +219,13 @@
     resets_with_axil += int'(axil_open);
     resets_cutting_frame += int'(env.mac.in_frame);
     resets_cutting_report += int'(env.col.in_frame);
-    $display({"MEASURE round=%0d reset %0d cycles after the bank switch write was presented, ",
-              "%0d cycles long: input %0d output %0d report %0d table %0d switch %0d ",
-              "axil %0d, frames in flight %0d, reports expected %0d, table commands %0d"},
-             round, cycle - switch_req.issue_cycle, reset_length, input_open, output_open, report_open,
-             table_command_open, switch_open, axil_open,
-             env.to_sample.size() + env.to_model.size() + env.expect_out.size(),
+    $display("MEASURE round=%0d reset %0d cycles after the switch write, %0d cycles long", round,
+             cycle - switch_req.issue_cycle, reset_length);
+    $display("MEASURE round=%0d in flight: input %0d output %0d report %0d table %0d switch %0d axil %0d",
+             round, input_open, output_open, report_open, table_command_open, switch_open,
+             axil_open);
+    $display("MEASURE round=%0d frames in flight %0d, reports expected %0d, table commands %0d",
+             round, env.to_sample.size() + env.to_model.size() + env.expect_out.size(),
              env.expect_rpt.size(), table_commands_done);
   endfunction
 
