@@ -419,14 +419,16 @@ def reset_mid_report(f):
 
 
 def report_rate(f):
-    """Sixteen flows that miss every stage table, so the default action of the
-    last stage turns the flow watch on for each frame. A refresh after one
-    time unit makes nearly every frame report, and the Egress word makes every
-    report differ."""
+    """Sixteen one-beat flows that miss every stage table, so the default
+    action of the last stage turns the flow watch on for each frame. A refresh
+    after one time unit makes nearly every frame report, and the Egress word
+    makes every report differ."""
     report_templates(f)
     f.settings.update(fw_refresh=1, repeat=100000)
     for index in range(16):
-        f.add(stage_frame(f, "10.8.0.%d" % index, 0x0400), qid=2 * (index % 2))
+        packet = (f.ether() / IP(src="10.0.0.1", dst="10.8.0.%d" % index) /
+                  UDP(sport=SOURCE_PORT, dport=SHIM_PORT) / Raw(f.tel(0x0400, rhc=255)))
+        f.add(Frames.fill(packet, f.rng.randint(64, 120), f.rng), qid=2 * (index % 2))
 
 
 def axil(f):

@@ -98,7 +98,7 @@ Each line gives an open item and its reason.
 | Item | Reason |
 | --- | --- |
 | top_reset_mid_report | Passes on its listed seed (20), but with +SEED=1 the reprogramming after a reset with a report in flight never completes its table commands or its bank switch. Not yet diagnosed, so the test stays in the known failures list. |
-| top_report_rate fails | Its frames raise 25,000 reports, fewer than the token rate allows, so the rate limit is never reached and the 1% target is not measured. Whether the test or the flow watch is at fault is not yet known. |
+| top_fw_ageing | Written but not in `dv/tests.txt` and not yet run to completion. It waits for one whole scrub walk, about 2.3 million cycles or roughly an hour of simulation, so ageing by the walk across the report-time wrap is not checked at the top level. |
 | make synth and make pnr | Not written or run. Timing at 360 MHz is unverified beyond rough per-unit checks outside the project flow. |
 | Coverage | No coverage target yet. The 90% line and branch target is unmeasured. |
 | Inserter proof | Bounded at depth 16 with 8-byte beats. The stateful ALU forwarding proof is unbounded (k-induction). |
