@@ -62,7 +62,7 @@ def read_drc(log_dir, report_dir):
         raise ReportError(f"{log_dir / '5_2_route.log'}: no violation count")
     count = int(counts[-1])
 
-    # The router leaves its marker file only when violations remain
+    # The router log decides, and a marker file, where written, must agree
     marker = report_dir / "5_route_drc.rpt"
     listed = 0
     if marker.is_file():

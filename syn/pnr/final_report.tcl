@@ -16,7 +16,7 @@ foreach corner $::env(CORNERS) {
     if {[llength $path_ends] == 0} {
       puts $report "slack $corner $check none"
     } else {
-      set slack [sta::format_time [[[lindex $path_ends 0] path] slack] 1]
+      set slack [sta::format_time [[lindex $path_ends 0] slack] 1]
       puts $report "slack $corner $check $slack"
     }
   }
