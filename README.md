@@ -89,7 +89,8 @@ tests named in the last column, on the full-size design with six stages.
 | Throughput, stream paced to the output rate | at least 200 Gb/s | 241.9 Gb/s, latency 91 cycles | top_latency |
 | Overdriven stream (measured apart) | none | latency up to 130 cycles | top_latency |
 | Reset sweep | 16,384 cycles | 16,385 cycles to ready | top_reset_mid |
-| Report rate above the limit | within 1% | not measured, see known issues | top_report_rate |
+| Report rate above the limit, 100,000 frames each raising a report | within 1% | 15,007 reports against 15,007.9 earned at the setting, -0.006% | top_report_rate |
+| Report port held not ready, against the same frames with it ready | main path unchanged | identical throughput (331.7 Gb/s) and per-frame latency, 2,514 reports dropped and counted as FIFO full | top_report_stall |
 
 ## Known issues
 
