@@ -97,7 +97,7 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| top_reset_mid_report | Passes on its listed seed (20), but with +SEED=1 the reprogramming after a reset with a report in flight never completes its table commands or its bank switch. Not yet diagnosed, so the test stays in the known failures list. |
+| top_reset_mid_report and its five seed variants | The test now lands two resets per seed at random cycles while frames, reports, table commands, a parse-bank switch, scrub slots and register accesses are in flight, then checks an access on every port in the first cycle after reset and after the sweep. The new stimulus has not yet been run to completion on every seed, and with the earlier stimulus +SEED=1 left the reprogramming after a reset with its table commands and bank switch unfinished, so all six seeds stay in the known failures list until each has passed. |
 | top_report_rate fails | Its frames raise 25,000 reports, fewer than the token rate allows, so the rate limit is never reached and the 1% target is not measured. Whether the test or the flow watch is at fault is not yet known. |
 | make synth and make pnr | Not written or run. Timing at 360 MHz is unverified beyond rough per-unit checks outside the project flow. |
 | Coverage | No coverage target yet. The 90% line and branch target is unmeasured. |
@@ -108,4 +108,5 @@ Each line gives an open item and its reason.
 | Output ready fan-out | ``i_m_tready`` reaches about 20,000 flop enables in mi_dep with no skid buffer, a timing risk. |
 | Waived mutants | Rows 13 and 15 of the mutant table (deparser checksum masks) survive their tests and are waived with the reasons given in the table. |
 | Model frame size | The reference model takes frames of at most 10,240 bytes. |
+| top_throughput_random run time | The test compares 2,000 frames of up to 9,216 bytes byte by byte and takes about 450 s of CPU time on its own. |
 | CI time | The full testbench build takes 6 to 9 minutes and elaboration about 8 minutes per pass, so CI runs past the ten- and thirty-minute aims. |
