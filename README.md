@@ -97,7 +97,7 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| top_reset_mid_report and its five seed variants | The test now lands two resets per seed at random cycles while frames, reports, table commands, a parse-bank switch, scrub slots and register accesses are in flight, then checks an access on every port in the first cycle after reset and after the sweep. The new stimulus has not yet been run to completion on every seed, and with the earlier stimulus +SEED=1 left the reprogramming after a reset with its table commands and bank switch unfinished, so all six seeds stay in the known failures list until each has passed. |
+| top_reset_mid_report_seed4 to seed6 | The test lands two resets per seed at random cycles while frames, reports, table commands, a parse-bank switch, scrub slots and register accesses are in flight. It passes on +SEED=20, 1 and 41 (the seed that hung with the earlier stimulus), but seeds 42 to 44 have not been run yet, so they stay in the known failures list until each has passed. |
 | top_report_rate fails | Its frames raise 25,000 reports, fewer than the token rate allows, so the rate limit is never reached and the 1% target is not measured. Whether the test or the flow watch is at fault is not yet known. |
 | make synth and make pnr | Not written or run. Timing at 360 MHz is unverified beyond rough per-unit checks outside the project flow. |
 | Coverage | No coverage target yet. The 90% line and branch target is unmeasured. |
