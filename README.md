@@ -123,7 +123,7 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| top_reset_mid_report | Passes on its listed seed (20), but with +SEED=1 the reprogramming after a reset with a report in flight never completes its table commands or its bank switch. Not yet diagnosed, so the test stays in the known failures list. |
+| top_reset_mid_report_seed4 to seed6 | The test lands two resets per seed at random cycles while frames, reports, table commands, a parse-bank switch, scrub slots and register accesses are in flight. It passes on +SEED=20, 1 and 41 (the seed that hung with the earlier stimulus), but seeds 42 to 44 have not been run yet, so they stay in the known failures list until each has passed. |
 | top_fw_ageing | Written but not in `dv/tests.txt` and not yet run to completion. It waits for one whole scrub walk, about 2.3 million cycles or roughly an hour of simulation, so ageing by the walk across the report-time wrap is not checked at the top level. |
 | make synth and make pnr | Not written or run. Timing at 360 MHz is unverified beyond rough per-unit checks outside the project flow. |
 | Coverage | `make coverage` is in place, but the figure over the whole test list has not been measured yet, so the 90% line and branch target is unverified. |
@@ -135,4 +135,5 @@ Each line gives an open item and its reason.
 | Figures after the output slices | The output slices of m_axis and r_axis add one cycle to the deparser latency (DEP_LAT is 9). The latency and throughput figures above were measured before the slices were added and have not been measured again yet. |
 | Waived mutants | Row 15 of the mutant table (a deparser checksum mask) survives its tests and is waived with the reason given in the table. |
 | Model frame size | The reference model takes frames of at most 10,240 bytes. |
+| top_throughput_random run time | The test compares 2,000 frames of up to 9,216 bytes byte by byte and takes about 450 s of CPU time on its own. |
 | CI time | The checks of `.ci/run` now run in parallel, but no run has been timed to the end, so the thirty-minute aim is unverified. Each elaboration pass needs about 5 GB. |
