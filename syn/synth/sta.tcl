@@ -32,13 +32,13 @@ read_sdc $sdc_file
 # Electrical repair
 # =============================================================================
 # abc buffers only the nets it maps, so a net that leaves it for many flops or
-# macro pins (a RAM address bus across 256 tiles) has no buffer tree. The
-# slack before repair is kept for reference. repair_design only fixes slew,
-# capacitance and fan-out, as the flow does first after synthesis, and never
-# resizes for timing. No placement exists, so wires carry no delay.
+# macro pins (a RAM address bus across 256 tiles) has no buffer tree. Such
+# nets are buffered and sized here as the flow would before placement, and
+# the slack before repair is kept for reference. Nothing is resized for
+# timing. No placement exists, so wires carry no delay.
 report_worst_slack -max -digits 1 > $out_dir/timing_raw.txt
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-repair_design
+repair_design -pre_placement -buffer_gain 4.0
 report_design_area > $out_dir/area_repaired.txt
 
 # =============================================================================
