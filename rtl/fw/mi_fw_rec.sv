@@ -408,6 +408,7 @@ module mi_fw_rec
 
   always_comb begin
     logic aged;
+    aged         = 1'b0;
     wr_valid_nxt = exec_valid_r && writes(exec_r.kind);
     wr_nxt       = '{addr: exec_r.addr, word: base, replaced: '0, due_set: '0};
     case (exec_r.kind)
