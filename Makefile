@@ -234,7 +234,7 @@ elab-macro: lint-list
 # =============================================================================
 # Each proof target lives in the build.mk of its unit.
 .PHONY: formal
-formal: formal-dep formal-sal formal-fifo
+formal: formal-dep formal-sal formal-fifo formal-csum
 
 # =============================================================================
 # Mutants
