@@ -97,7 +97,7 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| top_reset_mid_report | Passes on its listed seed (20), but with +SEED=1 the reprogramming after a reset with a report in flight never completes its table commands or its bank switch. Not yet diagnosed, so the test stays in the known failures list. |
+| top_reset_mid_report | Failed with +SEED=1, 3 and 4 (passed with 2 and 20). The collector model kept a report cut by the reset open, and no report follows the reset, so the wait for quiet traffic ran into the watchdog. The output sinks now drop a cut frame at the reset. The test stays in the known failures list until it has been rerun on those seeds. |
 | top_report_rate fails | Its frames raise 25,000 reports, fewer than the token rate allows, so the rate limit is never reached and the 1% target is not measured. Whether the test or the flow watch is at fault is not yet known. |
 | make synth and make pnr | Not written or run. Timing at 360 MHz is unverified beyond rough per-unit checks outside the project flow. |
 | Coverage | No coverage target yet. The 90% line and branch target is unmeasured. |
