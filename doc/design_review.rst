@@ -51,16 +51,18 @@ No.   Failing case                                Severity  Fix                 
 8     Back-to-back 81-byte frames that grow to    Medium    No design change. The latency target is      Top-level test ``latency``
       129 bytes queue and wait far beyond 96                stated for frames that do not queue, and
       cycles                                                queueing is specified.
-9     The stateful arrays need a read and a       High      The two-port wrapper maps to tiles of the    make synth (not run yet)
-      write of arbitrary indexes every cycle,               two-port register-file macros.
-      which one-port macros cannot serve
+9     The stateful arrays need a read and a       High      The two-port wrapper maps to tiles of the    make synth of mi_stage and
+      write of arbitrary indexes every cycle,               two-port register-file macros.               mi_fw on the register-file
+      which one-port macros cannot serve                                                                 tiles, before placement
 10    A 2^32 ns threshold is never crossed by a   Medium    33-bit thresholds against latency            Unit tests ``fw_directed``,
-      latency saturated at 2^32 - 1, and an idle            saturated at 2^32. The scrub walk marks      ``fw_random``
-      flow misses its refresh at the time wrap              old records refresh-due.
+      latency saturated at 2^32 - 1, and an idle            saturated at 2^32. The scrub walk marks      ``fw_random``, top-level test
+      flow misses its refresh at the time wrap              old records refresh-due.                     ``fw_reasons`` (thresholds);
+                                                                                                         ageing by the walk not yet
+                                                                                                         at the top level
 11    A reset sweep of 65,536 cycles would take   Medium    All RAMs are swept together in 16,384        Top-level test ``reset_mid``
       much of a CI run                                      cycles, flow records four to a word.         (measures the sweep)
-12    Layout at reduced table depths barely       Medium    Sizes are package parameters, and a          make pnr (not run yet)
-      shrinks the cell count                                reduced configuration is laid out.
+12    Layout at reduced table depths barely       Medium    Sizes are package parameters, and a          make pnr, unit by unit at the
+      shrinks the cell count                                reduced configuration is laid out.           reduced sizes (not yet passed)
 ====  ==========================================  ========  ==========================================  ==============================
 
 3. Second Reading

@@ -639,9 +639,13 @@ class tb_test;
     end
   endtask
 
+  // The input frame must still have beats to send after the reset begins,
+  // so that its tail arrives after the sweep whatever the output timing
   task wait_mid_frames();
     int limit = 0;
-    while (!(env.mac.in_frame && env.tm.open != null) && limit < 20000 && !stop_request) begin
+    while (!(env.mac.in_frame && env.tm.open != null && env.tm.sending != null &&
+             env.tm.sending.beat_data.size() - env.tm.beat > 3) &&
+           limit < 20000 && !stop_request) begin
       @(tick);
       limit++;
     end

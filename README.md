@@ -33,10 +33,11 @@ reports for 65,536 flows on a second stream.
 | dv/model/ | C reference model, driver (default parse program, cuckoo insert) and self-test |
 | dv/tb/ | Top-level testbench (traffic manager, MAC, collector, AXI4-Lite, scoreboard) |
 | dv/unit/ | Unit testbenches |
-| dv/formal/ | SymbiYosys proofs |
+| dv/formal/ | SymbiYosys proofs and their Verilator harnesses |
+| dv/gate/ | Gate-level reset check and netlist wrappers |
 | dv/mutants/ | Mutant table and its runner |
 | dv/scripts/ | scapy frame generator and tshark checker |
-| syn/ | Elaboration checks |
+| syn/ | Elaboration checks, synthesis (syn/synth) and layout (syn/pnr) scripts |
 
 ## Build and test
 
@@ -76,13 +77,15 @@ failure. C++ compiles go through ccache, with the cache in `build/ccache`,
 so rebuilds and the mutant copies reuse the objects of the main build.
 
 `.ci/run` installs tshark and ccache from Debian and scapy from PyPI, then
-runs lint, elab, formal and test at once, each with its own log in
-`build/ci`. Coverage follows the tests. The mutants start when the
-top-level testbench is built, so that their copies compile from the cache,
-and run at low priority. The two elaboration passes (about 5 GB each) run
-at once where 12 GB are free, and the four linters where 8 GB are. The run
-prints each check's result, minutes and CPU minutes, and ends with
-`N passed, N failed`.
+runs the checks in two phases that keep the memory within the machine's.
+First the tests run beside the formal proofs and the linters, and coverage
+reads the data of the test run. Then the two elaboration passes (about 5 GB
+each) run one after the other beside the mutants, whose copies compile from
+the cache that the test builds filled. Each check has its own log in
+`build/ci`. The run prints each check's result, minutes and CPU minutes,
+and ends with `N passed, N failed`.
+
+`make synth` and `make pnr` run outside CI (sections below).
 
 Verilator 5.052, Yosys with slang and SymbiYosys are expected on the path.
 
@@ -116,6 +119,65 @@ tests named in the last column, on the full-size design with six stages.
 | Reset sweep | 16,384 cycles | 16,385 cycles to ready | top_reset_mid |
 | Report rate above the limit, 100,000 frames each raising a report | within 1% | 15,007 reports against 15,007.9 earned at the setting, -0.006% | top_report_rate |
 | Report port held not ready, against the same frames with it ready | main path unchanged | identical throughput (331.7 Gb/s) and per-frame latency, 2,514 reports dropped and counted as FIFO full | top_report_stall |
+
+## Synthesis
+
+`make synth` synthesizes each unit at full size with Yosys (read_slang)
+onto the ASAP7 RVT cells, with the RAM wrappers on the platform's macros,
+and times it with OpenROAD at 360 MHz (2,778 ps) at the slow corner. Timing
+is before placement and without wire load, after buffering of high fan-out
+nets for slew and capacitance only. The one timing exception is a false
+path from `i_rst_n`, because the reset is not buffered before placement.
+Unit ports are timed with zero external delay. One stage stands for the
+six. The figures of the following table are from the first attempt, on the
+RTL before the output slices and the narrower header slot.
+
+| Unit | Cells | Flops | RAM macros | Area (um2) | Worst setup slack (ps) |
+| --- | --- | --- | --- | --- | --- |
+| mi_rx | 24,145 | 7,071 | none | 4,110 | +1,044.7 |
+| mi_prs | not finished | | | | |
+| mi_stage | 434,160 | 64,122 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 211,006 | +746.6 |
+| mi_tmd | 52,750 | 24,406 | none | 11,670 | +1,165.6 |
+| mi_fw | 119,923 | 7,892 | 640 fakeregfile_128x64 | 200,092 | +1,137.1 |
+| mi_dep | not finished | | | | |
+| mi_rpt | 125,980 | 20,966 | 12 fakeram7_64x256 | 35,680 | +1,278.4 |
+| mi_csr | 34,747 | 6,628 | none | 5,171 | +1,668.4 |
+| mi_top glue (units as black boxes) | 230,179 | 40,331 | 37 fakeram7_128x64, 31 fakeram7_64x256 | 91,958 | not timed |
+
+## Layout
+
+`make pnr` lays out each design of `PNR_DESIGNS` unit by unit with the
+stock OpenROAD flow on ASAP7, from `syn/pnr/config.mk` and
+`syn/pnr/constraint.sdc`, in the reduced configuration (`MI_REDUCED`: one
+stage, 16 containers, 4 operations, small tables) with the RAM wrappers on
+the platform's macros. The reduced top keeps the 1,024-bit data path and is
+far past 40,000 cells, so units are laid out alone, starting with mi_csr and
+mi_tmd. `syn/pnr/check_pnr.py` passes only with every net routed, no
+router DRC violation, and no negative setup or hold slack at the WC and BC
+corners, and fails on a missing report or an unparsed line. `make gate`
+takes the flow's synthesized netlist from unknown state through reset in
+Icarus and requires every control output known, then runs the unit
+testbench on the netlist. The results so far are given in the following
+table.
+
+| Design | Check | Result | Make target |
+| --- | --- | --- | --- |
+| mi_csr, reduced, 17,783 cells | Layout | Setup +1,279 ps and hold +30.7 ps after global routing, worst over WC and BC; stopped at detailed routing, so not passed | make pnr (pnr-mi_csr) |
+| mi_tmd, reduced, 45,184 cells | Layout | Stopped after floorplanning, not passed | make pnr (pnr-mi_tmd) |
+| mi_csr, mi_tmd netlists | Control outputs after reset from unknown state | Known from the first reset edge | make gate (gate-reset-mi_csr, gate-reset-mi_tmd) |
+| mi_csr netlist | csr_directed_reduced on the netlist | Fails at cycle 11, see known issues | make gate (gate-test-mi_csr) |
+
+## Formal
+
+`make formal` runs the proofs of the following table, each property also
+written as concurrent SVA that runs in Verilator under `make test`.
+
+| Proof | Size | Kind |
+| --- | --- | --- |
+| Inserter byte conservation (mi_dep) | 8-byte beats | Bounded, depth 16 |
+| Stateful ALU forwarding equals serial execution (mi_sal) | Short and stage-length pipelines | Unbounded (k-induction) |
+| Double-width FIFO keeps order, loses and duplicates nothing, never collides on its one RAM port (mi_fifo_dw) | DEPTH 8, WIDTH 2 | Unbounded (abc pdr) |
+| Mutant row 15 equals the unit (mi_dep_csum) | Full size | Bounded, depth 6, which covers every cycle of the five-stage pipeline without feedback |
 
 ## Known issues
 
