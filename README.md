@@ -111,14 +111,22 @@ tests named in the last column, on the full-size design with six stages.
 
 | Target | Requirement | Measured | Test |
 | --- | --- | --- | --- |
-| Latency, first beat in to first beat out, isolated frames | at most 96 cycles | 91 to 92 cycles | top_latency |
+| Latency, first beat in to first beat out, isolated frames | at most 96 cycles | 92 to 93 cycles | top_latency |
 | Latency spread across three programs | at most 2 cycles | 0 cycles | top_latency_programs |
 | Throughput with 12-word insertion, 60 to 300 bytes | at least 200 Gb/s | 311.3 Gb/s | top_sweep |
-| Throughput, stream paced to the output rate | at least 200 Gb/s | 241.9 Gb/s, latency 91 cycles | top_latency |
-| Overdriven stream (measured apart) | none | latency up to 130 cycles | top_latency |
+| Throughput with 12-word insertion, 2,000 frames of random length from 60 to 9,216 bytes | at least 200 Gb/s | 365.2 Gb/s, no frame lost | top_throughput_random |
+| Throughput, stream paced to the output rate | at least 200 Gb/s | 241.9 Gb/s, latency 92 cycles | top_latency |
+| Overdriven stream (measured apart) | none | latency up to 131 cycles | top_latency |
 | Reset sweep | 16,384 cycles | 16,385 cycles to ready | top_reset_mid |
 | Report rate above the limit, 100,000 frames each raising a report | within 1% | 15,007 reports against 15,007.9 earned at the setting, -0.006% | top_report_rate |
 | Report port held not ready, against the same frames with it ready | main path unchanged | identical throughput (331.7 Gb/s) and per-frame latency, 2,514 reports dropped and counted as FIFO full | top_report_stall |
+| Reports below the limit | match the model, none missed or duplicated | every reason and edge, 84 reports byte for byte and in sequence | top_fw_reasons, top_reports |
+
+`make coverage` merged the data of 125 tests of `make test` and measured
+94.0% of the statement blocks (1,009 of 1,073) and 94.7% of the branches
+(2,417 of 2,553) under `rtl/`, against the 90% target. The testbench has
+no cover points yet, so the test plan's part of the target is not met
+(known issues).
 
 ## Synthesis
 
@@ -185,17 +193,26 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| top_reset_mid_report_seed4 to seed6 | The test lands two resets per seed at random cycles while frames, reports, table commands, a parse-bank switch, scrub slots and register accesses are in flight. It passes on +SEED=20, 1 and 41 (the seed that hung with the earlier stimulus), but seeds 42 to 44 have not been run yet, so they stay in the known failures list until each has passed. |
-| top_fw_ageing | Written but not in `dv/tests.txt` and not yet run to completion. It waits for one whole scrub walk, about 2.3 million cycles or roughly an hour of simulation, so ageing by the walk across the report-time wrap is not checked at the top level. |
-| make synth and make pnr | Not written or run. Timing at 360 MHz is unverified beyond rough per-unit checks outside the project flow. |
-| Coverage | `make coverage` is in place, but the figure over the whole test list has not been measured yet, so the 90% line and branch target is unverified. |
-| Inserter proof | Bounded at depth 16 with 8-byte beats. The stateful ALU forwarding proof is unbounded (k-induction). |
-| Error injection at the top level | SECDED errors and scrubbing are tested in unit testbenches only. The reference model has no ECC. |
-| Refusals while a command is pending | The reference model completes table commands and bank switches at once, so the SLVERR refusals while TBL_STATUS.busy or STATUS.switch_pending is high are not checked at the top level. The race tests read both with checks off. |
-| Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em, mi_sal, mi_fw and mi_rpt check against references written by the same engineer as the unit. Only the top-level tests and the deparser and stage tests use the C reference model. |
+| Test plan and cover points | No test plan document and no covergroup or cover property exist yet, so the cover points the specification asks for (insertion offset, word counts, length classes, parse paths, bank and way hits, operations, SAL outcomes, forwarding distances, report reasons and drops, error kinds, backpressure, reset per slot kind) are not measured. `make coverage` passes on lines and branches only. |
+| Error injection at the top level | SECDED errors, scrubbing and the ECC log are tested in the unit testbenches only. The reference model has no ECC, so no top-level test injects an error or scrubs a table under traffic. The hit and miss counters are read against the model after the stage tests. |
+| make synth, mi_dep and mi_prs | Their synthesis did not finish in the time available on a loaded machine (mi_dep passed 5.6 GB in optimization), so they have no figures. |
+| make synth, top total | The glue is synthesized with the units as black boxes, but its timing did not finish, so there is no top total. |
+| make synth, RAM address fan-out | The stateful ALU (256 tiles) and flow-record (640 tiles) address nets meet timing only after buffering before placement. Without it their slack is -5,694.7 ps and -18,001.6 ps. Placement will add wire delay across that spread, and duplicating the address registers per group of tiles has not been done. |
+| make synth, figures out of date | The table predates the output slices, the narrower header slot, the shared register slave and the RAM tiling module. |
+| make pnr not passed | mi_csr (17,783 cells) reached detailed routing and was stopped there for time, so its DRC count and final slack are unmeasured. mi_tmd (45,184 cells) stopped after floorplanning. The other units were not laid out, and the reduced top's cell count is unknown. |
+| gate-test-mi_csr fails | csr_directed_reduced on the synthesized netlist fails at cycle 11 (a read of 0x0014 returns SLVERR), while the RTL through the same wrapper passes. Not diagnosed: a synthesis mismatch or a simulation artifact of the cell models. No equivalence check of netlist against RTL has been run. |
+| Port delay model | The SDC gives port delays from the clock arrival at a register of the block. With ideal port clocks, mi_csr missed hold at clock tree synthesis (-74.7 ps after 3,914 buffers). |
+| Open proofs | The flow-record forwarding proof and the delay-line and header-result credit proof are not written. The record unit has no size parameters to reduce for a proof. |
+| top_fw_ageing | Written but not in `dv/tests.txt` and not run to completion. It waits for one whole scrub walk, about 2.3 million cycles or an hour of simulation, so ageing by the walk across the report-time wrap is tested in the unit testbench only. |
+| Refusals while a command is pending | The reference model completes table commands and bank switches at once, so the SLVERR refusals while TBL_STATUS.busy or STATUS.switch_pending is high are not checked at the top level. |
+| Hysteresis race | No top-level test writes a hysteresis entry while frames use it. |
+| Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em, mi_sal, mi_fw and mi_rpt check against references written by the same engineer as the unit. The top-level tests and the deparser and stage tests use the C reference model. |
+| Repeated testbench code | tb_em and tb_tcm share their scaffolding, and tb_ram_1p, tb_ram_2p and tb_fifo_dw repeat one checker loop. |
+| Tunnel headers in tshark | check_pcap.py decodes port 49999 as data, and older tests use it as the outer source port of VXLAN and GENEVE frames, so tshark does not check their inner headers. The race and checksum-form tests use another port. |
+| Specification gaps | The report FIFO depth, the exact walk length per scrub slot (and so the bound of section 8.2), and whether frames with the flow watch off update the hysteresis entries are not stated. Model and design agree on the last. |
+| Coverage exclusions | Three lines that choose the sweep or the encoded write data in mi_tcm, mi_act and mi_em_bank are excluded, because the coverage build reports a false combinational loop through them. Moving each into its own assignment would remove the exclusions. |
 | Long scrub slots | A three-cycle scrub slot holds the input ready low for two cycles. |
-| Figures after the output slices | The output slices of m_axis and r_axis add one cycle to the deparser latency (DEP_LAT is 9). The latency and throughput figures above were measured before the slices were added and have not been measured again yet. |
-| Waived mutants | Row 15 of the mutant table (a deparser checksum mask) survives its tests and is waived with the reason given in the table. |
+| Waived mutant | Row 15 of the mutant table survives its tests and is waived as equivalent, with the bounded proof named in the table. |
 | Model frame size | The reference model takes frames of at most 10,240 bytes. |
-| top_throughput_random run time | The test compares 2,000 frames of up to 9,216 bytes byte by byte and takes about 450 s of CPU time on its own. |
-| CI time | The checks of `.ci/run` now run in parallel, but no run has been timed to the end, so the thirty-minute aim is unverified. Each elaboration pass needs about 5 GB. |
+| Receive slot width | mi_rx still carries the maintenance request beside the header window in its own slot. |
+| CI on two cores | `.ci/run` spends about 175 CPU minutes in `make test` alone, so on a two-core machine CI would pass the 120-minute limit. |
