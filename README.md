@@ -126,7 +126,9 @@ tests named in the last column, on the full-size design with six stages.
 94.0% of the statement blocks (1,009 of 1,073) and 94.7% of the branches
 (2,417 of 2,553) under `rtl/`, against the 90% target. The testbench has
 no cover points yet, so the test plan's part of the target is not met
-(known issues).
+(known issues). `make mutants` killed 29 of the 30 rows of
+`dv/mutants/mutants.tsv`, and row 15 survives as the one waiver, proved
+equivalent by a bounded check (section Formal).
 
 ## Synthesis
 
@@ -152,7 +154,7 @@ RTL before the output slices and the narrower header slot.
 | mi_csr | 34,747 | 6,628 | none | 5,171 | +1,668.4 |
 | mi_top glue (units as black boxes) | 230,179 | 40,331 | 37 fakeram7_128x64, 31 fakeram7_64x256 | 91,958 | not timed |
 
-## Layout
+## Place and route
 
 `make pnr` lays out each design of `PNR_DESIGNS` unit by unit with the
 stock OpenROAD flow on ASAP7, from `syn/pnr/config.mk` and
