@@ -224,8 +224,7 @@ elab-macro: lint-list
 	@test -n "$(MACRO_LIBS)" || { echo "ERROR: no macro Liberty files under $(FLOW_HOME)"; exit 1; }
 	@mkdir -p $(ELAB_DIR)
 	$(YOSYS) -q -l $(ELAB_DIR)/macro.log \
-	  -p 'read_liberty -lib $(MACRO_LIBS); $(ELAB_READ) -D MI_ASAP7_MACROS; \
-	      $(call ELAB_BUFFERS,macro); script syn/elab.ys'
+	  -p 'read_liberty -lib $(MACRO_LIBS); $(ELAB_READ) -D MI_ASAP7_MACROS; $(call ELAB_BUFFERS,macro); script syn/elab.ys'
 	$(PYTHON) syn/check_undriven.py $(ELAB_DIR)/macro_buffers.il
 	@echo "elab-macro: no latch, loop, undriven or multiply driven net"
 
