@@ -217,4 +217,5 @@ Each line gives an open item and its reason.
 | Waived mutant | Row 15 of the mutant table survives its tests and is waived as equivalent, with the bounded proof named in the table. |
 | Model frame size | The reference model takes frames of at most 10,240 bytes. |
 | Receive slot width | mi_rx still carries the maintenance request beside the header window in its own slot. |
+| CI time | The preflight `.ci/run` took about 62 minutes on 8 cores (test 28, then elaboration 34 beside the mutants' 12), against the 30-minute aim. |
 | CI on two cores | `.ci/run` spends about 175 CPU minutes in `make test` alone, so on a two-core machine CI would pass the 120-minute limit. |
