@@ -695,13 +695,16 @@ moves it back and raises a downward crossing.
 
 The frame is reported when any reason is raised, to the collector named by
 its control word. Records and hysteresis entries are updated strictly in
-arrival order, like the stateful ALU.
+arrival order, like the stateful ALU. Only the frames that the flow watch
+tracks (section 8.1) update hysteresis entries, so a frame with
+CTRL.fw_enable or its control word's enable low leaves its queue's entry
+unchanged.
 
 The scrub walk (section 11) sets refresh_due on every valid record whose
 age ``(now - time) mod 2^30`` has reached 2^29. FW_REFRESH must be no more
-than 2^29, and the walk visits every record once per 16,384 scrub slots on
-the flow records, so software chooses FW_TIME_SHIFT and SCRUB_INTERVAL so
-that 2^(29 + FW_TIME_SHIFT) ns exceeds one walk.
+than 2^29, and the walk of section 11 visits every record once, so software
+chooses FW_TIME_SHIFT and SCRUB_INTERVAL so that 2^(29 + FW_TIME_SHIFT) ns
+exceeds the time of one walk.
 
 9. Reports
 ==========
@@ -752,8 +755,8 @@ There are four collectors. Each has a template, a sequence number and a
 token bucket. A reported frame takes one token from its collector's bucket
 and its report is placed in the report FIFO with the collector's next
 sequence number, which then increments. When the bucket has no whole token,
-the report FIFO is full, or CTRL.rpt_enable is low, the report is dropped
-and counted by cause. The main path never waits for the report path. Each
+the report FIFO (16 reports) is full, or CTRL.rpt_enable is low, the report
+is dropped and counted by cause. The main path never waits for the report path. Each
 bucket gains RPT_RATE x 2^-32 tokens per nanosecond of ``i_time_ns`` and
 holds at most RPT_BURST tokens. Which reports a bucket or a full FIFO drops
 depends on timing at the output, so a reference model predicts them only
@@ -850,10 +853,23 @@ programs and the stateful ALU array, then the flow records one word of
 four records at a time. A scrub that has to wait delays the next one. The
 walk keeps its place while scrubbing is disabled and starts again from the
 beginning after reset. The scrub slot of a flow record word names its
-first record (word x 4). On a lookup-only table
-(exact match, ternary result, action program) a scrub slot occupies three
-header-path cycles, reads a word, checks it and writes back the corrected
-word. On the stateful ALU arrays and the flow records a scrub slot is a
+first record (word x 4). One walk takes the scrub slots of the following
+table, 145,984 in all at full size, so it lasts at least 145,984 x
+SCRUB_INTERVAL cycles.
+
+=====================  ============================  ================
+Table                  Slots                         Full size
+=====================  ============================  ================
+Exact-match words      2 banks x rows x 5 ways       5,120 per stage
+Ternary results        One per entry                 64 per stage
+Action programs        One per program               32 per stage
+Stateful ALU words     One per word                  16,384 per stage
+Flow-record words      One per four records          16,384
+=====================  ============================  ================
+
+On a lookup-only table (exact match, ternary result, action program) a
+scrub slot occupies three header-path cycles, reads a word, checks it and
+writes back the corrected word. On the stateful ALU arrays and the flow records a scrub slot is a
 one-cycle read-modify-write that leaves the value unchanged, performed at
 the frames' own read and write points with the same forwarding, so it
 never writes back a value older than a frame's update. On the flow records
