@@ -6,81 +6,100 @@ module mi_fw_rec
   import mi_pkg::*;
   import mi_secded_pkg::*;
   import mi_fw_pkg::*;
-(
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
+#(
+    parameter  int RECORDS  = FW_RECORDS,
+    parameter  int SIG_W    = FW_SIG_W,
+    parameter  int BUCKET_W = FW_BUCKET_W,
+    parameter  int STAMP_W  = FW_STAMP_W,
+    localparam int IDX_W    = $clog2(RECORDS),
+    localparam int REC_W    = 2 + SIG_W + 2 * BUCKET_W + STAMP_W
+) (
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
     // Access, cycle R
-    input  fw_access_e                        i_kind,
-    input  logic            [   FW_IDX_W-1:0] i_index,
+    input  fw_access_e                     i_kind,
+    input  logic            [   IDX_W-1:0] i_index,
     // Operands of that access, cycle R + 2
-    input  logic            [   FW_SIG_W-1:0] i_signature,
-    input  logic            [FW_BUCKET_W-1:0] i_lat_bucket,
-    input  logic            [FW_BUCKET_W-1:0] i_depth_bucket,
-    input  logic            [ FW_STAMP_W-1:0] i_stamp,
-    input  fw_record_t                        i_wdata,
+    input  logic            [   SIG_W-1:0] i_signature,
+    input  logic            [BUCKET_W-1:0] i_lat_bucket,
+    input  logic            [BUCKET_W-1:0] i_depth_bucket,
+    input  logic            [ STAMP_W-1:0] i_stamp,
+    input  logic            [   REC_W-1:0] i_wdata,
     // Configuration
-    input  logic            [FW_BUCKET_W-1:0] i_lat_delta,
-    input  logic            [FW_BUCKET_W-1:0] i_depth_delta,
-    input  logic            [ FW_STAMP_W-1:0] i_refresh,
+    input  logic            [BUCKET_W-1:0] i_lat_delta,
+    input  logic            [BUCKET_W-1:0] i_depth_delta,
+    input  logic            [ STAMP_W-1:0] i_refresh,
     // Result, cycle R + 3, before its register
-    output fw_rec_reasons_t                   o_reasons,
-    output fw_record_t                        o_record,
-    output logic                              o_ecc_single,
-    output logic                              o_ecc_double,
+    output fw_rec_reasons_t                o_reasons,
+    output logic            [   REC_W-1:0] o_record,
+    output logic                           o_ecc_single,
+    output logic                           o_ecc_double,
     // Reset sweep and errors
-    input  logic                              i_sweep_active,
-    input  logic            [           13:0] i_sweep_addr,
-    output ecc_event_t                        o_ecc
+    input  logic                           i_sweep_active,
+    input  logic            [        13:0] i_sweep_addr,
+    output ecc_event_t                     o_ecc
 );
 
-  localparam int REC_CODE_W = secded_code_width(FW_REC_W);
-  localparam int CHECK_W = secded_check_width(FW_REC_W);
+  localparam int WORDS = RECORDS / FW_PER_WORD;
+  localparam int ADDR_W = IDX_W - FW_SLOT_W;
+  localparam int REC_CODE_W = secded_code_width(REC_W);
+  localparam int CHECK_W = secded_check_width(REC_W);
   localparam int CODE_W = FW_PER_WORD * REC_CODE_W;
   localparam int HIST = 3;
   localparam int ECC_ADDR_W = $bits(o_ecc.addr);
   localparam int ECC_SYNDROME_W = $bits(o_ecc.syndrome);
-  localparam int AGE_BIT = FW_STAMP_W - 1;
+  localparam int AGE_BIT = STAMP_W - 1;
 
-  typedef logic [FW_ADDR_W-1:0] addr_t;
+  typedef struct packed {
+    logic                valid;
+    logic                refresh_due;
+    logic [SIG_W-1:0]    signature;
+    logic [BUCKET_W-1:0] lat_bucket;
+    logic [BUCKET_W-1:0] depth_bucket;
+    logic [STAMP_W-1:0]  stamp;
+  } record_t;
+
+  typedef record_t [FW_PER_WORD-1:0] word_t;
+  typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [FW_SLOT_W-1:0] slot_t;
   typedef logic [FW_PER_WORD-1:0] mask_t;
 
   // Record against the access fields, up to the compares
   typedef struct packed {
-    logic                   valid;
-    logic                   refresh_due;
-    logic                   sig_equal;
-    logic [FW_BUCKET_W-1:0] lat_diff;
-    logic [FW_BUCKET_W-1:0] depth_diff;
-    logic [FW_STAMP_W-1:0]  elapsed;
+    logic                valid;
+    logic                refresh_due;
+    logic                sig_equal;
+    logic [BUCKET_W-1:0] lat_diff;
+    logic [BUCKET_W-1:0] depth_diff;
+    logic [STAMP_W-1:0]  elapsed;
   } compare_t;
 
   typedef struct packed {
-    fw_word_t                            word;
+    word_t                               word;
     mask_t                               single;
     mask_t                               double_error;
     logic [FW_PER_WORD-1:0][CHECK_W-1:0] syndrome;
   } fetch_t;
 
   typedef struct packed {
-    addr_t    addr;
-    fw_word_t word;
+    addr_t addr;
+    word_t word;
   } hist_t;
 
   typedef struct packed {
-    addr_t    addr;
-    fw_word_t word;
-    mask_t    replaced;
-    mask_t    due_set;
+    addr_t addr;
+    word_t word;
+    mask_t replaced;
+    mask_t due_set;
   } write_t;
 
   typedef struct packed {
     fw_access_e kind;
     addr_t      addr;
     slot_t      slot;
-    fw_word_t   word;
+    word_t      word;
     logic       forward;
-    fw_record_t replacement;
+    record_t    replacement;
     compare_t   keep;
     compare_t   prior;
     mask_t      aged_keep;
@@ -93,15 +112,15 @@ module mi_fw_rec
     return (kind == FW_ACC_FRAME) || (kind == FW_ACC_WRITE) || (kind == FW_ACC_SCRUB);
   endfunction
 
-  function automatic logic [FW_BUCKET_W-1:0] distance(input logic [FW_BUCKET_W-1:0] a,
-                                                      input logic [FW_BUCKET_W-1:0] b);
+  function automatic logic [BUCKET_W-1:0] distance(input logic [BUCKET_W-1:0] a,
+                                                   input logic [BUCKET_W-1:0] b);
     return (a >= b) ? a - b : b - a;
   endfunction
 
   function automatic compare_t compare_record(
-      input fw_record_t record, input logic [FW_SIG_W-1:0] signature,
-      input logic [FW_BUCKET_W-1:0] lat_bucket, input logic [FW_BUCKET_W-1:0] depth_bucket,
-      input logic [FW_STAMP_W-1:0] stamp);
+      input record_t record, input logic [SIG_W-1:0] signature,
+      input logic [BUCKET_W-1:0] lat_bucket, input logic [BUCKET_W-1:0] depth_bucket,
+      input logic [STAMP_W-1:0] stamp);
     compare_t result;
     result.valid       = record.valid;
     result.refresh_due = record.refresh_due;
@@ -113,8 +132,8 @@ module mi_fw_rec
   endfunction
 
   function automatic fw_rec_reasons_t evaluate(
-      input compare_t compare, input logic [FW_BUCKET_W-1:0] lat_delta,
-      input logic [FW_BUCKET_W-1:0] depth_delta, input logic [FW_STAMP_W-1:0] refresh);
+      input compare_t compare, input logic [BUCKET_W-1:0] lat_delta,
+      input logic [BUCKET_W-1:0] depth_delta, input logic [STAMP_W-1:0] refresh);
     fw_rec_reasons_t reasons;
     reasons = '0;
     if (!compare.valid) begin
@@ -141,12 +160,12 @@ module mi_fw_rec
   assign ram_rd_en = (i_kind != FW_ACC_NONE);
 
   mi_ram_2p #(
-      .WORDS(FW_WORDS),
+      .WORDS(WORDS),
       .WIDTH(CODE_W)
   ) u_ram (
       .i_clk    (i_clk),
       .i_rd_en  (ram_rd_en),
-      .i_rd_addr(i_index[FW_IDX_W-1:FW_SLOT_W]),
+      .i_rd_addr(i_index[IDX_W-1:FW_SLOT_W]),
       .o_rd_data(ram_rd_code),
       .i_wr_en  (ram_wr_en),
       .i_wr_addr(ram_wr_addr),
@@ -159,16 +178,16 @@ module mi_fw_rec
   // A record with an uncorrectable error reads as all zero, that is invalid,
   // and is written back that way by the next access that writes its word.
   fw_access_e                                dec_kind_r;
-  logic       [   FW_IDX_W-1:0]              dec_index_r;
+  logic       [      IDX_W-1:0]              dec_index_r;
   fetch_t                                    fetch;
-  fw_word_t                                  corrected;
+  word_t                                     corrected;
   mask_t                                     dec_single;
   mask_t                                     dec_double;
   logic       [FW_PER_WORD-1:0][CHECK_W-1:0] dec_syndrome;
 
   for (genvar k = 0; k < FW_PER_WORD; k++) begin : g_dec
     mi_secded_dec #(
-        .DATA_W(FW_REC_W)
+        .DATA_W(REC_W)
     ) u_dec (
         .i_code    (ram_rd_code[k*REC_CODE_W+:REC_CODE_W]),
         .o_data    (corrected[k]),
@@ -238,23 +257,23 @@ module mi_fw_rec
   // ===========================================================================
   // Newest write wins. The access one ahead is still executing, so a match
   // with it is flagged here and taken from wr_r in the execute cycle.
-  fw_access_e                                   sel_kind_r;
-  logic       [   FW_IDX_W-1:0]                 sel_index_r;
-  fetch_t                                       fetch_r;
-  logic                                         exec_valid_r;
-  exec_t                                        exec_r;
-  exec_t                                        exec_nxt;
-  addr_t                                        sel_addr;
-  slot_t                                        sel_slot;
-  fw_word_t                                     sel_word;
-  logic                                         sel_from_ram;
-  logic                                         sel_forward;
-  logic       [FW_PER_WORD-1:0][FW_STAMP_W-1:0] elapsed;
-  fw_record_t                                   own_replacement;
-  mask_t                                        ecc_single_seen;
-  mask_t                                        ecc_double_seen;
-  ecc_event_t                                   ecc_nxt;
-  ecc_event_t                                   ecc_r;
+  fw_access_e                                sel_kind_r;
+  logic       [      IDX_W-1:0]              sel_index_r;
+  fetch_t                                    fetch_r;
+  logic                                      exec_valid_r;
+  exec_t                                     exec_r;
+  exec_t                                     exec_nxt;
+  addr_t                                     sel_addr;
+  slot_t                                     sel_slot;
+  word_t                                     sel_word;
+  logic                                      sel_from_ram;
+  logic                                      sel_forward;
+  logic       [FW_PER_WORD-1:0][STAMP_W-1:0] elapsed;
+  record_t                                   own_replacement;
+  mask_t                                     ecc_single_seen;
+  mask_t                                     ecc_double_seen;
+  ecc_event_t                                ecc_nxt;
+  ecc_event_t                                ecc_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -269,7 +288,7 @@ module mi_fw_rec
     fetch_r     <= fetch;
   end
 
-  assign sel_addr = sel_index_r[FW_IDX_W-1:FW_SLOT_W];
+  assign sel_addr = sel_index_r[IDX_W-1:FW_SLOT_W];
   assign sel_slot = sel_index_r[FW_SLOT_W-1:0];
 
   always_comb begin
@@ -312,7 +331,7 @@ module mi_fw_rec
     exec_nxt.slot = sel_slot;
     exec_nxt.word = sel_word;
     exec_nxt.forward = sel_forward;
-    exec_nxt.replacement = (sel_kind_r == FW_ACC_WRITE) ? i_wdata : own_replacement;
+    exec_nxt.replacement = (sel_kind_r == FW_ACC_WRITE) ? record_t'(i_wdata) : own_replacement;
     exec_nxt.keep =
         compare_record(sel_word[sel_slot], i_signature, i_lat_bucket, i_depth_bucket, i_stamp);
     exec_nxt.prior =
@@ -375,7 +394,7 @@ module mi_fw_rec
   // ===========================================================================
   // Loop of adjacent accesses: wr_r, the choice of reasons by what the access
   // ahead did to this record, the record mux, wr_r.
-  fw_word_t        base;
+  word_t           base;
   logic            prior_replaced;
   logic            prior_due;
   fw_rec_reasons_t reasons_keep;
@@ -444,16 +463,16 @@ module mi_fw_rec
 
   for (genvar k = 0; k < FW_PER_WORD; k++) begin : g_enc
     mi_secded_enc #(
-        .DATA_W(FW_REC_W)
+        .DATA_W(REC_W)
     ) u_enc (
         .i_data(wr_r.word[k]),
         .o_code(wr_code[k*REC_CODE_W+:REC_CODE_W])
     );
   end
 
-  assign sweep_write = i_sweep_active && (32'(i_sweep_addr) < FW_WORDS);
+  assign sweep_write = i_sweep_active && (32'(i_sweep_addr) < WORDS);
   assign ram_wr_en   = wr_valid_r || sweep_write;
-  assign ram_wr_addr = wr_valid_r ? wr_r.addr : FW_ADDR_W'(i_sweep_addr);
+  assign ram_wr_addr = wr_valid_r ? wr_r.addr : ADDR_W'(i_sweep_addr);
   assign ram_wr_code = wr_valid_r ? wr_code : '0;
 
   // ===========================================================================
@@ -474,7 +493,8 @@ module mi_fw_rec
   else $error("mi_fw_rec: forward from a write that is not there");
 
   a_one_replaced :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !wr_valid_r || $onehot0(wr_r.replaced))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !wr_valid_r || ((wr_r.replaced & (wr_r.replaced - 1'b1)) == '0))
   else $error("mi_fw_rec: one access replaced two records");
 
   a_replace_or_age :
