@@ -282,7 +282,7 @@ $(SYNTH_DIR)/%/timing.txt: $(SYNTH_DIR)/%/netlist.v $(SYNTH_SDC) syn/synth/sta.t
 # =============================================================================
 # Each proof target lives in the build.mk of its unit.
 .PHONY: formal
-formal: formal-dep formal-sal formal-fifo formal-csum
+formal: formal-dep formal-sal formal-fifo formal-csum formal-fw formal-credit
 
 # =============================================================================
 # Mutants

@@ -13,18 +13,18 @@ module mi_fw_rec_fv
     localparam int IDX_W    = $clog2(RECORDS),
     localparam int REC_W    = 2 + SIG_W + 2 * BUCKET_W + STAMP_W
 ) (
-    input logic                i_clk,
-    input logic                i_rst_n,
-    input fw_access_e          i_kind,
-    input logic [   IDX_W-1:0] i_index,
-    input logic [   SIG_W-1:0] i_signature,
-    input logic [BUCKET_W-1:0] i_lat_bucket,
-    input logic [BUCKET_W-1:0] i_depth_bucket,
-    input logic [ STAMP_W-1:0] i_stamp,
-    input logic [   REC_W-1:0] i_wdata,
-    input logic [BUCKET_W-1:0] i_lat_delta,
-    input logic [BUCKET_W-1:0] i_depth_delta,
-    input logic [ STAMP_W-1:0] i_refresh
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input fw_access_e                i_kind,
+    input logic       [   IDX_W-1:0] i_index,
+    input logic       [   SIG_W-1:0] i_signature,
+    input logic       [BUCKET_W-1:0] i_lat_bucket,
+    input logic       [BUCKET_W-1:0] i_depth_bucket,
+    input logic       [ STAMP_W-1:0] i_stamp,
+    input logic       [   REC_W-1:0] i_wdata,
+    input logic       [BUCKET_W-1:0] i_lat_delta,
+    input logic       [BUCKET_W-1:0] i_depth_delta,
+    input logic       [ STAMP_W-1:0] i_refresh
 );
 
   // The tools start from any register value, so the first cycle is a reset.
@@ -45,13 +45,13 @@ module mi_fw_rec_fv
     logic [STAMP_W-1:0]  stamp;
   } record_t;
 
-  fw_rec_reasons_t             out_reasons;
-  record_t                     out_record;
-  logic                        out_single;
-  logic                        out_double;
-  logic                        sweep_active;
-  logic            [     13:0] sweep_addr;
-  ecc_event_t                  ecc;
+  fw_rec_reasons_t        out_reasons;
+  record_t                out_record;
+  logic                   out_single;
+  logic                   out_double;
+  logic                   sweep_active;
+  logic            [13:0] sweep_addr;
+  ecc_event_t             ecc;
 
   mi_fw_rec #(
       .RECORDS (RECORDS),
@@ -104,13 +104,13 @@ module mi_fw_rec_fv
   // ===========================================================================
   // Accesses in flight
   // ===========================================================================
-  fw_access_e [EXEC:1]            kind_r;
-  logic       [EXEC:1][IDX_W-1:0] index_r;
-  record_t                        wdata_r;
-  logic       [ SIG_W-1:0]        signature_r;
-  logic       [BUCKET_W-1:0]      lat_bucket_r;
-  logic       [BUCKET_W-1:0]      depth_bucket_r;
-  logic       [ STAMP_W-1:0]      stamp_r;
+  fw_access_e [      EXEC:1]            kind_r;
+  logic       [      EXEC:1][IDX_W-1:0] index_r;
+  record_t                              wdata_r;
+  logic       [   SIG_W-1:0]            signature_r;
+  logic       [BUCKET_W-1:0]            lat_bucket_r;
+  logic       [BUCKET_W-1:0]            depth_bucket_r;
+  logic       [ STAMP_W-1:0]            stamp_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -143,14 +143,14 @@ module mi_fw_rec_fv
     return (delta != '0) && (gap >= {1'b0, delta});
   endfunction
 
-  record_t         [RECORDS-1:0] ref_r;
-  fw_access_e                    exec_kind;
-  logic            [  IDX_W-1:0] exec_index;
+  record_t         [      RECORDS-1:0] ref_r;
+  fw_access_e                          exec_kind;
+  logic            [        IDX_W-1:0] exec_index;
   logic            [IDX_W-1:FW_SLOT_W] exec_word;
-  record_t                       ref_old;
-  record_t                       ref_new;
-  fw_rec_reasons_t               ref_reasons;
-  logic                          checked;
+  record_t                             ref_old;
+  record_t                             ref_new;
+  fw_rec_reasons_t                     ref_reasons;
+  logic                                checked;
 
   assign exec_kind  = kind_r[EXEC];
   assign exec_index = index_r[EXEC];
@@ -167,7 +167,7 @@ module mi_fw_rec_fv
         ref_reasons.evict = 1'b1;
       end else begin
         ref_reasons.latency = differs_by(lat_bucket_r, ref_old.lat_bucket, i_lat_delta);
-        ref_reasons.depth   = differs_by(depth_bucket_r, ref_old.depth_bucket, i_depth_delta);
+        ref_reasons.depth = differs_by(depth_bucket_r, ref_old.depth_bucket, i_depth_delta);
         ref_reasons.refresh = ref_old.refresh_due ||
             ((i_refresh != '0) && (STAMP_W'(stamp_r - ref_old.stamp) >= i_refresh));
       end
@@ -262,13 +262,23 @@ module mi_fw_rec_fv
   // ===========================================================================
   p_record_serial :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !checked || out_record == ref_old)
-  else $error("mi_fw_rec_fv: record %0d read as %h, serial order gives %h", exec_index, out_record,
-              ref_old);
+  else
+    $error(
+        "mi_fw_rec_fv: record %0d read as %h, serial order gives %h",
+        exec_index,
+        out_record,
+        ref_old
+    );
 
   p_reasons_serial :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !checked || out_reasons == ref_reasons)
-  else $error("mi_fw_rec_fv: record %0d reasons %b, serial order gives %b", exec_index,
-              out_reasons, ref_reasons);
+  else
+    $error(
+        "mi_fw_rec_fv: record %0d reasons %b, serial order gives %b",
+        exec_index,
+        out_reasons,
+        ref_reasons
+    );
 
   p_no_reasons_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) checked || out_reasons == '0)

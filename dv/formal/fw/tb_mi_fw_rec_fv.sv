@@ -60,14 +60,14 @@ module tb_mi_fw_rec_fv;
   // ===========================================================================
   // Traffic within the harness assumptions
   // ===========================================================================
-  mi_tb_random              rng;
-  int unsigned              checks;
-  int unsigned              forwards;
-  int unsigned              reports;
-  int unsigned              resets;
-  int unsigned              kinds     [5];
-  int                       density;
-  int                       hot;
+  mi_tb_random rng;
+  int unsigned checks;
+  int unsigned forwards;
+  int unsigned reports;
+  int unsigned resets;
+  int unsigned kinds    [5];
+  int          density;
+  int          hot;
 
   function automatic fw_access_e pick_kind();
     int unsigned roll;

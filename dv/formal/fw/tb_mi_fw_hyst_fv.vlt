@@ -1,0 +1,11 @@
+// =============================================================================
+// tb_mi_fw_hyst_fv.vlt : lint waivers for the random run of the hysteresis harness
+// =============================================================================
+`verilator_config
+
+// The package serves every unit, and this build holds one of them
+lint_off -rule UNUSEDPARAM -file "*rtl/mi_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/fw/mi_fw_pkg.sv"
+
+// The harness starts the proof from its first-cycle flag, set at declaration
+lint_off -rule PROCASSINIT -file "*dv/formal/fw/mi_fw_hyst_fv.sv"
