@@ -4,7 +4,7 @@
 
 # The harness properties run in Verilator on random traffic and in SymbiYosys
 CREDIT_FV_SOURCES := dv/formal/credit/tb_mi_credit_fv.vlt rtl/mi_pkg.sv -f $(COMMON_LIST) \
-                     -f rtl/rx/rx.f $(TB_COMMON)/mi_tb_pkg.sv dv/formal/credit/mi_credit_loop.sv \
+                     -f rtl/rx/rx.f $(TB_COMMON)/mi_tb_pkg.sv dv/formal/credit/mi_rx_probe.sv \
                      dv/formal/credit/mi_credit_fv.sv dv/formal/credit/tb_mi_credit_fv.sv
 
 SIM_BUILDS += unit_credit_fv

@@ -1,22 +1,25 @@
 # =============================================================================
 # mi_credit.sby : delay line and header-result FIFO never overflow
 # =============================================================================
+# Reduced configuration (delay line 64 beats, header-result FIFO 64, side
+# FIFO 16), header path abstracted as a 40-cycle delay line of frame flags.
+# Unbounded proof by k-induction. mi_rx is read apart from the harness with
+# its assertions left out, because they use implications. They run in the
+# Verilator builds.
 
 [tasks]
-short
-path
+reduced
 
 [options]
 mode prove
+depth 10
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
-short: read_slang -D MI_REDUCED --ignore-assertions -G HP_LEN=4 -G SIDE_AT=2 mi_pkg.sv mi_rb_slave.sv mi_ram_1p.sv mi_fifo_dw.sv mi_rx_regs.sv mi_rx_frame.sv mi_rx.sv mi_credit_loop.sv --top mi_credit_loop
-short: read_slang -D MI_REDUCED --extern-modules mi_pkg.sv mi_credit_fv.sv --top mi_credit_fv
-path: read_slang -D MI_REDUCED --ignore-assertions mi_pkg.sv mi_rb_slave.sv mi_ram_1p.sv mi_fifo_dw.sv mi_rx_regs.sv mi_rx_frame.sv mi_rx.sv mi_credit_loop.sv --top mi_credit_loop
-path: read_slang -D MI_REDUCED --extern-modules mi_pkg.sv mi_credit_fv.sv --top mi_credit_fv
+read_slang -D MI_REDUCED --ignore-assertions mi_pkg.sv mi_rb_slave.sv mi_rx_regs.sv mi_rx_frame.sv mi_rx.sv mi_rx_probe.sv --top mi_rx_probe
+read_slang -D MI_REDUCED --extern-modules mi_pkg.sv mi_ram_1p.sv mi_fifo_dw.sv mi_credit_fv.sv --top mi_credit_fv
 prep -top mi_credit_fv
 
 [files]
@@ -27,5 +30,5 @@ prep -top mi_credit_fv
 ../../../rtl/rx/mi_rx_regs.sv
 ../../../rtl/rx/mi_rx_frame.sv
 ../../../rtl/rx/mi_rx.sv
-mi_credit_loop.sv
+mi_rx_probe.sv
 mi_credit_fv.sv
