@@ -35,6 +35,8 @@ module mi_credit_fv
   localparam int HRF_USED_W = $clog2(HRF_DEPTH + 1);
   localparam int SIDE_USED_W = $clog2(SIDE_DEPTH + 1);
   localparam int CREDIT_W = $clog2(HRF_DEPTH + 1);
+  // Output stage of mi_fifo_dw
+  localparam int STAGE_SLOTS = 5;
 
   // ===========================================================================
   // Receive unit and delay line
@@ -205,11 +207,13 @@ module mi_credit_fv
   // Every counted frame is in mi_rx, on the header path or in the FIFO, and
   // every beat the input has taken is in mi_rx or in the delay line.
   logic [CREDIT_W:0] owned;
+  logic [      31:0] hp_count;
   logic [      31:0] side_expected;
   logic [      31:0] beats;
 
   assign owned = (CREDIT_W + 1)'(in_first) + (CREDIT_W + 1)'(held_pending) +
       (CREDIT_W + 1)'(rx_slot.kind == SLOT_FRAME);
+  assign hp_count = 32'($countones(hp_frame_r));
   assign side_expected = 32'($countones(hp_frame_r[HP_LEN-1:SIDE_AT]));
   assign beats = 32'(dl_used) + 32'(in_valid) + 32'(held_valid) + 32'(dl_push);
 
@@ -223,17 +227,13 @@ module mi_credit_fv
 
   p_credit_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(credits) == 32'(hrf_used) + 32'($countones(
-      hp_frame_r
-  )) + 32'(owned))
+      32'(credits) == 32'(hrf_used) + hp_count + 32'(owned))
   else
     $error(
-        "mi_credit_fv: %0d credits for %0d results, %0d slots in flight and %0d in mi_rx",
+        "mi_credit_fv: %0d credits for %0d results, %0d slots in flight, %0d in mi_rx",
         credits,
         hrf_used,
-        $countones(
-            hp_frame_r
-        ),
+        hp_count,
         owned
     );
 
@@ -258,7 +258,7 @@ module mi_credit_fv
                                      input int words);
     logic middle_empty;
     middle_empty = !pending && (words == 0);
-    return (stage <= 5) && (!pending || (stage >= 1 && stage <= 3)) &&
+    return (stage <= STAGE_SLOTS) && (!pending || (stage >= 1 && stage <= STAGE_SLOTS - 2)) &&
         ((words == 0) || (stage + (pending ? 2 : 0) >= 2)) &&
         (!(single && middle_empty) || (stage >= 1));
   endfunction

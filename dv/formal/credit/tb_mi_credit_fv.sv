@@ -103,7 +103,7 @@ module tb_mi_credit_fv;
       if (32'(u_fv.dl_used) >= DL_BEATS - 4) begin
         dl_full++;
       end
-      if (32'(u_fv.hrf_used) + 32'($countones(u_fv.hp_frame_r)) >= HRF_DEPTH - 1) begin
+      if (32'(u_fv.hrf_used) + u_fv.hp_count >= HRF_DEPTH - 1) begin
         hrf_full++;
       end
 

@@ -3,14 +3,14 @@
 # =============================================================================
 # Eight records in two RAM words, records of 11 bits (signature 2, buckets 2,
 # time 3). Unbounded proof by k-induction, whose base case also covers the
-# first 8 cycles from reset.
+# first 10 cycles from reset.
 
 [tasks]
 records
 
 [options]
 mode prove
-depth 8
+depth 10
 
 [engines]
 smtbmc bitwuzla
