@@ -1,11 +1,13 @@
 # =============================================================================
 # mi_credit.sby : delay line and header-result FIFO never overflow
 # =============================================================================
-# Reduced configuration (delay line 64 beats, header-result FIFO 64, side
-# FIFO 16), header path abstracted as a 40-cycle delay line of frame flags.
-# Unbounded proof by k-induction. mi_rx is read apart from the harness with
-# its assertions left out, because they use implications. They run in the
-# Verilator builds.
+# mi_rx and the three FIFOs of mi_top, not mi_top itself. The header path is
+# abstracted as a 40-cycle delay line of frame flags. Reduced configuration
+# (delay line 64 beats, header-result FIFO 64, side FIFO 16). Unbounded proof
+# by k-induction, whose base case also covers the first 10 cycles from
+# reset. The FIFOs' own assertions are proved with it. mi_rx is read apart
+# from the harness with its assertions left out, because they use
+# implications. They run in the Verilator builds.
 
 [tasks]
 reduced
