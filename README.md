@@ -188,6 +188,9 @@ written as concurrent SVA that runs in Verilator under `make test`.
 | Stateful ALU forwarding equals serial execution (mi_sal) | Short and stage-length pipelines | Unbounded (k-induction) |
 | Double-width FIFO keeps order, loses and duplicates nothing, never collides on its one RAM port (mi_fifo_dw) | DEPTH 8, WIDTH 2 | Unbounded (abc pdr) |
 | Mutant row 15 equals the unit (mi_dep_csum) | Full size | Bounded, depth 6, which covers every cycle of the five-stage pipeline without feedback |
+| Flow records equal serial execution under any access pattern (mi_fw_rec) | 8 records in two RAM words, 11-bit records | Unbounded (k-induction, depth 10) |
+| Hysteresis entries equal serial execution (mi_fw_hyst) | Full size, 64 queues, one tracked queue | Unbounded (k-induction, depth 4) |
+| Delay line, side FIFO and header-result FIFO never overflow (mi_rx credits with three mi_fifo_dw) | Reduced: delay line 64, header-result FIFO 64, side FIFO 16, header path as a 40-cycle delay line | Unbounded (k-induction, depth 10) |
 
 ## Known issues
 
@@ -204,7 +207,7 @@ Each line gives an open item and its reason.
 | make pnr not passed | mi_csr (17,783 cells) reached detailed routing and was stopped there for time, so its DRC count and final slack are unmeasured. mi_tmd (45,184 cells) stopped after floorplanning. The other units were not laid out, and the reduced top's cell count is unknown. |
 | gate-test-mi_csr fails | csr_directed_reduced on the synthesized netlist fails at cycle 11 (a read of 0x0014 returns SLVERR), while the RTL through the same wrapper passes. Not diagnosed: a synthesis mismatch or a simulation artifact of the cell models. No equivalence check of netlist against RTL has been run. |
 | Port delay model | The SDC gives port delays from the clock arrival at a register of the block. With ideal port clocks, mi_csr missed hold at clock tree synthesis (-74.7 ps after 3,914 buffers). |
-| Open proofs | The flow-record forwarding proof and the delay-line and header-result credit proof are not written. The record unit has no size parameters to reduce for a proof. |
+| Proof scope | The credit proof covers mi_rx and the three FIFOs of mi_top with a 40-cycle delay line in place of the header path, in the reduced configuration only, and takes that path as fixed-length and drop-free. The flow-record proof covers mi_fw_rec at 8 records of 11 bits on an error-free array. The hash, buckets and output register of mi_fw are covered by simulation only. |
 | top_fw_ageing | Written but not in `dv/tests.txt` and not run to completion. It waits for one whole scrub walk, about 2.3 million cycles or an hour of simulation, so ageing by the walk across the report-time wrap is tested in the unit testbench only. |
 | Refusals while a command is pending | The reference model completes table commands and bank switches at once, so the SLVERR refusals while TBL_STATUS.busy or STATUS.switch_pending is high are not checked at the top level. |
 | Hysteresis race | No top-level test writes a hysteresis entry while frames use it. |
