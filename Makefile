@@ -201,14 +201,34 @@ coverage-report:
 # =============================================================================
 # The behavioural build, and the macro build with the platform macros read as
 # black boxes from their Liberty files, so a pin name that the Liberty lacks
-# fails here. The two passes are independent, so make -j runs them at once.
-# Only the buffer cells of the design as read are written out, because the
-# undriven check needs nothing else and the whole design is over 100 MB.
-ELAB_DIR    := $(BUILD)/elab
-MACRO_LIBS  := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib \
-               $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_*.lib))
-ELAB_READ   := read_slang --ignore-assertions -f $(DESIGN_LIST) $(addprefix --top ,$(DESIGN_TOPS))
-ELAB_BUFFERS = select t:$$buf; write_rtlil -selected $(ELAB_DIR)/$(1)_buffers.il; select -clear
+# fails here. read_slang elaborates the design into one flat module and
+# lowers every process itself, so syn/elab.ys checks that netlist as read.
+# proc, flatten and opt_clean, which an earlier script ran first, changed
+# nothing that check looks at but took most of the time. Without opt_clean
+# the unused logic is checked as well. Only the buffer cells and the arrays
+# of the design as read are written out, because the undriven check and the
+# list of RAM wrapper sizes need nothing else.
+#
+# The macro build differs from the behavioural build only inside the RAM
+# wrappers, which are the only files that test MI_ASAP7_MACROS (checked
+# below). Every wrapper size that the design uses is elaborated alone in the
+# macro build and given the same checks, and in addition must have no
+# combinational path from an input to an output. The rest of the design is
+# the same logic in both builds, and no loop, second driver or undriven bit
+# can cross a wrapper port without one of these checks failing, so the two
+# passes together cover the whole macro build at a fraction of its cost.
+# slang then elaborates the whole macro build against black-box stubs written
+# from the Liberty files, so every macro instance of the design has its pins
+# checked.
+ELAB_DIR          := $(BUILD)/elab
+MACRO_LIBS        := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib \
+                     $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_*.lib))
+MACRO_DEFINE_USES := rtl/common/mi_ram_1p.sv rtl/common/mi_ram_2p.sv rtl/common/mi_ram_tiles.sv
+ELAB_READ         := read_slang --ignore-assertions -f $(DESIGN_LIST) $(addprefix --top ,$(DESIGN_TOPS))
+ELAB_DUMP          = select t:$(2)$$buf m:*; write_rtlil -selected $(1); select -clear
+
+# The cone from the inputs stops at flip-flop and macro outputs
+ELAB_NO_THROUGH   := select -assert-none i:* %co*:-[Q,rd_out,rdata_out] o:* %i
 
 .PHONY: elab elab-rtl elab-macro
 elab: elab-rtl elab-macro
@@ -216,16 +236,27 @@ elab: elab-rtl elab-macro
 elab-rtl: lint-list
 	@mkdir -p $(ELAB_DIR)
 	$(YOSYS) -q -l $(ELAB_DIR)/rtl.log \
-	  -p '$(ELAB_READ); $(call ELAB_BUFFERS,rtl); script syn/elab.ys'
-	$(PYTHON) syn/check_undriven.py $(ELAB_DIR)/rtl_buffers.il
+	  -p '$(ELAB_READ); $(call ELAB_DUMP,$(ELAB_DIR)/rtl_buffers.il); script syn/elab.ys'
+	$(PYTHON) syn/check_undriven.py $(ELAB_DIR)/rtl_buffers.il --rams $(ELAB_DIR)/rams.txt
 	@echo "elab-rtl: no latch, loop, undriven or multiply driven net"
 
-elab-macro: lint-list
+elab-macro: elab-rtl
 	@test -n "$(MACRO_LIBS)" || { echo "ERROR: no macro Liberty files under $(FLOW_HOME)"; exit 1; }
-	@mkdir -p $(ELAB_DIR)
-	$(YOSYS) -q -l $(ELAB_DIR)/macro.log \
-	  -p 'read_liberty -lib $(MACRO_LIBS); $(ELAB_READ) -D MI_ASAP7_MACROS; $(call ELAB_BUFFERS,macro); script syn/elab.ys'
-	$(PYTHON) syn/check_undriven.py $(ELAB_DIR)/macro_buffers.il
+	@uses="$$(grep -rl --include='*.sv' MI_ASAP7_MACROS rtl | sort | xargs)"; \
+	  test "$$uses" = "$(sort $(MACRO_DEFINE_USES))" || \
+	  { echo "ERROR: MI_ASAP7_MACROS is tested in $$uses, not only in the RAM wrappers"; exit 1; }
+	$(YOSYS) -q -p 'read_liberty -lib $(MACRO_LIBS); write_verilog -blackboxes $(ELAB_DIR)/macro_stubs.v'
+	$(SLANG) -Werror --quiet -D MI_ASAP7_MACROS -f $(DESIGN_LIST) $(ELAB_DIR)/macro_stubs.v \
+	  $(addprefix --top ,$(DESIGN_TOPS))
+	@while read -r module words width; do \
+	  name=$(ELAB_DIR)/macro_$${module}_$${words}x$${width}; \
+	  echo "elab-macro: $$module WORDS=$$words WIDTH=$$width"; \
+	  $(YOSYS) -q -l $$name.log -p "read_liberty -lib $(MACRO_LIBS); \
+	    read_slang --ignore-assertions -D MI_ASAP7_MACROS -f $(COMMON_LIST) --top $$module \
+	    -G WORDS=$$words -G WIDTH=$$width; $(call ELAB_DUMP,$$name.il,\); \
+	    script syn/elab.ys; $(ELAB_NO_THROUGH)" || exit 1; \
+	  $(PYTHON) syn/check_undriven.py $$name.il || exit 1; \
+	done < $(ELAB_DIR)/rams.txt
 	@echo "elab-macro: no latch, loop, undriven or multiply driven net"
 
 # =============================================================================

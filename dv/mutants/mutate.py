@@ -12,6 +12,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -134,7 +135,7 @@ def run_one(row, build_root, timeout, build_jobs):
         lines = handle.read().split("\n")
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row, "GONE", "line no longer matches the table"
+        return row, "GONE", "", "line no longer matches the table"
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     with open(path, "w") as handle:
@@ -147,19 +148,27 @@ def run_one(row, build_root, timeout, build_jobs):
         command += ["--only", test]
     environment = dict(os.environ)
     environment.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
-    result = subprocess.run(command, cwd=work, capture_output=True, text=True,
-                            env=environment)
-    output = result.stdout + result.stderr
+    start = time.monotonic()
+    with subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                          stdin=subprocess.DEVNULL, env=environment) as process:
+        output = process.stdout.read().decode("utf-8", "replace")
+        # wait4 gives the CPU time and peak memory of this row alone
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    cost = "%5.0f s %6.0f cpu s %6.0f MB" % (time.monotonic() - start,
+                                             usage.ru_utime + usage.ru_stime,
+                                             usage.ru_maxrss / 1024)
+    failing = re.search(r"^FAIL\s+(\S+)", output, re.M)
     if "BUILD FAIL" in output:
-        return row, "NOBUILD", "mutant does not build"
+        return row, "NOBUILD", cost, "mutant does not build"
     if "wall-clock timeout" in output:
-        return row, "TIMEOUT", "a wall-clock time-out is no kill"
-    if result.returncode != 0 and re.search(r"^\s*\d+ passed, [1-9]\d* failed", output, re.M):
+        return row, "TIMEOUT", cost, "a wall-clock time-out is no kill"
+    if process.returncode != 0 and re.search(r"^\s*\d+ passed, [1-9]\d* failed", output, re.M):
         shutil.rmtree(work, ignore_errors=True)
-        return row, "KILLED", ""
-    if result.returncode == 0:
-        return row, "SURVIVED", ""
-    return row, "ERROR", output[-400:]
+        return row, "KILLED", cost, "by " + failing.group(1) if failing else ""
+    if process.returncode == 0:
+        return row, "SURVIVED", cost, ""
+    return row, "ERROR", cost, output[-400:]
 
 
 def run(args):
@@ -186,18 +195,19 @@ def run(args):
         futures = [workers.submit(run_one, row, build_root, args.timeout, args.build_jobs)
                    for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            row, verdict, detail = future.result()
-            outcomes.append((int(row["id"]), row, verdict, detail))
+            row, verdict, cost, detail = future.result()
+            outcomes.append((int(row["id"]), row, verdict, cost, detail))
     failed = 0
     waived = 0
-    for _, row, verdict, detail in sorted(outcomes, key=lambda item: item[0]):
+    for _, row, verdict, cost, detail in sorted(outcomes, key=lambda item: item[0]):
         if verdict == "SURVIVED" and row["waiver"]:
             verdict = "WAIVED"
             waived += 1
         elif verdict != "KILLED":
             failed += 1
-        print("%-8s m%-3s %-5s %s:%s  %s" % (verdict, row["id"], row["unit"], row["file"],
-                                            row["line"], detail))
+        print("%-8s m%-3s %-5s %-32s %s  %s" % (verdict, row["id"], row["unit"],
+                                                "%s:%s" % (row["file"], row["line"]), cost,
+                                                detail))
     if waived > 2:
         print("ERROR: %d waived survivors, at most 2 are allowed" % waived)
         failed += 1
