@@ -153,13 +153,17 @@ lint-list:
 	@echo "lint: $(DESIGN_LIST), tops $(DESIGN_TOPS)"
 
 # Each configuration is two independent targets, so make -j runs all four
-# linters at once.
+# linters at once. Verilator runs its whole optimization pipeline even for
+# --lint-only, and on the full-size design the DFG passes took three
+# quarters of the time. -fno-dfg skips them. They run after the width,
+# undriven, latch and other lint passes and only simplify logic, so the
+# passes after them see more logic, not less, and no warning can be lost.
 define lint_config
 .PHONY: lint-$(1) lint-$(1)-verilator lint-$(1)-slang
 lint-$(1): lint-$(1)-verilator lint-$(1)-slang
 
 lint-$(1)-verilator: lint-list
-	$(VERILATOR) --lint-only -Wall $(VERILATOR_TOP) $(WAIVERS) \
+	$(VERILATOR) --lint-only -Wall -fno-dfg $(VERILATOR_TOP) $(WAIVERS) \
 	  $(addprefix +define+,$(DEFINES_$(1))) -f $(DESIGN_LIST)
 
 lint-$(1)-slang: lint-list
@@ -320,9 +324,13 @@ formal: formal-dep formal-sal formal-fifo formal-csum
 # =============================================================================
 # Each row of dv/mutants/mutants.tsv is applied to a copy of the tree and run
 # against its test, which must fail.
+# CI adds MUTANT_FLAGS to let each row wait for the test run's build of its
+# testbench.
+MUTANT_FLAGS ?=
+
 .PHONY: mutants
 mutants:
-	$(PYTHON) dv/mutants/mutate.py run --jobs $(JOBS) --build-root $(BUILD)/mutants
+	$(PYTHON) dv/mutants/mutate.py run --jobs $(JOBS) --build-root $(BUILD)/mutants $(MUTANT_FLAGS)
 
 # =============================================================================
 # Layout and gate-level checks

@@ -6,12 +6,12 @@
 of the tree, build its test there and require the test to fail."""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -190,13 +190,41 @@ def run(args):
     rows.sort(key=lambda row: not any(builds.get(test) == "tb"
                                       for test in row["test"].split(",")))
 
+    # Beside a test run, a row waits until that run has built the testbench of
+    # its first test, or has ended, so that its copy compiles from the cache.
+    def ready(row):
+        if not args.wait_for_builds:
+            return True
+        if args.wait_until and os.path.exists(args.wait_until):
+            return True
+        target = builds.get(row["test"].split(",")[0], "")
+        return os.path.exists(os.path.join(args.wait_for_builds, target, "Vtb"))
+
+    queue = list(rows)
     outcomes = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as workers:
-        futures = [workers.submit(run_one, row, build_root, args.timeout, args.build_jobs)
-                   for row in rows]
-        for future in concurrent.futures.as_completed(futures):
-            row, verdict, cost, detail = future.result()
-            outcomes.append((int(row["id"]), row, verdict, cost, detail))
+    lock = threading.Lock()
+
+    def worker():
+        while True:
+            with lock:
+                if not queue:
+                    return
+                row = next((candidate for candidate in queue if ready(candidate)), None)
+                if row is not None:
+                    queue.remove(row)
+            if row is None:
+                time.sleep(5)
+                continue
+            row, verdict, cost, detail = run_one(row, build_root, args.timeout, args.build_jobs)
+            print("%-8s m%-3s %s" % (verdict, row["id"], cost), flush=True)
+            with lock:
+                outcomes.append((int(row["id"]), row, verdict, cost, detail))
+
+    threads = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
     failed = 0
     waived = 0
     for _, row, verdict, cost, detail in sorted(outcomes, key=lambda item: item[0]):
@@ -234,6 +262,10 @@ def main():
     running.add_argument("--build-jobs", type=int, default=2,
                          help="compile jobs of each mutant build")
     running.add_argument("--build-root", default="build/mutants")
+    running.add_argument("--wait-for-builds", metavar="DIR",
+                         help="build folder of a test run going on beside this one")
+    running.add_argument("--wait-until", metavar="FILE",
+                         help="file that appears when that test run has ended")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
