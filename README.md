@@ -67,9 +67,15 @@ checks the data already there. The merged data and annotated sources are
 left in `build/coverage_report`, and every exclusion is in
 `dv/coverage_exclusions.vlt` with its reason.
 
-`make elab` reads the whole full-size design in Yosys, once with
-behavioural RAMs and once with the ASAP7 macros as black boxes, and fails
-on any latch, combinational loop, undriven or multiply driven net.
+`make elab` reads the whole full-size design in Yosys with behavioural RAMs
+and fails on any latch, combinational loop, undriven or multiply driven net.
+For the build with the ASAP7 macros, which differs only inside the RAM
+wrappers, every wrapper size that the design uses is read alone with the
+macros as black boxes from their Liberty files and given the same checks,
+and must have no combinational path from an input to an output. slang then
+elaborates the whole macro build against stubs of the macros, so a pin that
+the Liberty lacks fails. The Makefile gives the reasons this covers the
+whole macro build.
 `make formal` runs the SymbiYosys proofs. `make mutants` applies each row of
 `dv/mutants/mutants.tsv` to a copy of the tree and requires its tests to
 fail. The tests of a row run in the listed order and stop at the first
@@ -77,13 +83,14 @@ failure. C++ compiles go through ccache, with the cache in `build/ccache`,
 so rebuilds and the mutant copies reuse the objects of the main build.
 
 `.ci/run` installs tshark and ccache from Debian and scapy from PyPI, then
-runs the checks in two phases that keep the memory within the machine's.
-First the tests run beside the formal proofs and the linters, and coverage
-reads the data of the test run. Then the two elaboration passes (about 5 GB
-each) run one after the other beside the mutants, whose copies compile from
-the cache that the test builds filled. Each check has its own log in
-`build/ci`. The run prints each check's result, minutes and CPU minutes,
-and ends with `N passed, N failed`.
+starts the checks in the order test, elab, lint, formal and mutants, each as
+soon as the memory it reserves is free, and coverage when the tests are
+done. The test jobs, the proofs run at once and the mutant rows run at once
+follow from `nproc` and the available memory, so on a machine with two
+cores and 8 GB the checks largely run one after another. A mutant row waits
+until the test run has built its testbench, so that its copy compiles from
+the cache. Each check has its own log in `build/ci`. The run prints each
+check's result, minutes and CPU minutes, and ends with `N passed, N failed`.
 
 `make synth` and `make pnr` run outside CI (sections below).
 
