@@ -208,8 +208,8 @@ coverage-report:
 # fails here. read_slang elaborates the design into one flat module and
 # lowers every process itself, so syn/elab.ys checks that netlist as read.
 # proc, flatten and opt_clean, which an earlier script ran first, changed
-# nothing that check looks at but took most of the time. Without opt_clean
-# the unused logic is checked as well. Only the buffer cells and the arrays
+# nothing that check looks at and took about a fifth of the run. Without
+# opt_clean the unused logic is checked as well. Only the buffer cells and the arrays
 # of the design as read are written out, because the undriven check and the
 # list of RAM wrapper sizes need nothing else.
 #
