@@ -92,6 +92,24 @@ until the test run has built its testbench, so that its copy compiles from
 the cache. Each check has its own log in `build/ci`. The run prints each
 check's result, minutes and CPU minutes, and ends with `N passed, N failed`.
 
+The following figures were measured one check at a time on the shared
+8-core machine while other builds kept its load near 25, so the CPU time and
+peak memory carry over to another machine and the wall time does not. They
+set the memory that `.ci/run` reserves for each check.
+
+| Check | Make target | CPU minutes | Peak memory |
+| --- | --- | --- | --- |
+| Verilator lint, full size | lint-full-verilator | 2.2 | 1.2 GB |
+| Verilator lint, reduced | lint-reduced-verilator | 0.7 | 0.4 GB |
+| slang lint, full size | lint-full-slang | under 0.1 | 0.2 GB |
+| Elaboration, behavioural build | elab-rtl | 15.8 | 5.9 GB |
+| Elaboration, macro build | elab-macro | 0.4 | 0.2 GB |
+| FIFO proof | formal-fifo | 0.4 | 0.1 GB |
+| Forwarding proofs, both depths | formal-sal | 1.1 | 0.1 GB |
+| Inserter proof | formal-dep | 6.8 | 0.1 GB |
+| Mutant row 14, cold compiler cache | mutants | 12.3 | 1.2 GB |
+| Mutant row 16, after row 14 | mutants | 1.9 | 0.5 GB |
+
 `make synth` and `make pnr` run outside CI (sections below).
 
 Verilator 5.052, Yosys with slang and SymbiYosys are expected on the path.
