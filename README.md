@@ -94,8 +94,9 @@ check's result, minutes and CPU minutes, and ends with `N passed, N failed`.
 
 The following figures were measured one check at a time on the shared
 8-core machine while other builds kept its load near 25, so the CPU time and
-peak memory carry over to another machine and the wall time does not. They
-set the memory that `.ci/run` reserves for each check.
+peak memory carry over to another machine and the wall time does not.
+`.ci/run` reserves memory for each check from these figures and from the
+top-level testbench build (1.6 GB to verilate, about 1 GB a compile job).
 
 | Check | Make target | CPU minutes | Peak memory |
 | --- | --- | --- | --- |
