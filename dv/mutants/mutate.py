@@ -6,12 +6,13 @@
 of the tree, build its test there and require the test to fail."""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -134,7 +135,7 @@ def run_one(row, build_root, timeout, build_jobs):
         lines = handle.read().split("\n")
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row, "GONE", "line no longer matches the table"
+        return row, "GONE", "", "line no longer matches the table"
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     with open(path, "w") as handle:
@@ -147,19 +148,27 @@ def run_one(row, build_root, timeout, build_jobs):
         command += ["--only", test]
     environment = dict(os.environ)
     environment.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
-    result = subprocess.run(command, cwd=work, capture_output=True, text=True,
-                            env=environment)
-    output = result.stdout + result.stderr
+    start = time.monotonic()
+    with subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                          stdin=subprocess.DEVNULL, env=environment) as process:
+        output = process.stdout.read().decode("utf-8", "replace")
+        # wait4 gives the CPU time and peak memory of this row alone
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    cost = "%5.0f s %6.0f cpu s %6.0f MB" % (time.monotonic() - start,
+                                             usage.ru_utime + usage.ru_stime,
+                                             usage.ru_maxrss / 1024)
+    failing = re.search(r"^FAIL\s+(\S+)", output, re.M)
     if "BUILD FAIL" in output:
-        return row, "NOBUILD", "mutant does not build"
+        return row, "NOBUILD", cost, "mutant does not build"
     if "wall-clock timeout" in output:
-        return row, "TIMEOUT", "a wall-clock time-out is no kill"
-    if result.returncode != 0 and re.search(r"^\s*\d+ passed, [1-9]\d* failed", output, re.M):
+        return row, "TIMEOUT", cost, "a wall-clock time-out is no kill"
+    if process.returncode != 0 and re.search(r"^\s*\d+ passed, [1-9]\d* failed", output, re.M):
         shutil.rmtree(work, ignore_errors=True)
-        return row, "KILLED", ""
-    if result.returncode == 0:
-        return row, "SURVIVED", ""
-    return row, "ERROR", output[-400:]
+        return row, "KILLED", cost, "by " + failing.group(1) if failing else ""
+    if process.returncode == 0:
+        return row, "SURVIVED", cost, ""
+    return row, "ERROR", cost, output[-400:]
 
 
 def run(args):
@@ -181,23 +190,52 @@ def run(args):
     rows.sort(key=lambda row: not any(builds.get(test) == "tb"
                                       for test in row["test"].split(",")))
 
+    # Beside a test run, a row waits until that run has built the testbench of
+    # its first test, or has ended, so that its copy compiles from the cache.
+    def ready(row):
+        if not args.wait_for_builds:
+            return True
+        if args.wait_until and os.path.exists(args.wait_until):
+            return True
+        target = builds.get(row["test"].split(",")[0], "")
+        return os.path.exists(os.path.join(args.wait_for_builds, target, "Vtb"))
+
+    queue = list(rows)
     outcomes = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as workers:
-        futures = [workers.submit(run_one, row, build_root, args.timeout, args.build_jobs)
-                   for row in rows]
-        for future in concurrent.futures.as_completed(futures):
-            row, verdict, detail = future.result()
-            outcomes.append((int(row["id"]), row, verdict, detail))
+    lock = threading.Lock()
+
+    def worker():
+        while True:
+            with lock:
+                if not queue:
+                    return
+                row = next((candidate for candidate in queue if ready(candidate)), None)
+                if row is not None:
+                    queue.remove(row)
+            if row is None:
+                time.sleep(5)
+                continue
+            row, verdict, cost, detail = run_one(row, build_root, args.timeout, args.build_jobs)
+            print("%-8s m%-3s %s" % (verdict, row["id"], cost), flush=True)
+            with lock:
+                outcomes.append((int(row["id"]), row, verdict, cost, detail))
+
+    threads = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
     failed = 0
     waived = 0
-    for _, row, verdict, detail in sorted(outcomes, key=lambda item: item[0]):
+    for _, row, verdict, cost, detail in sorted(outcomes, key=lambda item: item[0]):
         if verdict == "SURVIVED" and row["waiver"]:
             verdict = "WAIVED"
             waived += 1
         elif verdict != "KILLED":
             failed += 1
-        print("%-8s m%-3s %-5s %s:%s  %s" % (verdict, row["id"], row["unit"], row["file"],
-                                            row["line"], detail))
+        print("%-8s m%-3s %-5s %-32s %s  %s" % (verdict, row["id"], row["unit"],
+                                                "%s:%s" % (row["file"], row["line"]), cost,
+                                                detail))
     if waived > 2:
         print("ERROR: %d waived survivors, at most 2 are allowed" % waived)
         failed += 1
@@ -224,6 +262,10 @@ def main():
     running.add_argument("--build-jobs", type=int, default=2,
                          help="compile jobs of each mutant build")
     running.add_argument("--build-root", default="build/mutants")
+    running.add_argument("--wait-for-builds", metavar="DIR",
+                         help="build folder of a test run going on beside this one")
+    running.add_argument("--wait-until", metavar="FILE",
+                         help="file that appears when that test run has ended")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
