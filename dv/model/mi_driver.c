@@ -157,6 +157,26 @@ static const graph_entry_t default_graph[] = {
 
 #define GRAPH_ENTRIES ((int)(sizeof(default_graph) / sizeof(default_graph[0])))
 
+int mi_drv_default_edges(void)
+{
+  return GRAPH_ENTRIES;
+}
+
+int mi_drv_default_edge(uint32_t keyx, uint32_t key, uint32_t mask, uint32_t next)
+{
+  int i;
+
+  for (i = 0; i < GRAPH_ENTRIES; i++) {
+    const graph_entry_t *g = &default_graph[i];
+
+    if (g->state == (keyx & 0xFFu) && g->flags == (keyx & (FLAG_PORT | FLAG_DSCP)) &&
+        g->key == key && g->mask == mask && g->next == (next & 0xFFu)) {
+      return i;
+    }
+  }
+  return -1;
+}
+
 typedef struct {
   uint8_t instance;
   uint8_t first_word;

@@ -90,6 +90,12 @@ void mi_drv_default_parse(const mi_drv_bus_t *bus, int bank, uint16_t shim_port,
                           uint8_t dscp_value, uint8_t dscp_mask);
 void mi_drv_bank_switch(const mi_drv_bus_t *bus);
 
+/* Position in the default parse graph of a programmed graph entry, given
+ * its key word 1, key, mask and next-state word, or -1 when the default
+ * program has no such entry */
+int mi_drv_default_edge(uint32_t keyx, uint32_t key, uint32_t mask, uint32_t next);
+int mi_drv_default_edges(void);
+
 /* ========================================================================= */
 /* Stage programming                                                         */
 /* ========================================================================= */

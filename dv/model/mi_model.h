@@ -36,6 +36,64 @@ typedef struct {
   uint32_t      util_epoch;
 } mi_frame_in_t;
 
+/* What the model decided for one frame, kept for the cover points */
+#define MI_COVER_STEPS  12
+#define MI_COVER_STAGES 6
+
+/* How parsing ended */
+enum {
+  MI_PARSE_END_NONE     = -1,
+  MI_PARSE_END_ACCEPT   = 0,
+  MI_PARSE_END_NO_MATCH = 1,
+  MI_PARSE_END_TRUNC    = 2,
+  MI_PARSE_END_ERROR    = 3,
+  MI_PARSE_END_STEPS    = 4
+};
+
+/* Telemetry case of section 6.4 */
+enum {
+  MI_TEL_NONE     = 0,
+  MI_TEL_MISMATCH = 1,
+  MI_TEL_HOP      = 2,
+  MI_TEL_MTU      = 3,
+  MI_TEL_INSERTED = 4
+};
+
+typedef struct {
+  int      enabled;
+  int      em_bank;
+  int      em_way;
+  int      tcm_entry;
+  int      tcm_matches;
+  uint32_t op_codes;
+  uint32_t op_preds_on;
+  uint32_t op_preds_off;
+  int      sal_instr;
+  int      sal_cmp;
+  int      sal_pred;
+  int      sal_lo_op;
+  int      sal_hi_op;
+  int      sal_out;
+  uint32_t sal_index;
+} mi_stage_cover_t;
+
+typedef struct {
+  int              rx_sb_err;
+  int              rx_runt;
+  int              rx_giant;
+  int              rx_bad_keep;
+  int              rx_aborted;
+  int              tel_case;
+  int              insert_off;
+  int              parse_end;
+  int              parse_steps;
+  uint32_t         parse_keyx[MI_COVER_STEPS];
+  uint32_t         parse_key[MI_COVER_STEPS];
+  uint32_t         parse_mask[MI_COVER_STEPS];
+  uint32_t         parse_next[MI_COVER_STEPS];
+  mi_stage_cover_t stage[MI_COVER_STAGES];
+} mi_cover_t;
+
 typedef struct {
   int     discarded;
   int     len;
@@ -56,6 +114,7 @@ typedef struct {
   int      rpt_raised;
   uint32_t rpt_reasons;
   int      model_error;
+  mi_cover_t cover;
 } mi_frame_out_t;
 
 void mi_model_reset(void);

@@ -3,6 +3,7 @@
 /* ------------------------------------------------------------------------- */
 #include <string.h>
 
+#include "mi_driver.h"
 #include "mi_model.h"
 
 /* Verilator compiles this file as C++ */
@@ -176,6 +177,82 @@ int mi_dpi_out_rpt_raised(void)
 unsigned int mi_dpi_out_rpt_reasons(void)
 {
   return frame_out.rpt_reasons;
+}
+
+/* ========================================================================= */
+/* Coverage record of the last frame_end                                     */
+/* ========================================================================= */
+
+int mi_dpi_cov_rx(void)
+{
+  const mi_cover_t *c = &frame_out.cover;
+
+  return (c->rx_sb_err ? 1 : 0) | (c->rx_runt ? 2 : 0) | (c->rx_giant ? 4 : 0) |
+         (c->rx_bad_keep ? 8 : 0) | (c->rx_aborted ? 16 : 0);
+}
+
+int mi_dpi_cov_tel_case(void)
+{
+  return frame_out.cover.tel_case;
+}
+
+int mi_dpi_cov_insert_off(void)
+{
+  return frame_out.cover.insert_off;
+}
+
+int mi_dpi_cov_parse_end(void)
+{
+  return frame_out.cover.parse_end;
+}
+
+int mi_dpi_cov_parse_steps(void)
+{
+  return frame_out.cover.parse_steps;
+}
+
+int mi_dpi_cov_parse_edges(void)
+{
+  return mi_drv_default_edges();
+}
+
+int mi_dpi_cov_parse_edge(int step)
+{
+  const mi_cover_t *c = &frame_out.cover;
+
+  if (step < 0 || step >= c->parse_steps || step >= MI_COVER_STEPS) {
+    return -1;
+  }
+  return mi_drv_default_edge(c->parse_keyx[step], c->parse_key[step], c->parse_mask[step],
+                             c->parse_next[step]);
+}
+
+int mi_dpi_cov_stage(int stage, int field)
+{
+  const mi_stage_cover_t *c;
+
+  if (stage < 0 || stage >= MI_COVER_STAGES) {
+    return -1;
+  }
+  c = &frame_out.cover.stage[stage];
+  switch (field) {
+    case 0:  return c->enabled;
+    case 1:  return c->em_bank;
+    case 2:  return c->em_way;
+    case 3:  return c->tcm_entry;
+    case 4:  return c->tcm_matches;
+    case 5:  return (int)c->op_codes;
+    case 6:  return (int)c->op_preds_on;
+    case 7:  return (int)c->op_preds_off;
+    case 8:  return c->sal_instr;
+    case 9:  return c->sal_cmp;
+    case 10: return c->sal_pred;
+    case 11: return c->sal_lo_op;
+    case 12: return c->sal_hi_op;
+    case 13: return c->sal_out;
+    case 14: return (int)c->sal_index;
+    default: return -1;
+  }
 }
 
 void mi_dpi_rx_discard(int beats)

@@ -65,6 +65,21 @@ import "DPI-C" function int mi_dpi_out_hdr_len();
 import "DPI-C" function int mi_dpi_out_rpt_raised();
 import "DPI-C" function int unsigned mi_dpi_out_rpt_reasons();
 
+// Coverage record of the last frame_end. mi_dpi_cov_rx gives bit 0 sideband
+// error, 1 runt, 2 giant, 3 malformed keep, 4 abort. A parse edge is the
+// position of the step's entry in the default parse graph, or -1.
+import "DPI-C" function int mi_dpi_cov_rx();
+import "DPI-C" function int mi_dpi_cov_tel_case();
+import "DPI-C" function int mi_dpi_cov_insert_off();
+import "DPI-C" function int mi_dpi_cov_parse_end();
+import "DPI-C" function int mi_dpi_cov_parse_steps();
+import "DPI-C" function int mi_dpi_cov_parse_edges();
+import "DPI-C" function int mi_dpi_cov_parse_edge(input int step);
+import "DPI-C" function int mi_dpi_cov_stage(
+  input int stage,
+  input int field
+);
+
 // Events the frame calls do not carry
 import "DPI-C" function void mi_dpi_rx_discard(input int beats);
 import "DPI-C" function void mi_dpi_fw_age(input longint unsigned now_ns);

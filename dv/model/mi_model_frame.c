@@ -340,6 +340,14 @@ void mi_model_frame(const mi_frame_in_t *in, mi_frame_out_t *out)
   int         i;
 
   memset(out, 0, sizeof(*out));
+  out->cover.parse_end  = MI_PARSE_END_NONE;
+  out->cover.insert_off = -1;
+  for (s = 0; s < MI_STAGES; s++) {
+    out->cover.stage[s].em_bank   = -1;
+    out->cover.stage[s].em_way    = -1;
+    out->cover.stage[s].tcm_entry = -1;
+    out->cover.stage[s].sal_instr = -1;
+  }
 
   /* receive */
   if (in->nbeats < 1 || in->nbeats > MI_MAX_BEATS) {
@@ -374,8 +382,13 @@ void mi_model_frame(const mi_frame_in_t *in, mi_frame_out_t *out)
   if (rx.errored) {
     m->irq_status |= MI_IRQ_RX_ERR;
   }
-  out->err    = rx.errored;
-  out->bypass = rx.bypass;
+  out->err                = rx.errored;
+  out->bypass             = rx.bypass;
+  out->cover.rx_sb_err    = rx.sb_err;
+  out->cover.rx_runt      = rx.runt;
+  out->cover.rx_giant     = rx.giant;
+  out->cover.rx_bad_keep  = rx.bad_keep;
+  out->cover.rx_aborted   = rx.aborted;
   if (rx.bypass) {
     out->skipped = 1;
     pass_unchanged(in, &rx, out);
@@ -387,8 +400,18 @@ void mi_model_frame(const mi_frame_in_t *in, mi_frame_out_t *out)
   wlen = rx.ended ? rx.len : MI_WINDOW;
   memcpy(window, in->data, (size_t)(wlen < MI_WINDOW ? wlen : MI_WINDOW));
   mi_parse(window, rx.ended, rx.len, &p);
-  out->truncated = p.truncated;
-  out->parse_err = p.parse_err;
+  out->truncated         = p.truncated;
+  out->parse_err         = p.parse_err;
+  out->cover.parse_end   = p.end;
+  out->cover.parse_steps = p.steps;
+  for (i = 0; i < p.steps && i < MI_COVER_STEPS; i++) {
+    const mi_pg_entry_t *entry = &m->bank[p.bank].pg[p.entry[i]];
+
+    out->cover.parse_keyx[i] = entry->keyx;
+    out->cover.parse_key[i]  = entry->key;
+    out->cover.parse_mask[i] = entry->mask;
+    out->cover.parse_next[i] = entry->next;
+  }
   if (p.truncated || p.parse_err) {
     mi_model_count(p.truncated ? MI_CNT_TRUNCATED : MI_CNT_PARSE_ERR);
     m->irq_status |= p.truncated ? MI_IRQ_TRUNCATED : MI_IRQ_PARSE_ERR;
@@ -429,7 +452,7 @@ void mi_model_frame(const mi_frame_in_t *in, mi_frame_out_t *out)
 
   /* stages */
   for (s = 0; s < MI_STAGES; s++) {
-    mi_stage_run(s, &hv);
+    mi_stage_run_traced(s, &hv, &out->cover.stage[s]);
   }
   ctrl = hv.md[MI_MD_CTRL - MI_CONTS];
 
@@ -461,18 +484,23 @@ void mi_model_frame(const mi_frame_in_t *in, mi_frame_out_t *out)
     tel_processed = 1;
     if (((tel0 >> 8) & 0x1Fu) != (uint32_t)words) {
       mi_model_count(MI_CNT_TEL_MISMATCH);
+      out->cover.tel_case = MI_TEL_MISMATCH;
     } else if ((tel0 & 0xFFu) == 0) {
       mi_model_count(MI_CNT_HOP_EXCEEDED);
+      out->cover.tel_case = MI_TEL_HOP;
       edit.tel_edit = 1;
       edit.shim_new = shim;
       edit.tel0_new = tel0 | (1u << 25);
     } else if ((uint32_t)hdr_len + 4u * (uint32_t)words > mtu || shim_len + (uint32_t)words > 255u) {
       mi_model_count(MI_CNT_MTU_EXCEEDED);
+      out->cover.tel_case = MI_TEL_MTU;
       edit.tel_edit = 1;
       edit.shim_new = shim;
       edit.tel0_new = tel0 | (1u << 24);
     } else {
       mi_model_count(MI_CNT_INSERTED);
+      out->cover.tel_case   = MI_TEL_INSERTED;
+      out->cover.insert_off = p.tel_off + 8;
       edit.tel_edit = 1;
       edit.shim_new = (shim & ~0x00FF0000u) | ((shim_len + (uint32_t)words) << 16);
       edit.tel0_new = (tel0 & ~0xFFu) | ((tel0 & 0xFFu) - 1u);

@@ -332,6 +332,9 @@ typedef struct {
   int      truncated;
   int      parse_err;
   int      final_state;
+  int      end;
+  int      steps;
+  int      entry[MI_PARSE_STEPS];
   int      hdr_valid[MI_HDRS];
   int      hdr_off[MI_HDRS];
   int      hdr_class[MI_HDRS];
@@ -357,6 +360,7 @@ void     mi_rx_classify(const mi_frame_in_t *in, mi_rx_t *rx);
 void     mi_parse(const uint8_t *window, int ended, int len, mi_parse_t *p);
 uint32_t mi_source_word(const mi_hv_t *hv, uint32_t index);
 void     mi_stage_run(int stage, mi_hv_t *hv);
+void     mi_stage_run_traced(int stage, mi_hv_t *hv, mi_stage_cover_t *cover);
 
 /* ========================================================================= */
 /* Shared helpers                                                            */

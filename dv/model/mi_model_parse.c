@@ -173,6 +173,7 @@ void mi_parse(const uint8_t *window, int ended, int len, mi_parse_t *p)
   p->shim_off = -1;
   p->tel_off  = -1;
   p->ip_off   = -1;
+  p->end      = MI_PARSE_END_ACCEPT;
   w.window    = window;
   w.ended     = ended;
   w.len       = len;
@@ -197,14 +198,17 @@ void mi_parse(const uint8_t *window, int ended, int len, mi_parse_t *p)
     }
     if (steps == MI_PARSE_STEPS) {
       p->parse_err = 1;
+      p->end       = MI_PARSE_END_STEPS;
       break;
     }
     if (ended && hdr_off >= len) {
       p->truncated = 1;
+      p->end       = MI_PARSE_END_TRUNC;
       break;
     }
     if (hdr_off >= MI_WINDOW) {
       p->parse_err = 1;
+      p->end       = MI_PARSE_END_ERROR;
       break;
     }
 
@@ -225,6 +229,7 @@ void mi_parse(const uint8_t *window, int ended, int len, mi_parse_t *p)
     }
     entry = graph_lookup(bank, state, port_flag, dscp_flag, lookahead);
     if (entry < 0) {
+      p->end = MI_PARSE_END_NO_MATCH;
       break;
     }
 
@@ -236,10 +241,12 @@ void mi_parse(const uint8_t *window, int ended, int len, mi_parse_t *p)
                      << ((rule >> 20) & 7u)));
     if (ended && hdr_off + hdr_len > len) {
       p->truncated = 1;
+      p->end       = MI_PARSE_END_TRUNC;
       break;
     }
     if (hdr_off + hdr_len > MI_WINDOW || (hdr_len & 1)) {
       p->parse_err = 1;
+      p->end       = MI_PARSE_END_ERROR;
       break;
     }
 
@@ -251,6 +258,7 @@ void mi_parse(const uint8_t *window, int ended, int len, mi_parse_t *p)
     p->hdr_class[instance] = (int)((next >> 28) & 7u);
     step_class[steps]      = p->hdr_class[instance];
     step_off[steps]        = hdr_off;
+    p->entry[steps]        = entry;
     steps++;
     if (p->hdr_class[instance] == MI_CLASS_IPV4 || p->hdr_class[instance] == MI_CLASS_IPV6) {
       ip_last  = hdr_off;
@@ -267,6 +275,7 @@ void mi_parse(const uint8_t *window, int ended, int len, mi_parse_t *p)
     hdr_off += hdr_len;
   }
   p->final_state = (int)state;
+  p->steps       = steps;
 
   /* telemetry block: the first shim, then a telemetry header */
   for (i = 0; i < steps; i++) {

@@ -1,6 +1,8 @@
 /* ------------------------------------------------------------------------- */
 /* mi_model_stage.c : match-action stage and stateful ALU                    */
 /* ------------------------------------------------------------------------- */
+#include <string.h>
+
 #include "mi_model_int.h"
 
 /* ========================================================================= */
@@ -46,7 +48,8 @@ static void build_key(const mi_hv_t *hv, uint32_t select, const uint32_t mask[4]
 /* Lookups                                                                   */
 /* ========================================================================= */
 
-static const mi_em_entry_t *em_lookup(const mi_stage_t *s, const uint32_t key[4])
+static const mi_em_entry_t *em_lookup(const mi_stage_t *s, const uint32_t key[4], int *hit_bank,
+                                      int *hit_way)
 {
   static const uint32_t poly[MI_EM_BANKS] = {MI_EM_POLY0, MI_EM_POLY1};
   int                   bank;
@@ -60,18 +63,27 @@ static const mi_em_entry_t *em_lookup(const mi_stage_t *s, const uint32_t key[4]
 
       if (e->valid && e->key[0] == key[0] && e->key[1] == key[1] && e->key[2] == key[2] &&
           e->key[3] == key[3]) {
+        *hit_bank = bank;
+        *hit_way  = way;
         return e;
       }
     }
   }
+  *hit_bank = -1;
+  *hit_way  = -1;
   return 0;
 }
 
-static const mi_tcm_entry_t *tcm_lookup(const mi_stage_t *s, const uint32_t key[4])
+/* Every hitting entry is counted, so the cover points see priority at work */
+static const mi_tcm_entry_t *tcm_lookup(const mi_stage_t *s, const uint32_t key[4], int *hit_entry,
+                                        int *matches)
 {
-  int e;
-  int k;
+  const mi_tcm_entry_t *first = 0;
+  int                   e;
+  int                   k;
 
+  *hit_entry = -1;
+  *matches   = 0;
   for (e = 0; e < MI_TCM_ENTRIES; e++) {
     const mi_tcm_entry_t *t   = &s->tcm[e];
     int                   hit = t->valid != 0;
@@ -82,10 +94,14 @@ static const mi_tcm_entry_t *tcm_lookup(const mi_stage_t *s, const uint32_t key[
       }
     }
     if (hit) {
-      return t;
+      (*matches)++;
+      if (!first) {
+        first      = t;
+        *hit_entry = e;
+      }
     }
   }
-  return 0;
+  return first;
 }
 
 /* ========================================================================= */
@@ -125,6 +141,12 @@ static uint32_t update(uint32_t code, uint32_t old, uint32_t value)
 
 void mi_stage_run(int stage_number, mi_hv_t *hv)
 {
+  mi_stage_run_traced(stage_number, hv, 0);
+}
+
+void mi_stage_run_traced(int stage_number, mi_hv_t *hv, mi_stage_cover_t *cover)
+{
+  mi_stage_cover_t      unused;
   mi_stage_t           *s = &mi_model->stage[stage_number];
   const mi_hv_t         in = *hv;
   const mi_em_entry_t  *em_hit;
@@ -139,15 +161,24 @@ void mi_stage_run(int stage_number, mi_hv_t *hv)
   int                   k;
   int                   i;
 
+  if (!cover) {
+    cover = &unused;
+  }
+  memset(cover, 0, sizeof(*cover));
+  cover->em_bank   = -1;
+  cover->em_way    = -1;
+  cover->tcm_entry = -1;
+  cover->sal_instr = -1;
   if ((s->ctrl & 1u) == 0) {
     return;
   }
+  cover->enabled = 1;
 
   /* lookups */
   build_key(&in, s->em_sel, s->em_mask, key);
-  em_hit = em_lookup(s, key);
+  em_hit = em_lookup(s, key, &cover->em_bank, &cover->em_way);
   build_key(&in, s->tcm_sel, s->tcm_mask, key);
-  tcm_hit = tcm_lookup(s, key);
+  tcm_hit = tcm_lookup(s, key, &cover->tcm_entry, &cover->tcm_matches);
   if (em_hit) {
     s->em_hit++;
   } else {
@@ -202,8 +233,11 @@ void mi_stage_run(int stage_number, mi_hv_t *hv)
       enabled = 0;
     }
     if (!enabled) {
+      cover->op_preds_off |= 1u << pred;
       continue;
     }
+    cover->op_preds_on |= 1u << pred;
+    cover->op_codes |= 1u << code;
 
     switch (code) {
       case 1:  result = b; break;
@@ -252,6 +286,14 @@ void mi_stage_run(int stage_number, mi_hv_t *hv)
       default: out = hi_n; break;
     }
     *reg = ((uint64_t)hi_n << 32) | lo_n;
+
+    cover->sal_instr = (int)(prog->sal & 7u);
+    cover->sal_cmp   = (int)((instr >> 9) & 7u);
+    cover->sal_pred  = p;
+    cover->sal_lo_op = (int)lo_op;
+    cover->sal_hi_op = (int)hi_op;
+    cover->sal_out   = (int)((instr >> 42) & 3u);
+    cover->sal_index = index;
 
     if ((s->sal_ctrl >> 22) & 1u) {
       uint32_t dst = (s->sal_ctrl >> 16) & 0x3Fu;

@@ -12,7 +12,7 @@ import random
 import struct
 import sys
 
-from scapy.all import (IP, TCP, UDP, Dot1Q, Ether, IPOption, IPv6,
+from scapy.all import (ARP, ICMP, IP, TCP, UDP, Dot1Q, Ether, ICMPv6EchoRequest, IPOption, IPv6,
                        IPv6ExtHdrDestOpt, IPv6ExtHdrHopByHop,
                        IPv6ExtHdrRouting, Raw, wrpcap)
 from scapy.contrib.geneve import GENEVE
@@ -1043,6 +1043,97 @@ TESTS = {"smoke": smoke, "sweep": sweep, "jumbo": jumbo, "latency": latency,
 
 
 TESTS.update({"late_giant": late_giant, "throughput_random": throughput_random})
+
+
+# -----------------------------------------------------------------------------
+# Every entry of the default parse graph, insertion points across the beat
+# -----------------------------------------------------------------------------
+
+
+def parse_paths(f):
+    tel = f.tel(0xF000)
+    other = Raw(b"\x00" * 28)
+    inner_ip = IP(src="10.2.0.1", dst="10.2.0.2", ttl=64)
+    inner_ip6 = IPv6(src="2001:db8::a", dst="2001:db8::b", hlim=64)
+
+    # Ethernet and VLAN tags in front of IPv4, IPv6 and other types
+    for vlans in (0, 1, 2):
+        f.add(f.udp(160, vlans=vlans, tel=tel))
+        f.add(f.udp(180, ipv6=True, vlans=vlans, tel=tel))
+        f.add(Frames.fill(f.ether(vlans) / ARP(), 64, f.rng))
+    qinq = (Ether(dst="02:00:00:00:00:01", type=0x88A8) / Dot1Q(vlan=200) / Dot1Q(vlan=201) /
+            f.ip() / UDP(sport=SOURCE_PORT, dport=SHIM_PORT) / Raw(tel))
+    f.add(Frames.fill(qinq, 170, f.rng))
+
+    # IPv4 and IPv6 with other protocols, and every extension header order
+    f.add(Frames.fill(f.ether() / f.ip() / ICMP() / other, 90, f.rng))
+    f.add(Frames.fill(f.ether() / f.ip(ipv6=True) / ICMPv6EchoRequest() / other, 110, f.rng))
+    for ext in ((IPv6ExtHdrRouting,), (IPv6ExtHdrDestOpt,), (IPv6ExtHdrHopByHop,),
+                (IPv6ExtHdrHopByHop, IPv6ExtHdrRouting), (IPv6ExtHdrDestOpt, IPv6ExtHdrDestOpt)):
+        f.add(f.udp(200, ipv6=True, tel=tel, ext=ext))
+    for ext in ((IPv6ExtHdrHopByHop,), (IPv6ExtHdrHopByHop, IPv6ExtHdrDestOpt)):
+        f.add(Frames.fill(f.ether() / f.ip(ipv6=True, ext=ext) /
+                          TCP(sport=SOURCE_PORT, dport=OTHER_PORT, flags="PA"), 150, f.rng))
+        f.add(Frames.fill(f.ether() / f.ip(ipv6=True, ext=ext) / ICMPv6EchoRequest() / other,
+                          150, f.rng))
+    f.add(Frames.fill(f.ether() / f.ip(ipv6=True, ext=(IPv6ExtHdrHopByHop, IPv6ExtHdrHopByHop)) /
+                      UDP(sport=SOURCE_PORT, dport=SHIM_PORT) / Raw(tel), 200, f.rng), exclude=1)
+
+    # Layer 4 with and without the shim
+    f.add(f.udp(120, dport=OTHER_PORT))
+    f.add(f.tcp(150, tel=tel))
+    f.add(f.tcp(150, dscp=0))
+
+    # Tunnels with every inner header
+    def vxlan(inner):
+        return (f.ether() / f.ip() / UDP(sport=SOURCE_PORT, dport=VXLAN_PORT) / VXLAN(vni=42) /
+                f.ether(inner=True) / inner)
+    f.add(Frames.fill(vxlan(ARP()), 120, f.rng))
+    for ip in (inner_ip, inner_ip6):
+        f.add(Frames.fill(vxlan(ip / ICMP() if ip is inner_ip else ip / ICMPv6EchoRequest()) /
+                          other, 160, f.rng))
+        f.add(Frames.fill(vxlan(ip / UDP(sport=OTHER_PORT, dport=OTHER_PORT)), 160, f.rng))
+        f.add(Frames.fill(vxlan(ip / TCP(sport=OTHER_PORT, dport=OTHER_PORT, flags="PA")), 160,
+                          f.rng))
+        dscp_ip = ip.copy()
+        if ip is inner_ip:
+            dscp_ip.tos = SHIM_DSCP << 2
+        else:
+            dscp_ip.tc = SHIM_DSCP << 2
+        f.add(Frames.fill(vxlan(dscp_ip / TCP(sport=OTHER_PORT, dport=OTHER_PORT, flags="PA") /
+                                Raw(tel)), 200, f.rng))
+    f.add(f.geneve(250, tel, inner_ipv6=True))
+
+    # Insertion points from byte 104 to 144 and across the beat end
+    for options in range(11):
+        for bitmap in (0x8000, 0xFFFF):
+            packet = (f.ether() / f.ip(options=options) /
+                      UDP(sport=SOURCE_PORT, dport=VXLAN_PORT) / VXLAN(vni=42) /
+                      f.ether(inner=True) / inner_ip / UDP(sport=OTHER_PORT, dport=SHIM_PORT) /
+                      Raw(f.tel(bitmap)))
+            f.add(Frames.fill(packet, 220, f.rng))
+    f.add(f.udp(200, tel=f.tel(0x003F)))
+    f.add(f.udp(112, tel=f.tel(0xF000)))
+    f.add(f.udp(125, tel=f.tel(0x8000)))
+
+
+
+
+# Exact-match keys of every bank and way, queue IDs that pick the ALU
+# instruction, and runs of one-beat frames for the short forwarding distances
+def stage_ops(f):
+    for index in range(320):
+        key = f.rng.randrange(14)
+        if index % 40 < 12:
+            length = 64
+        else:
+            length = f.rng.choice((f.rng.randint(64, 128), f.rng.randint(129, 300)))
+        packet = (f.ether() / IP(src="10.0.0.1", dst="10.9.1.%d" % key, ttl=64) /
+                  UDP(sport=SOURCE_PORT, dport=SHIM_PORT) / Raw(f.tel(0xF000)))
+        f.add(Frames.fill(packet, length, f.rng), qid=f.rng.randrange(16))
+
+
+TESTS.update({"parse_paths": parse_paths, "stage_ops": stage_ops})
 
 
 def main():

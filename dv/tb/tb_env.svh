@@ -8,6 +8,7 @@ class tb_env;
   tb_sink          mac;
   tb_sink          col;
   tb_axil          axil;
+  tb_cover         cover_points;
 
   // Reset, time and budget
   int              reset_left;
@@ -78,6 +79,7 @@ class tb_env;
     mac               = new("mac", 1'b1);
     col               = new("collector", 1'b0);
     axil              = new();
+    cover_points      = new();
     time_step         = 3;
     watchdog_cycles   = 40000;
     budget_cycles     = 4000000;
@@ -273,6 +275,7 @@ class tb_env;
   function void apply_writes();
     while (axil.completed.size() > 0) begin
       tb_axil_req req = axil.completed.pop_front();
+      cover_points.sample_write(req, cycle, !in_reset && !sweep_wait);
       if (req.resp != RESP_OKAY) begin
         continue;
       end
@@ -329,6 +332,7 @@ class tb_env;
     frame.exp_report = flags[2];
     frame.exp_reasons = mi_dpi_out_rpt_reasons();
     frame.exp_words = mi_dpi_out_words();
+    cover_points.sample_frame(frame, frame.exp_discarded);
     frames_modeled++;
     if (!frame.exp_discarded) begin
       length = mi_dpi_out_len();

@@ -262,6 +262,7 @@ package tb_pkg;
   `include "tb_tm.svh"
   `include "tb_sink.svh"
   `include "tb_axil.svh"
+  `include "tb_cover.svh"
   `include "tb_env.svh"
   `include "tb_test.svh"
 

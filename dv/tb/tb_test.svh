@@ -70,6 +70,8 @@ class tb_test;
       "fw_ageing":        test_fw_ageing();
       "late_giant":       test_late_giant();
       "throughput_random": test_throughput_random();
+      "parse_paths":      test_frames("parse_paths", 1);
+      "stage_ops":        test_stage_ops();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -404,6 +406,7 @@ class tb_test;
   endtask
 
   `include "tb_test_race.svh"
+  `include "tb_test_cover.svh"
 
   // ==========================================================================
   // Tests

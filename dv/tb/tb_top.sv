@@ -147,6 +147,9 @@ module tb_top;
   always @(posedge clk) begin
     if (env != null) begin
       check_reset_outputs();
+      env.cover_points.step(env, cycle, i_rst_n, o_m_tvalid, i_m_tready, o_r_tvalid, i_r_tready,
+                     o_axil_bvalid, i_axil_bready, i_axil_arvalid, o_axil_arready, i_axil_araddr,
+                     o_axil_rvalid, i_axil_rready, o_axil_rdata, o_axil_rresp);
       env.drive_reset();
 
       env.tm.step(cycle, i_rst_n, o_s_tready);
