@@ -16,6 +16,7 @@
   localparam int COVER_FREE_CONT = 45;
 
   task test_stage_ops();
+    tb_axil_req req;
     standard_setup("stage_ops");
     load_cover_stages();
     env.tm.gap_in_pct  = 10;
@@ -26,6 +27,14 @@
     wait_quiet();
     check_stage_counters = 1'b1;
     finish();
+
+    // Reset with nothing in the header path, and a read in its first cycle
+    env.request_reset(4);
+    wait_last_reset_cycle();
+    req = env.axil.read(REG_ID);
+    wait_reset_done();
+    check_first_access(req);
+    wait_until_sweep_end();
   endtask
 
   task load_cover_stages();
