@@ -1086,7 +1086,7 @@ def parse_paths(f):
 
     # Tunnels with every inner header
     def vxlan(inner):
-        return (f.ether() / f.ip() / UDP(sport=SOURCE_PORT, dport=VXLAN_PORT) / VXLAN(vni=42) /
+        return (f.ether() / f.ip() / UDP(sport=TUNNEL_SOURCE_PORT, dport=VXLAN_PORT) / VXLAN(vni=42) /
                 f.ether(inner=True) / inner)
     f.add(Frames.fill(vxlan(ARP()), 120, f.rng))
     for ip in (inner_ip, inner_ip6):
@@ -1108,7 +1108,7 @@ def parse_paths(f):
     for options in range(11):
         for bitmap in (0x8000, 0xFFFF):
             packet = (f.ether() / f.ip(options=options) /
-                      UDP(sport=SOURCE_PORT, dport=VXLAN_PORT) / VXLAN(vni=42) /
+                      UDP(sport=TUNNEL_SOURCE_PORT, dport=VXLAN_PORT) / VXLAN(vni=42) /
                       f.ether(inner=True) / inner_ip / UDP(sport=OTHER_PORT, dport=SHIM_PORT) /
                       Raw(f.tel(bitmap)))
             f.add(Frames.fill(packet, 220, f.rng))
