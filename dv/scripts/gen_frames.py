@@ -14,7 +14,7 @@ import sys
 
 from scapy.all import (ARP, ICMP, IP, TCP, UDP, Dot1Q, Ether, ICMPv6EchoRequest, IPOption, IPv6,
                        IPv6ExtHdrDestOpt, IPv6ExtHdrHopByHop,
-                       IPv6ExtHdrRouting, Raw, wrpcap)
+                       IPv6ExtHdrRouting, PadN, Raw, wrpcap)
 from scapy.contrib.geneve import GENEVE
 from scapy.layers.vxlan import VXLAN
 
@@ -1115,6 +1115,11 @@ def parse_paths(f):
     f.add(f.udp(200, tel=f.tel(0x003F)))
     f.add(f.udp(112, tel=f.tel(0xF000)))
     f.add(f.udp(125, tel=f.tel(0x8000)))
+
+    # An extension header that runs past byte 256 is a parse error
+    long_ext = IPv6ExtHdrHopByHop(options=[PadN(optdata=b"\x00" * 200)] * 2)
+    f.add(Frames.fill(f.ether() / f.ip(ipv6=True) / long_ext /
+                      UDP(sport=SOURCE_PORT, dport=SHIM_PORT) / Raw(tel), 600, f.rng), exclude=1)
 
 
 
