@@ -1116,6 +1116,13 @@ def parse_paths(f):
     f.add(f.udp(112, tel=f.tel(0xF000)))
     f.add(f.udp(125, tel=f.tel(0x8000)))
 
+    # Every hop word count from 0 to 12
+    singles = (15, 14, 13, 12, 9, 8, 7, 6)
+    for words in range(13):
+        doubles = (11, 10) if words >= 11 else (11,) if words >= 9 else ()
+        chosen = singles[:words - 2 * len(doubles)] + doubles
+        f.add(f.udp(200, tel=f.tel(sum(1 << b for b in chosen))))
+
     # An extension header that runs past byte 256 is a parse error
     long_ext = IPv6ExtHdrHopByHop(options=[PadN(optdata=b"\x00" * 200)] * 2)
     f.add(Frames.fill(f.ether() / f.ip(ipv6=True) / long_ext /
