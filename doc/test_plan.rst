@@ -1,0 +1,279 @@
+.. ============================================================================
+.. test_plan.rst : Cover points of the top-level testbench
+.. ============================================================================
+
+==========================
+Marshal-INT Test Plan
+==========================
+
+1. Method
+=========
+
+The top-level testbench drives mi_top with frames built by scapy and checks
+every output frame and report against the C reference model, which it calls
+over DPI-C. The cover points of this plan sample only what the testbench
+already holds: the transfers on the ports, the frames it built and the
+model's result for each frame. The model keeps a record of its decisions
+for each frame (receive errors, parse-graph entries taken, lookups, executed
+operations, stateful ALU outcome, telemetry case) for this purpose, so no
+point reads the RTL.
+
+The points are covergroups of the class ``tb_cover`` (``dv/tb/tb_cover.svh``),
+which the environment calls after each model run, after each completed
+register write, and once per clock edge for the port transfers. Every test
+build carries ``--coverage-user``, so each run of ``make test`` writes the
+bins to its coverage file. ``make coverage`` merges the files and counts
+every bin as one cover point. A bin that no test hits fails the target and
+is listed by name.
+
+The table race tests run some frames through the model several times to
+try each order of a frame and a table write. Those trial runs are not
+sampled.
+
+2. Frames and Insertion
+=======================
+
+2.1 Insertion point
+-------------------
+
+A frame is sampled here when the model inserts its words. The insertion
+offset is the byte behind the telemetry header, and its position is taken
+within the 128-byte beat that holds it. The points are listed in the
+following table.
+
+=============================  ==============================  ==================================  ==============================
+Point                          Samples                         Bins                                Hit by
+=============================  ==============================  ==================================  ==============================
+``cg_insertion.cp_position``   Offset modulo 128               0, 1 to 63, 64 to 123, 124 to 127   stage_ops, parse_paths, parser
+                                                                                                   and others
+``cg_insertion.cp_beat``       Offset divided by 128           First beat, second beat             stage_ops, parse_paths, parser
+                                                                                                   and others
+``cg_insertion.cp_span``       Offset modulo 128 plus 4n       No word, ends within the beat,      stage_ops, parse_paths, parser
+                                                               ends on the beat end, crosses it    and others
+``cg_words.cp_words``          Hop word count n                0 to 12, one bin each               stage_ops, parse_paths, parser
+                                                                                                   and others
+``cg_telemetry.cp_case``       Telemetry case of section 6.4   Word count mismatch, hop count      stage_ops, parse_paths, parser
+                               of the specification            exceeded, MTU exceeded, inserted    and others
+=============================  ==============================  ==================================  ==============================
+
+2.2 Frame length
+----------------
+
+Every frame the model receives is sampled by its received length, computed
+from the accepted beats as the specification's receive rule gives it. The
+growth points are sampled from the model's output length. The points are
+listed in the following table.
+
+=============================  ==============================  ==================================  ==============================
+Point                          Samples                         Bins                                Hit by
+=============================  ==============================  ==================================  ==============================
+``cg_length.cp_length``        Received length                 1 to 59, 60 to 63, 64, 65 to 127,   stage_ops, parse_paths, parser
+                                                               128, 129 to 255, 256, 257 to        and others
+                                                               1,518, 1,519 to 9,215, 9,216,
+                                                               9,217 and above
+``cg_growth.cp_out_128``       Output of 128 bytes after       Hit                                 stage_ops, parse_paths, sweep
+                               insertion                                                           and others
+``cg_growth.cp_out_129``       Output of 129 bytes from an     Hit                                 stage_ops, parse_paths, sweep
+                               input of at most 128                                                and others
+``cg_growth.cp_extra_beat``    Output needs more beats than    Hit                                 stage_ops, parse_paths, parser
+                               the input                                                           and others
+``cg_growth.cp_truncated``     Frame ends inside its headers   Hit                                 parser
+=============================  ==============================  ==================================  ==============================
+
+3. Header Processing
+====================
+
+3.1 Parse paths
+---------------
+
+The default parse program of the reference driver has 51 graph entries, and
+every path through it is a chain of these entries. A path is covered entry
+by entry: each step of each parsed frame is mapped back to its position in
+the default graph, and each position is one bin. Whole paths are not
+enumerated, so two paths that differ only in the order of entries already
+covered count as covered. Steps of another parse program map to no
+position and are not counted. Each way in which parsing can end is a
+second point. A thirteenth step cannot occur with the default program,
+whose longest stack takes twelve steps, and it shares the parse error bin.
+An entry miss cannot occur either, because every state has a catch-all
+entry, and it has no bin. The points are listed in the following table.
+
+=============================  ==============================  ==================================  ==============================
+Point                          Samples                         Bins                                Hit by
+=============================  ==============================  ==================================  ==============================
+``cg_parse_edge.cp_edge``      Default-graph position of each  0 to 50, one bin each               stage_ops, parse_paths, parser
+                               parse step                                                          and others
+``cg_parse_end.cp_end``        How parsing ended               Accepted, truncated, parse error    stage_ops, parse_paths, parser
+                                                                                                   and others
+=============================  ==============================  ==================================  ==============================
+
+3.2 Lookups and actions
+-----------------------
+
+Each enabled stage of each frame that reaches the stages is sampled once.
+The exact-match point takes the bank and way of the hit, and the ternary
+point the number of entries that hit, so that a bin of two or more shows
+the priority at work. The operation point is sampled once for every
+operation code that executed in the stage. The predicate points are
+sampled for every predicate field that enabled an operation or held it.
+The points are listed in the following table.
+
+=============================  ==============================  ==================================  ==============================
+Point                          Samples                         Bins                                Hit by
+=============================  ==============================  ==================================  ==============================
+``cg_lookup.cp_em``            Exact-match bank and way        Bank 0 ways 0 to 4, bank 1 ways 0   stage_ops, fw_reasons,
+                                                               to 4, miss                          report_stall and others
+``cg_lookup.cp_tcm``           Ternary entries that hit        None, one, two or more              stage_ops, fw_reasons,
+                                                                                                   report_stall and others
+``cg_lookup.cp_source``        Source of the action            Exact match, ternary, default       stage_ops, fw_reasons,
+                                                                                                   report_stall and others
+``cg_operation.cp_code``       Executed operation code         NOP, SET, COPY, ADD, SUB, SHL,      stage_ops, fw_reasons,
+                                                               SHR, MIN, MAX, CTRL, codes 10 to    report_stall and others
+                                                               15
+``cg_predicate.cp_enabled``    Predicate that enabled an       Always, hit, miss, predicate bit    stage_ops, fw_reasons,
+                               operation                                                           report_stall and others
+``cg_predicate.cp_held``       Predicate that held an          Hit, miss, never, predicate bit     stage_ops, reset_mid_report
+                               operation
+=============================  ==============================  ==================================  ==============================
+
+3.3 Stateful ALU
+----------------
+
+A stage is sampled here when its program enables the stateful ALU. The
+outcome point joins the compare code and the predicate in one value, so
+that only the outcomes a compare can give are bins (true is never false,
+and false never true). Update code 7 keeps the value, as code 0 does, and
+shares its bin. The forwarding point takes, for each frame, the number of
+header-slot cycles since the last frame on the same register of the same
+stage, up to the stage length of 8 cycles that bounds the read-to-write
+distance. A frame's header slot is the cycle in which the beat that issues
+it is accepted, which the testbench records. The points are listed in the
+following table.
+
+=============================  ==============================  ==================================  ==============================
+Point                          Samples                         Bins                                Hit by
+=============================  ==============================  ==================================  ==============================
+``cg_sal.cp_instr``            Instruction number              0 to 7, one bin each                stage_ops, reset_mid_report
+``cg_sal.cp_outcome``          Compare code and predicate      True; equal, not equal, lower,      stage_ops, reset_mid_report
+                                                               greater or equal, greater, lower
+                                                               or equal, each true and false;
+                                                               false
+``cg_sal.cp_lo_update``        Update applied to lo            Keep, set, add, subtract, minimum,  stage_ops, reset_mid_report
+                                                               maximum, zero
+``cg_sal.cp_hi_update``        Update applied to hi            As lo                               stage_ops, reset_mid_report
+``cg_sal.cp_output``           Output select                   Old lo, new lo, old hi, new hi      stage_ops, reset_mid_report
+``cg_forward.cp_distance``     Slot cycles since the last      1 to 8 (bins cycles[0] to           stage_ops, reset_mid_report
+                               frame on the register           cycles[7]), 9 and more
+=============================  ==============================  ==================================  ==============================
+
+4. Reports and Errors
+=====================
+
+The reason point is sampled for every reason bit of the model's result.
+Drop causes cannot be told per frame at the ports, so they are sampled from
+reads of the drop counters (RPT_DROP_TOKEN, RPT_DROP_FULL, RPT_DROP_OFF)
+that return a nonzero count. Every test reads them when it ends. Receive
+errors, truncation and parse errors come from the model's result for each
+frame. A malformed keep is early when the model bypasses the frame and late
+otherwise. ECC errors are sampled from register reads of IRQ_STATUS,
+TBL_STATUS and ECC_UNCORR that show a corrected or an uncorrected error.
+The points are listed in the following table.
+
+=============================  ==============================  ==================================  ==============================
+Point                          Samples                         Bins                                Hit by
+=============================  ==============================  ==================================  ==============================
+``cg_reason.cp_reason``        Report reason bits              Latency bucket, depth bucket, new   fw_reasons, report_stall,
+                                                               flow, eviction, refresh, upward     reset_mid_report
+                                                               and downward crossing
+``cg_drop.cp_cause``           Nonzero drop counter read       Token, report FIFO full, reports    fw_reasons, report_stall;
+                                                               disabled                            unhit: token
+``cg_error.cp_kind``           Error of a frame or an ECC      Runt, giant, sideband error,        parse_paths, parser,
+                               register read                   malformed keep early and late,      rx_errors; unhit: ecc_single,
+                                                               abort, truncated, parse error, ECC  ecc_double
+                                                               single and double
+=============================  ==============================  ==================================  ==============================
+
+5. Ports and Reset
+==================
+
+The backpressure point is sampled in every cycle in which an output holds
+its valid against a low ready. The reset point is sampled in the first
+cycle of each reset after the first, once for every kind of slot in flight.
+The testbench sees slots only through the ports, so a kind is taken as in
+flight as follows:
+
+* Frame, when a frame has issued its header slot and not yet reached its
+  egress time sample.
+* Table command, when a TBL_CMD write completed after the reset sweep
+  within the last 160 cycles and no later TBL_STATUS read showed it done.
+* Scrub, when CTRL.scrub_enable is set with a SCRUB_INTERVAL of 64 cycles
+  or less, so that the header path always holds a scrub slot.
+* Bank switch, when a BANK_SWITCH write completed within the last 160
+  cycles and no later STATUS read showed it done.
+* Empty, when none of these holds, the sweep has ended and no frame or
+  report is in flight.
+
+The points are listed in the following table.
+
+=============================  ==============================  ==================================  ==============================
+Point                          Samples                         Bins                                Hit by
+=============================  ==============================  ==================================  ==============================
+``cg_backpressure.cp_m_axis``  Frame output stalled            Hit                                 stage_ops, parse_paths, parser
+                                                                                                   and others
+``cg_backpressure.cp_r_axis``  Report output stalled           Hit                                 report_stall, reset_mid_report
+``cg_backpressure.cp_axil_b``  Write response stalled          Hit                                 axil
+``cg_backpressure.cp_axil_r``  Read data stalled               Hit                                 axil
+``cg_reset.cp_slot``           Slot kind at a reset            Frame, table command, scrub, bank   stage_ops, reset_mid_report,
+                                                               switch, empty                       reset_mid
+=============================  ==============================  ==================================  ==============================
+
+6. Tests Added for the Plan
+===========================
+
+Two top-level tests exist to reach bins that the feature tests leave open.
+They are listed in the following table.
+
+===============  ======================================================================
+Test             Stimulus
+===============  ======================================================================
+parse_paths      Frames for every entry of the default parse graph (no, one and two
+                 VLAN tags, 802.1ad, IPv4 and IPv6 with other protocols, every
+                 extension header order, TCP with and without the DSCP shim, VXLAN and
+                 GENEVE with every inner header), VXLAN frames whose insertion point
+                 moves from byte 104 to 144 in steps of 4, a frame for every hop word
+                 count, and an IPv6 extension header that runs past byte 256
+stage_ops        Stage 0 holds one key in every exact-match bank and way, two
+                 overlapping ternary entries and programs with every operation code
+                 under every predicate kind. Stage 1 runs one of the eight ALU
+                 instructions, chosen by queue ID, on register 0 for every frame, with
+                 runs of one-beat frames for the short distances. The test ends with a
+                 reset while the header path is empty.
+===============  ======================================================================
+
+7. Status
+=========
+
+The cover points were measured with the checker of ``make coverage``
+(``dv/check_coverage.py``) over the coverage files of 17 top-level tests:
+``axil``, ``backpressure``, ``bitmap``, ``fw_reasons``, ``hops``,
+``insert_128_129``, ``jumbo``, ``mtu``, ``parse_paths``, ``parser``,
+``report_stall``, ``reset_mid``, ``reset_mid_report``, ``rx_errors``,
+``smoke``, ``stage_ops`` and ``sweep``. The other tests of
+``dv/tests.txt`` were not run for this measurement, so ``make coverage``
+as a whole was not run, and the "Hit by" columns name only tests of this
+list.
+
+These tests hit 207 of the 210 bins. The three bins left unhit are listed
+in the following table, and each is a failure of ``make coverage`` until a
+test hits it.
+
+===================================  ==================================================
+Bin                                  Reason
+===================================  ==================================================
+``cg_drop.cp_cause.token``           Only ``report_rate`` runs reports past the token
+                                     rate, and its 100,000 frames were not run for this
+                                     measurement
+``cg_error.cp_kind.ecc_single``      No test in the suite injects a SECDED error at the
+                                     top level yet
+``cg_error.cp_kind.ecc_double``      As for ecc_single
+===================================  ==================================================

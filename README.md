@@ -195,7 +195,7 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| Test plan and cover points | No test plan document and no covergroup or cover property exist yet, so the cover points the specification asks for (insertion offset, word counts, length classes, parse paths, bank and way hits, operations, SAL outcomes, forwarding distances, report reasons and drops, error kinds, backpressure, reset per slot kind) are not measured. `make coverage` passes on lines and branches only. |
+| Test plan cover points | `doc/test_plan.rst` defines 210 cover points, the bins of the covergroups in `dv/tb/tb_cover.svh`. The checker of `make coverage` found 207 hit over 17 top-level tests (top_axil, top_backpressure, top_bitmap, top_fw_reasons, top_hops, top_insert_128_129, top_jumbo, top_mtu, top_parse_paths, top_parser, top_report_stall, top_reset_mid, top_reset_mid_report, top_rx_errors, top_smoke, top_stage_ops, top_sweep). The rest of `make test` was not run for it. The token drop cause is hit only by top_report_rate, which was not run. ECC single and double errors are unhit because no top-level test injects an error yet. |
 | Error injection at the top level | SECDED errors, scrubbing and the ECC log are tested in the unit testbenches only. The reference model has no ECC, so no top-level test injects an error or scrubs a table under traffic. The hit and miss counters are read against the model after the stage tests. |
 | make synth, mi_dep and mi_prs | Their synthesis did not finish in the time available on a loaded machine (mi_dep passed 5.6 GB in optimization), so they have no figures. |
 | make synth, top total | The glue is synthesized with the units as black boxes, but its timing did not finish, so there is no top total. |
