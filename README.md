@@ -23,6 +23,7 @@ reports for 65,536 flows on a second stream.
 | doc/interface.rst | Ports, frame rules, formats, registers, tables, ordering, reset, performance |
 | doc/microarchitecture.rst | Units, header-path timing, internal interfaces |
 | doc/design_review.rst | Review findings against the plan, their fixes and covering tests |
+| doc/test_plan.rst | Cover points, their bins and the tests that hit them |
 | sw/mi_regs.h | Register header for software |
 
 ## Layout
