@@ -84,6 +84,14 @@ COVERAGE_FLAGS      := --coverage-line --coverage-user $(COVERAGE_EXCLUSIONS)
 # model as one file, and missed the cache. The files stay ungrouped.
 SIM_FLAGS := --timing --assert -Wall --x-assign unique --x-initial unique \
              -j $(JOBS) --output-groups 0 $(WAIVERS) $(COVERAGE_FLAGS)
+
+# C++ optimization of the model. Verilator emits the initial block of a unit
+# testbench, with every task it calls inlined, as one coroutine of 100,000 to
+# 200,000 lines, and gcc spent up to 17 minutes optimizing it at the default
+# -Os. The unit tests run for seconds, so unit builds are compiled at -O0. A
+# build whose tests run longer sets <name>_OPT. The run-time library keeps one
+# level in every build, so that its objects come from the cache.
+SIM_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 SIM_DEPS  := Makefile $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \
              -o -name '*.f' -o -name '*.vlt' -o -name '*.mk' -o -name '*.c' -o -name '*.cpp' -o -name '*.h' \))
 
@@ -137,6 +145,7 @@ $(1): $(BUILD)/$(1)/Vtb
 $(BUILD)/$(1)/Vtb: $(SIM_DEPS)
 	@mkdir -p $(BUILD)
 	$(VERILATOR) $(or $($(1)_MAIN),--binary) $(SIM_FLAGS) $($(1)_FLAGS) \
+	  -MAKEFLAGS '$(or $($(1)_OPT),$(SIM_OPT))' \
 	  --top-module $($(1)_TOP) -Mdir $(BUILD)/$(1) -o Vtb $($(1)_SOURCES)
 endef
 
