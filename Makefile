@@ -86,12 +86,19 @@ SIM_FLAGS := --timing --assert -Wall --x-assign unique --x-initial unique \
              -j $(JOBS) --output-groups 0 $(WAIVERS) $(COVERAGE_FLAGS)
 
 # C++ optimization of the model. Verilator emits the initial block of a unit
-# testbench, with every task it calls inlined, as one coroutine of 100,000 to
-# 200,000 lines, and gcc spent up to 17 minutes optimizing it at the default
-# -Os. The unit tests run for seconds, so unit builds are compiled at -O0. A
-# build whose tests run longer sets <name>_OPT. The run-time library keeps one
-# level in every build, so that its objects come from the cache.
-SIM_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# testbench as one coroutine of up to 200,000 lines, which took gcc up to 17
+# minutes at the default -Os. dv/sim_opt.mk compiles the files holding one at
+# -O0 and the rest of a unit build at -O1. A build can set <name>_OPT. The
+# run-time library has one level in every build, so that it comes from the
+# cache.
+SIM_OPT := -f $(CURDIR)/dv/sim_opt.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# Each parser step writes its winner tree in a loop over the two banks, whose
+# body is past the default unroll limit. Left as a loop, every write became a
+# variable-offset insert into a 14,986-bit vector, which took about half the
+# time of a top-level test, and the parser's C++ was twice the size. Builds
+# that hold the parser raise the limit.
+PRS_UNROLL := --unroll-stmts 1000000
 SIM_DEPS  := Makefile $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \
              -o -name '*.f' -o -name '*.vlt' -o -name '*.mk' -o -name '*.c' -o -name '*.cpp' -o -name '*.h' \))
 

@@ -15,5 +15,5 @@ tb_FLAGS   := --timescale 1ps/1ps +incdir+dv/tb +incdir+dv/model \
 
 # The generated C++ of the full design is large, so it is split finely and
 # compiled at low optimization to keep the build within a few minutes.
-tb_FLAGS   += --output-split 5000
+tb_FLAGS   += --output-split 5000 $(PRS_UNROLL)
 tb_OPT     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1

@@ -9,9 +9,10 @@ PRS_TB_SOURCES := dv/unit/prs/tb_prs.vlt rtl/mi_pkg.sv -f rtl/prs/prs.f \
 SIM_BUILDS += unit_prs
 unit_prs_TOP     := tb_prs
 unit_prs_SOURCES := $(PRS_TB_SOURCES)
+unit_prs_FLAGS   := $(PRS_UNROLL)
 
 # Reduced configuration: 16 containers
 SIM_BUILDS += unit_prs_reduced
 unit_prs_reduced_TOP     := tb_prs
 unit_prs_reduced_SOURCES := $(PRS_TB_SOURCES)
-unit_prs_reduced_FLAGS   := +define+MI_REDUCED
+unit_prs_reduced_FLAGS   := $(PRS_UNROLL) +define+MI_REDUCED
