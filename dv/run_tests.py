@@ -21,8 +21,7 @@ is the critical path of the run. It and its tests run at normal priority and
 everything else at a lower one, so the other builds fill the cores it leaves
 idle without slowing it. Tests start longest first. The CPU times come from
 <build root>/logs/times.txt of the previous run, or in a fresh tree from
-dv/test_times.txt, a copy of that file from a full run. A build or test that
-neither holds counts as the longest.
+dv/test_times.txt. A build or test that neither holds counts as the longest.
 """
 
 import argparse
@@ -91,13 +90,14 @@ def load_known_failures(tests):
 
 
 def load_times(path):
-    """Returns {build or test: CPU seconds} of the previous run, or {} if there is none."""
+    """Returns {build or test: seconds} from lines "build|test name [wall] seconds",
+    the CPU seconds of a previous run, or {} if there is no such file."""
     times = {}
     try:
         for line in path.read_text(encoding="utf-8").splitlines():
-            fields = line.split()
-            if len(fields) == 4 and fields[0] in ("build", "test"):
-                times[(fields[0], fields[1])] = float(fields[3])
+            fields = line.split("#", 1)[0].split()
+            if len(fields) in (3, 4) and fields[0] in ("build", "test"):
+                times[(fields[0], fields[1])] = float(fields[-1])
     except (OSError, ValueError):
         return {}
     return times
