@@ -52,11 +52,23 @@ make lint test elab formal mutants coverage
 the reduced configuration (`MI_REDUCED`), four independent targets. `make
 test` builds every testbench once and runs the tests of `dv/tests.txt`, each
 on a fixed seed with assertions on and random initial state, and ends with a
-line `N passed, N failed`. The builds with the most tests start first, and a
-test starts as soon as its own build is done, so the unit tests run while
-the top-level testbench compiles. Every top-level test shares the one `tb`
-build. Tests listed in `dv/known_failures.txt` still run but do not fail the
-run.
+line `N passed, N failed`. The top-level build `tb`, which has the most work
+behind it, starts first and runs with its tests at normal priority, while
+the other builds and tests run at nice 10 on the cores it leaves idle.
+Tests start longest first, in the order of the CPU times that the previous
+run left in `build/logs/times.txt`, or in a fresh tree of
+`dv/test_times.txt`. A test starts as soon as its own build is done, and
+every top-level test shares the one `tb` build. `dv/run_tests.py` prints
+the wall and CPU seconds of each build and test. Tests listed in
+`dv/known_failures.txt` still run but do not fail the run.
+
+Verilator writes the initial block of a unit testbench as one coroutine of
+up to 200,000 lines, which gcc is slow to optimize, so `dv/sim_opt.mk`
+compiles the files that hold a coroutine at `-O0` and the rest of a unit
+build at `-O1`. The top-level build is compiled at `-O1`, with the code that
+runs once at `-O0`. Builds that contain the parser are verilated with
+`--unroll-stmts 1000000`, so that the loop over the two parse-graph banks in
+each step is unrolled.
 
 Every test build carries Verilator line and user coverage, so `make test`
 also leaves one coverage file per test in `build/coverage`. `make coverage`
