@@ -7,7 +7,9 @@ fails on a malformed frame, a bad IPv4, UDP or TCP checksum, or any expert
 error. Frames listed in the skip file (frame numbers from 1) are not checked.
 Frames listed in the expect file ("N tcp", for example) must be flagged with a
 bad checksum of that protocol and nothing else: tshark takes a TCP checksum of
-0xFFFF for wrong where the sum gives 0x0000, though both forms are zero."""
+0xFFFF for wrong where the sum gives 0x0000, though both forms are zero.
+VXLAN and GENEVE are dissected on their destination ports whatever the source
+port, so the inner IPv4, UDP and TCP headers are checked as well."""
 
 import argparse
 import shutil
@@ -15,12 +17,13 @@ import struct
 import subprocess
 import sys
 
-FIELDS = ["frame.number", "frame.protocols", "ip.checksum.status", "udp.checksum.status",
-          "tcp.checksum.status", "_ws.malformed", "_ws.expert.severity",
+FIELDS = ["frame.number", "frame.protocols", "udp.dstport", "ip.checksum.status",
+          "udp.checksum.status", "tcp.checksum.status", "_ws.malformed", "_ws.expert.severity",
           "_ws.expert.message"]
 CHECKSUM_BAD = "0"
 SEVERITY_ERROR = 0x800000
-PORTS_AS_DATA = (5555, 49998, 49999)
+PORTS_AS_DATA = (5555, 49998)
+TUNNEL_PORTS = {4789: "vxlan", 6081: "geneve"}
 
 
 def count_records(path):
@@ -88,8 +91,13 @@ def main():
                "-o", "tcp.check_checksum:TRUE",
                "-T", "fields", "-E", "separator=/t", "-E", "occurrence=a",
                "-E", "aggregator=|"]
+    # A Decode As rule on either port of a UDP header takes precedence over the
+    # standard port of the other, so no port that the frames use as a tunnel
+    # source port may be listed as data.
     for port in list(PORTS_AS_DATA) + options.data_port:
         command += ["-d", "udp.port==%d,data" % port, "-d", "tcp.port==%d,data" % port]
+    for port, protocol in TUNNEL_PORTS.items():
+        command += ["-d", "udp.port==%d,%s" % (port, protocol)]
     for field in FIELDS:
         command += ["-e", field]
     result = subprocess.run(command, capture_output=True, text=True, check=False)
@@ -116,6 +124,10 @@ def main():
         for field in ("ip.checksum.status", "udp.checksum.status", "tcp.checksum.status"):
             if CHECKSUM_BAD in record[field].split("|"):
                 problems.append("bad " + field.split(".")[0] + " checksum")
+        outer_port = record["udp.dstport"].split("|")[0]
+        tunnel = TUNNEL_PORTS.get(int(outer_port)) if outer_port else None
+        if tunnel and ":%s:eth:" % tunnel not in record["frame.protocols"] + ":":
+            problems.append("inner frame of %s not dissected" % tunnel)
         if record["_ws.malformed"]:
             problems.append("malformed")
         severities = [int(value, 0) for value in record["_ws.expert.severity"].split("|") if value]
