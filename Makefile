@@ -89,10 +89,12 @@ SIM_DEPS  := Makefile $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.sv
 
 TB_COMMON    := dv/unit/common
 MACRO_MODELS := $(TB_COMMON)/mi_macro_model_pkg.sv $(TB_COMMON)/mi_macro_models.sv
+TB_CASES     := $(TB_COMMON)/mi_tb_pkg.sv $(TB_COMMON)/tb_case_control.sv
 
 SIM_BUILDS += unit_ram_1p
 unit_ram_1p_TOP     := tb_ram_1p
-unit_ram_1p_SOURCES := -f $(COMMON_LIST) $(TB_COMMON)/mi_tb_pkg.sv $(TB_COMMON)/tb_ram_1p.sv
+unit_ram_1p_SOURCES := -f $(COMMON_LIST) $(TB_CASES) $(TB_COMMON)/tb_read_check.sv \
+                       $(TB_COMMON)/tb_ram_1p.sv
 
 SIM_BUILDS += unit_ram_1p_macro
 unit_ram_1p_macro_TOP     := tb_ram_1p
@@ -101,7 +103,8 @@ unit_ram_1p_macro_FLAGS   := +define+MI_ASAP7_MACROS
 
 SIM_BUILDS += unit_ram_2p
 unit_ram_2p_TOP     := tb_ram_2p
-unit_ram_2p_SOURCES := -f $(COMMON_LIST) $(TB_COMMON)/mi_tb_pkg.sv $(TB_COMMON)/tb_ram_2p.sv
+unit_ram_2p_SOURCES := -f $(COMMON_LIST) $(TB_CASES) $(TB_COMMON)/tb_read_check.sv \
+                       $(TB_COMMON)/tb_ram_2p.sv
 
 SIM_BUILDS += unit_ram_2p_macro
 unit_ram_2p_macro_TOP     := tb_ram_2p
@@ -110,7 +113,7 @@ unit_ram_2p_macro_FLAGS   := +define+MI_ASAP7_MACROS
 
 SIM_BUILDS += unit_fifo_dw
 unit_fifo_dw_TOP     := tb_fifo_dw
-unit_fifo_dw_SOURCES := -f $(COMMON_LIST) $(TB_COMMON)/mi_tb_pkg.sv $(TB_COMMON)/tb_fifo_dw.sv
+unit_fifo_dw_SOURCES := -f $(COMMON_LIST) $(TB_CASES) $(TB_COMMON)/tb_fifo_dw.sv
 
 SIM_BUILDS += unit_fifo_dw_macro
 unit_fifo_dw_macro_TOP     := tb_fifo_dw
@@ -119,12 +122,12 @@ unit_fifo_dw_macro_FLAGS   := +define+MI_ASAP7_MACROS
 
 SIM_BUILDS += unit_secded_enc
 unit_secded_enc_TOP     := tb_secded_enc
-unit_secded_enc_SOURCES := -f $(COMMON_LIST) $(TB_COMMON)/mi_tb_pkg.sv \
+unit_secded_enc_SOURCES := -f $(COMMON_LIST) $(TB_CASES) \
                            $(TB_COMMON)/mi_secded_ref_pkg.sv $(TB_COMMON)/tb_secded_enc.sv
 
 SIM_BUILDS += unit_secded_dec
 unit_secded_dec_TOP     := tb_secded_dec
-unit_secded_dec_SOURCES := -f $(COMMON_LIST) $(TB_COMMON)/mi_tb_pkg.sv \
+unit_secded_dec_SOURCES := -f $(COMMON_LIST) $(TB_CASES) \
                            $(TB_COMMON)/mi_secded_ref_pkg.sv $(TB_COMMON)/tb_secded_dec.sv
 
 # Builds of other folders, each in its own build.mk

@@ -6,27 +6,16 @@ module tb_fifo_dw;
 
   localparam int NUM_CASES = 5;
 
-  logic                        clk;
-  logic        [NUM_CASES-1:0] done;
-  int unsigned                 cycle;
-  int unsigned                 cycle_limit;
+  logic                 clk;
+  logic [NUM_CASES-1:0] done;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  // ===========================================================================
-  // Watchdog
-  // ===========================================================================
-  initial cycle_limit = mi_tb_pkg::max_cycles(1_000_000);
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > cycle_limit) begin
-      $fatal(1, "watchdog: no completion after %0d cycles", cycle);
-    end
-  end
+  tb_case_control #(
+      .NUM_CASES  (NUM_CASES),
+      .CYCLE_LIMIT(1_000_000)
+  ) u_control (
+      .o_clk (clk),
+      .i_done(done)
+  );
 
   // ===========================================================================
   // Cases
@@ -77,34 +66,15 @@ module tb_fifo_dw;
   );
 
   // ===========================================================================
-  // Macro census and verdict
+  // Verdict
   // ===========================================================================
-  task automatic expect_instances(input string name, input int expected);
-`ifdef MI_ASAP7_MACROS
-    if (mi_macro_model_pkg::instance_count(name) != expected) begin
-      $error("%s: %0d instances, expected %0d", name, mi_macro_model_pkg::instance_count(name),
-             expected);
-    end
-`else
-    if (expected < 0) begin
-      $error("%s: bad expectation", name);
-    end
-`endif
-  endtask
-
   initial begin
-    @(negedge clk);
-    wait (&done);
-    if ($test$plusargs("macros")) begin
-`ifndef MI_ASAP7_MACROS
-      $fatal(1, "+macros given to a build without MI_ASAP7_MACROS");
-`endif
-      expect_instances("fakeram7_128x64", 2);
-      expect_instances("fakeram7_256x32", 2);
+    u_control.wait_for_cases();
+    if (u_control.census_requested()) begin
+      u_control.expect_instances("fakeram7_128x64", 2);
+      u_control.expect_instances("fakeram7_256x32", 2);
     end
-    $display("tb_fifo_dw: %0d cases done in %0d cycles", NUM_CASES, cycle);
-    $display("TEST PASSED");
-    $finish;
+    u_control.finish_cases("tb_fifo_dw");
   end
 
 endmodule

@@ -6,27 +6,16 @@ module tb_ram_1p;
 
   localparam int NUM_CASES = 7;
 
-  logic                        clk;
-  logic        [NUM_CASES-1:0] done;
-  int unsigned                 cycle;
-  int unsigned                 cycle_limit;
+  logic                 clk;
+  logic [NUM_CASES-1:0] done;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  // ===========================================================================
-  // Watchdog
-  // ===========================================================================
-  initial cycle_limit = mi_tb_pkg::max_cycles(200_000);
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > cycle_limit) begin
-      $fatal(1, "watchdog: no completion after %0d cycles", cycle);
-    end
-  end
+  tb_case_control #(
+      .NUM_CASES  (NUM_CASES),
+      .CYCLE_LIMIT(200_000)
+  ) u_control (
+      .o_clk (clk),
+      .i_done(done)
+  );
 
   // ===========================================================================
   // Cases
@@ -95,37 +84,18 @@ module tb_ram_1p;
   );
 
   // ===========================================================================
-  // Macro census and verdict
+  // Verdict
   // ===========================================================================
-  task automatic expect_instances(input string name, input int expected);
-`ifdef MI_ASAP7_MACROS
-    if (mi_macro_model_pkg::instance_count(name) != expected) begin
-      $error("%s: %0d instances, expected %0d", name, mi_macro_model_pkg::instance_count(name),
-             expected);
-    end
-`else
-    if (expected < 0) begin
-      $error("%s: bad expectation", name);
-    end
-`endif
-  endtask
-
   initial begin
-    @(negedge clk);
-    wait (&done);
-    if ($test$plusargs("macros")) begin
-`ifndef MI_ASAP7_MACROS
-      $fatal(1, "+macros given to a build without MI_ASAP7_MACROS");
-`endif
-      expect_instances("fakeram7_128x64", 37);
-      expect_instances("fakeram7_256x32", 9);
-      expect_instances("fakeram7_2048x39", 2);
-      expect_instances("fakeram7_64x256", 4);
-      expect_instances("fakeram7_256x256", 2);
+    u_control.wait_for_cases();
+    if (u_control.census_requested()) begin
+      u_control.expect_instances("fakeram7_128x64", 37);
+      u_control.expect_instances("fakeram7_256x32", 9);
+      u_control.expect_instances("fakeram7_2048x39", 2);
+      u_control.expect_instances("fakeram7_64x256", 4);
+      u_control.expect_instances("fakeram7_256x256", 2);
     end
-    $display("tb_ram_1p: %0d cases done in %0d cycles", NUM_CASES, cycle);
-    $display("TEST PASSED");
-    $finish;
+    u_control.finish_cases("tb_ram_1p");
   end
 
 endmodule
@@ -164,8 +134,24 @@ module tb_ram_1p_case #(
       .o_rdata(rdata)
   );
 
-  logic [WIDTH-1:0] expected_mem[WORDS];
-  bit               written     [WORDS];
+  logic [WIDTH-1:0] expected_mem  [WORDS];
+  bit               written       [WORDS];
+  logic             read;
+  logic             read_known;
+  logic [WIDTH-1:0] read_expected;
+  int               reads_checked;
+
+  tb_read_check #(
+      .WIDTH  (WIDTH),
+      .CASE_ID(CASE_ID)
+  ) u_check (
+      .i_clk          (clk),
+      .i_read         (read),
+      .i_known        (read_known),
+      .i_expected     (read_expected),
+      .i_data         (rdata),
+      .o_reads_checked(reads_checked)
+  );
 
   initial begin
     mi_tb_pkg::mi_tb_random              rng;
@@ -173,12 +159,6 @@ module tb_ram_1p_case #(
     int unsigned                         write_percent;
     int unsigned                         read_percent;
     logic                   [ADDR_W-1:0] address;
-    bit                                  last_was_read;
-    bit                                  last_known;
-    bit                                  have_value;
-    logic                   [ WIDTH-1:0] last_expected;
-    logic                   [ WIDTH-1:0] last_value;
-    int                                  reads_checked;
 
     rng = new(mi_tb_pkg::run_seed() + 64'(CASE_ID) * 64'd7919);
     for (int i = 0; i < HOT_ADDRESSES; i++) begin
@@ -195,27 +175,12 @@ module tb_ram_1p_case #(
     we            = 1'b0;
     addr          = '0;
     wdata         = '0;
-    last_was_read = 1'b0;
-    last_known    = 1'b0;
-    have_value    = 1'b0;
-    last_expected = '0;
-    last_value    = '0;
-    reads_checked = 0;
+    read          = 1'b0;
+    read_known    = 1'b0;
+    read_expected = '0;
 
     for (int op = 0; op < OPS; op++) begin
       @(negedge clk);
-
-      // Check the previous access
-      if (last_was_read) begin
-        if (last_known && rdata !== last_expected) begin
-          $error("case %0d op %0d: read data %h, expected %h", CASE_ID, op, rdata, last_expected);
-        end
-        reads_checked += int'(last_known);
-        have_value = 1'b1;
-        last_value = rdata;
-      end else if (have_value && rdata !== last_value) begin
-        $error("case %0d op %0d: read data changed without a read", CASE_ID, op);
-      end
 
       // Next access
       write_percent = (op < OPS / 4) ? 60 : 35;
@@ -223,7 +188,7 @@ module tb_ram_1p_case #(
       address       = ADDR_W'(rng.chance(30) ? hot[rng.below(HOT_ADDRESSES)] : rng.below(WORDS));
       addr          = address;
       wdata         = WIDTH'(rng.bits(WIDTH));
-      last_was_read = 1'b0;
+      read          = 1'b0;
       if (rng.below(100) < write_percent) begin
         en                    = 1'b1;
         we                    = 1'b1;
@@ -232,9 +197,9 @@ module tb_ram_1p_case #(
       end else if (rng.below(100) < read_percent * 100 / (100 - write_percent)) begin
         en            = 1'b1;
         we            = 1'b0;
-        last_was_read = 1'b1;
-        last_known    = written[address];
-        last_expected = expected_mem[address];
+        read          = 1'b1;
+        read_known    = written[address];
+        read_expected = expected_mem[address];
       end else begin
         en = 1'b0;
         we = rng.chance(50);
@@ -242,7 +207,8 @@ module tb_ram_1p_case #(
     end
 
     @(negedge clk);
-    en = 1'b0;
+    en   = 1'b0;
+    read = 1'b0;
     if (reads_checked < OPS / 8) begin
       $error("case %0d: only %0d reads checked", CASE_ID, reads_checked);
     end

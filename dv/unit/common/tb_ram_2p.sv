@@ -6,27 +6,16 @@ module tb_ram_2p;
 
   localparam int NUM_CASES = 5;
 
-  logic                        clk;
-  logic        [NUM_CASES-1:0] done;
-  int unsigned                 cycle;
-  int unsigned                 cycle_limit;
+  logic                 clk;
+  logic [NUM_CASES-1:0] done;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  // ===========================================================================
-  // Watchdog
-  // ===========================================================================
-  initial cycle_limit = mi_tb_pkg::max_cycles(200_000);
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > cycle_limit) begin
-      $fatal(1, "watchdog: no completion after %0d cycles", cycle);
-    end
-  end
+  tb_case_control #(
+      .NUM_CASES  (NUM_CASES),
+      .CYCLE_LIMIT(200_000)
+  ) u_control (
+      .o_clk (clk),
+      .i_done(done)
+  );
 
   // ===========================================================================
   // Cases
@@ -77,35 +66,16 @@ module tb_ram_2p;
   );
 
   // ===========================================================================
-  // Macro census and verdict
+  // Verdict
   // ===========================================================================
-  task automatic expect_instances(input string name, input int expected);
-`ifdef MI_ASAP7_MACROS
-    if (mi_macro_model_pkg::instance_count(name) != expected) begin
-      $error("%s: %0d instances, expected %0d", name, mi_macro_model_pkg::instance_count(name),
-             expected);
-    end
-`else
-    if (expected < 0) begin
-      $error("%s: bad expectation", name);
-    end
-`endif
-  endtask
-
   initial begin
-    @(negedge clk);
-    wait (&done);
-    if ($test$plusargs("macros")) begin
-`ifndef MI_ASAP7_MACROS
-      $fatal(1, "+macros given to a build without MI_ASAP7_MACROS");
-`endif
-      expect_instances("fakeregfile_128x64", 19);
-      expect_instances("fakeregfile_64x64", 2);
-      expect_instances("fakeregfile_32x46", 5);
+    u_control.wait_for_cases();
+    if (u_control.census_requested()) begin
+      u_control.expect_instances("fakeregfile_128x64", 19);
+      u_control.expect_instances("fakeregfile_64x64", 2);
+      u_control.expect_instances("fakeregfile_32x46", 5);
     end
-    $display("tb_ram_2p: %0d cases done in %0d cycles", NUM_CASES, cycle);
-    $display("TEST PASSED");
-    $finish;
+    u_control.finish_cases("tb_ram_2p");
   end
 
 endmodule
@@ -146,20 +116,29 @@ module tb_ram_2p_case #(
       .i_wr_data(wr_data)
   );
 
-  logic [WIDTH-1:0] expected_mem[WORDS];
-  bit               written     [WORDS];
+  logic [WIDTH-1:0] expected_mem  [WORDS];
+  bit               written       [WORDS];
+  logic             read_known;
+  logic [WIDTH-1:0] read_expected;
+  int               reads_checked;
+
+  tb_read_check #(
+      .WIDTH  (WIDTH),
+      .CASE_ID(CASE_ID)
+  ) u_check (
+      .i_clk          (clk),
+      .i_read         (rd_en),
+      .i_known        (read_known),
+      .i_expected     (read_expected),
+      .i_data         (rd_data),
+      .o_reads_checked(reads_checked)
+  );
 
   initial begin
     mi_tb_pkg::mi_tb_random              rng;
     int unsigned                         hot           [HOT_ADDRESSES];
     logic                   [ADDR_W-1:0] read_address;
     logic                   [ADDR_W-1:0] write_address;
-    bit                                  last_was_read;
-    bit                                  last_known;
-    bit                                  have_value;
-    logic                   [ WIDTH-1:0] last_expected;
-    logic                   [ WIDTH-1:0] last_value;
-    int                                  reads_checked;
     int                                  collisions;
 
     rng = new(mi_tb_pkg::run_seed() + 64'(CASE_ID) * 64'd104729);
@@ -178,28 +157,12 @@ module tb_ram_2p_case #(
     wr_en         = 1'b0;
     wr_addr       = '0;
     wr_data       = '0;
-    last_was_read = 1'b0;
-    last_known    = 1'b0;
-    have_value    = 1'b0;
-    last_expected = '0;
-    last_value    = '0;
-    reads_checked = 0;
+    read_known    = 1'b0;
+    read_expected = '0;
     collisions    = 0;
 
     for (int op = 0; op < OPS; op++) begin
       @(negedge clk);
-
-      // Check the previous cycle's read
-      if (last_was_read) begin
-        if (last_known && rd_data !== last_expected) begin
-          $error("case %0d op %0d: read data %h, expected %h", CASE_ID, op, rd_data, last_expected);
-        end
-        reads_checked += int'(last_known);
-        have_value = 1'b1;
-        last_value = rd_data;
-      end else if (have_value && rd_data !== last_value) begin
-        $error("case %0d op %0d: read data changed without a read", CASE_ID, op);
-      end
 
       // Next cycle, read before write
       write_address = ADDR_W'(rng.chance(30) ? hot[rng.below(HOT_ADDRESSES)] : rng.below(WORDS));
@@ -209,16 +172,15 @@ module tb_ram_2p_case #(
       rd_addr       = read_address;
       wr_addr       = write_address;
       wr_data       = WIDTH'(rng.bits(WIDTH));
-      last_was_read = rd_en;
       if (rd_en) begin
-        last_known    = written[read_address];
-        last_expected = expected_mem[read_address];
+        read_known    = written[read_address];
+        read_expected = expected_mem[read_address];
       end
       if (wr_en) begin
         expected_mem[write_address] = wr_data;
         written[write_address]      = 1'b1;
       end
-      collisions += int'(rd_en && wr_en && read_address == write_address && last_known);
+      collisions += int'(rd_en && wr_en && read_address == write_address && read_known);
     end
 
     @(negedge clk);

@@ -6,27 +6,16 @@ module tb_secded_enc;
 
   localparam int NUM_CASES = 4;
 
-  logic                        clk;
-  logic        [NUM_CASES-1:0] done;
-  int unsigned                 cycle;
-  int unsigned                 cycle_limit;
+  logic                 clk;
+  logic [NUM_CASES-1:0] done;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  // ===========================================================================
-  // Watchdog
-  // ===========================================================================
-  initial cycle_limit = mi_tb_pkg::max_cycles(100_000);
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > cycle_limit) begin
-      $fatal(1, "watchdog: no completion after %0d cycles", cycle);
-    end
-  end
+  tb_case_control #(
+      .NUM_CASES  (NUM_CASES),
+      .CYCLE_LIMIT(100_000)
+  ) u_control (
+      .o_clk (clk),
+      .i_done(done)
+  );
 
   // ===========================================================================
   // Widths
@@ -63,12 +52,12 @@ module tb_secded_enc;
       .o_done(done[3])
   );
 
+  // ===========================================================================
+  // Verdict
+  // ===========================================================================
   initial begin
-    @(negedge clk);
-    wait (&done);
-    $display("tb_secded_enc: %0d widths done in %0d cycles", NUM_CASES, cycle);
-    $display("TEST PASSED");
-    $finish;
+    u_control.wait_for_cases();
+    u_control.finish_cases("tb_secded_enc");
   end
 
 endmodule

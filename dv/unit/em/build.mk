@@ -5,7 +5,7 @@
 EM_RTL := rtl/mi_pkg.sv -f $(COMMON_LIST) rtl/stage/mi_stage_pkg.sv rtl/stage/mi_em_crc.sv \
           rtl/stage/mi_em_bank.sv rtl/stage/mi_em.sv
 
-EM_TB_SOURCES := dv/unit/em/tb_em.vlt $(EM_RTL) $(TB_COMMON)/mi_tb_pkg.sv \
+EM_TB_SOURCES := dv/unit/em/tb_em.vlt $(EM_RTL) -I$(TB_COMMON) $(TB_COMMON)/mi_tb_pkg.sv \
                  $(TB_COMMON)/mi_secded_ref_pkg.sv dv/unit/em/mi_em_ref_pkg.sv dv/unit/em/tb_em.sv
 
 # Full size, 512 rows a bank

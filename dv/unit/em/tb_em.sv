@@ -14,6 +14,8 @@ module tb_em;
   localparam int LATENCY = 4;
   localparam int ECC_WINDOW = 6;
   localparam int SCRUB_GAP = 2;
+  localparam int ECC_PORTS = NUM_BANKS;
+  localparam int NUM_WORDS = NUM_LOCS;
   localparam int MAX_PATH = 12;
   localparam int MAX_NODES = 4096;
   localparam int POOL_KEYS = 12;
@@ -29,74 +31,16 @@ module tb_em;
     MODE_RESET
   } mode_e;
 
-  typedef enum int {
-    REQ_IDLE,
-    REQ_LOOKUP,
-    REQ_MAINT
-  } req_kind_e;
-
-  typedef struct {
-    req_kind_e        kind;
-    logic [KEY_W-1:0] key;
-    maint_t           maint;
-  } req_t;
-
-  typedef struct {
-    bit                    check;
-    bit                    lookup;
-    bit                    hit;
-    logic [ACT_NUM_W-1:0]  action;
-    logic [ACT_DATA_W-1:0] data;
-    maint_t                maint;
-    logic [KEY_W-1:0]      key;
-  } expect_t;
-
-  typedef struct {
-    int unsigned cycle;
-    ecc_event_t  event_value;
-  } ecc_expect_t;
+  `include "tb_match_harness.svh"
 
   mode_e       mode;
-  string       mode_name;
-  mi_tb_random rng;
-  int unsigned cycle;
-  int unsigned max_cycle;
-  int unsigned errors;
-  int unsigned lookups_checked;
-  int unsigned hits_checked;
-  int unsigned maint_checked;
-  int unsigned ecc_checked;
   int unsigned race_lookups;
   int unsigned multi_copy_lookups;
   int unsigned moves;
-  int unsigned injections;
-  int unsigned resets;
-  int unsigned sweep_words;
-  int unsigned last_scrub;
 
   // ===========================================================================
-  // Clock and DUT
+  // DUT
   // ===========================================================================
-  logic        clk;
-  logic        rst_n;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  logic                        lookup;
-  logic       [     KEY_W-1:0] key;
-  logic                        maint_valid;
-  maint_t                      maint_in;
-  logic                        hit;
-  logic       [ ACT_NUM_W-1:0] action;
-  logic       [ACT_DATA_W-1:0] data;
-  maint_t                      maint_out;
-  logic                        sweep_active;
-  logic       [          13:0] sweep_addr;
-  ecc_event_t [           1:0] ecc;
-
   mi_em #(
       .STAGE(0)
   ) u_dut (
@@ -143,19 +87,13 @@ module tb_em;
   // ===========================================================================
   // Table contents as written, the flips injected into each RAM word, and
   // the keys that software considers present with their location.
-  em_entry_t                model_entry   [ NUM_LOCS];
-  logic        [CODE_W-1:0] flip_mask     [ NUM_LOCS];
-  em_entry_t                present       [logic       [KEY_W-1:0]];
-  int                       present_loc   [logic       [KEY_W-1:0]];
-  logic        [ KEY_W-1:0] present_keys  [        $];
-  logic        [ KEY_W-1:0] pool          [POOL_KEYS];
-  bit                       track_present;
+  em_entry_t             model_entry   [ NUM_LOCS];
+  em_entry_t             present       [logic       [KEY_W-1:0]];
+  int                    present_loc   [logic       [KEY_W-1:0]];
+  logic      [KEY_W-1:0] present_keys  [        $];
+  logic      [KEY_W-1:0] pool          [POOL_KEYS];
+  bit                    track_present;
 
-  expect_t                  expect_q      [        $];
-  ecc_expect_t              ecc_q         [NUM_BANKS]               [$];
-  int                       inject_q      [        $];
-  logic        [CODE_W-1:0] inject_mask_q [        $];
-  req_t                     req_q         [        $];
 
   function automatic void model_clear();
     for (int loc = 0; loc < NUM_LOCS; loc++) begin
@@ -165,10 +103,6 @@ module tb_em;
     present.delete();
     present_loc.delete();
     present_keys.delete();
-  endfunction
-
-  function automatic int flips(input int loc);
-    return $countones(flip_mask[loc]);
   endfunction
 
   // Entry as the decoder gives it: corrected for one flip, raw for two
@@ -224,7 +158,7 @@ module tb_em;
     end
   endfunction
 
-  function automatic void expect_way_event(input int loc);
+  function automatic void expect_word_event(input int loc);
     ecc_expect_t entry;
     if (flips(loc) != 0) begin
       entry.cycle       = cycle;
@@ -233,7 +167,8 @@ module tb_em;
     end
   endfunction
 
-  // Bank 0 before bank 1, lower way first, uncorrectable ways skipped
+  // Bank 0 before bank 1, lower way first, uncorrectable ways skipped. The
+  // events of both rows are expected, and a key software placed must hit.
   function automatic expect_t model_lookup(input logic [KEY_W-1:0] lookup_key);
     expect_t result;
     int      loc;
@@ -259,6 +194,19 @@ module tb_em;
     if (copies > 1) begin
       multi_copy_lookups++;
     end
+    expect_row_events(lookup_key);
+    if (track_present) begin
+      if (present.exists(lookup_key)) begin
+        if (!result.hit || result.action != present[lookup_key].action ||
+            result.data != present[lookup_key].data) begin
+          $display("ERROR cycle %0d: model lost present key %h", cycle, lookup_key);
+          errors++;
+        end
+      end else if (result.hit) begin
+        $display("ERROR cycle %0d: model finds absent key %h", cycle, lookup_key);
+        errors++;
+      end
+    end
     return result;
   endfunction
 
@@ -273,74 +221,8 @@ module tb_em;
   // ===========================================================================
   // Checks
   // ===========================================================================
-  task automatic check_outputs();
-    expect_t want;
-    want = expect_q.pop_front();
-    if (!want.check) begin
-      return;
-    end
-    if (want.lookup) begin
-      lookups_checked++;
-      if (hit !== want.hit) begin
-        $display("ERROR cycle %0d: key %h hit %b, expected %b", cycle, want.key, hit, want.hit);
-        errors++;
-      end else if (want.hit) begin
-        hits_checked++;
-        if (action !== want.action || data !== want.data) begin
-          $display("ERROR cycle %0d: key %h action %h data %h, expected %h %h", cycle, want.key,
-                   action, data, want.action, want.data);
-          errors++;
-        end
-      end
-    end else if (hit !== 1'b0) begin
-      $display("ERROR cycle %0d: hit without a lookup", cycle);
-      errors++;
-    end
-    if (maint_out !== want.maint) begin
-      $display("ERROR cycle %0d: maintenance result op %0d index %h done %b flags %b%b, expected",
-               cycle, maint_out.op, maint_out.index, maint_out.done, maint_out.ecc_single,
-               maint_out.ecc_double);
-      $display("ERROR   op %0d index %h done %b flags %b%b; data %0s", want.maint.op,
-               want.maint.index, want.maint.done, want.maint.ecc_single, want.maint.ecc_double,
-               (maint_out.data === want.maint.data) ? "equal" : "differs");
-      errors++;
-    end else if (want.maint.done) begin
-      maint_checked++;
-    end
-  endtask
-
-  task automatic check_ecc();
-    ecc_expect_t want;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (ecc[b].corrected || ecc[b].uncorrected) begin
-        if (ecc_q[b].size() == 0) begin
-          $display("ERROR cycle %0d: bank %0d unexpected ECC event addr %h", cycle, b, ecc[b].addr);
-          errors++;
-        end else begin
-          want = ecc_q[b].pop_front();
-          if (ecc[b] !== want.event_value || cycle <= want.cycle) begin
-            $display(
-                "ERROR cycle %0d: bank %0d ECC event %b%b addr %h syndrome %h, expected %b%b %h %h",
-                cycle, b, ecc[b].corrected, ecc[b].uncorrected, ecc[b].addr, ecc[b].syndrome,
-                want.event_value.corrected, want.event_value.uncorrected, want.event_value.addr,
-                want.event_value.syndrome);
-            errors++;
-          end else begin
-            ecc_checked++;
-          end
-        end
-      end
-      if (ecc_q[b].size() != 0 && cycle > ecc_q[b][0].cycle + ECC_WINDOW) begin
-        $display("ERROR cycle %0d: bank %0d ECC event of cycle %0d missing", cycle, b,
-                 ecc_q[b][0].cycle);
-        void'(ecc_q[b].pop_front());
-        errors++;
-      end
-    end
-  endtask
-
   // Every RAM word equals the encoded model entry with its flips
-  task automatic check_array();
+  task automatic check_state();
     logic [CODE_W-1:0] want;
     logic [CODE_W-1:0] got;
     for (int loc = 0; loc < NUM_LOCS; loc++) begin
@@ -378,7 +260,7 @@ module tb_em;
     endcase
   endfunction
 
-  task automatic ram_flip(input int loc, input logic [CODE_W-1:0] mask);
+  task automatic flip_word(input int loc, input logic [CODE_W-1:0] mask);
     int row;
     row = loc_row(loc);
     case (loc_bank(
@@ -400,144 +282,34 @@ module tb_em;
   endtask
 
   // ===========================================================================
-  // Cycle
+  // Table hooks of the harness
   // ===========================================================================
-  function automatic maint_t junk_maint();
-    return maint_t'(rng.bits($bits(maint_t)));
-  endfunction
-
   // Injections wait until no scrub can still write its word back
-  task automatic apply_injections();
-    while (inject_q.size() != 0 && cycle >= last_scrub + SCRUB_GAP + 1) begin
-      int                loc;
-      logic [CODE_W-1:0] mask;
-      loc  = inject_q.pop_front();
-      mask = inject_mask_q.pop_front();
-      if (flip_mask[loc] == '0) begin
-        ram_flip(loc, mask);
-        flip_mask[loc] = mask;
-        injections++;
-      end
-    end
-  endtask
-
-  // Model effect and expected result of a request, in issue order
-  function automatic expect_t model_apply(input req_t req);
-    expect_t   want;
-    int        loc;
-    em_entry_t entry;
-    want       = '{default: '0};
-    want.check = 1'b1;
-    want.maint = req.maint;
-    if (req.kind == REQ_LOOKUP) begin
-      want       = model_lookup(req.key);
-      want.maint = req.maint;
-      expect_row_events(req.key);
-      if (track_present) begin
-        if (present.exists(req.key)) begin
-          if (!want.hit || want.action != present[req.key].action ||
-              want.data != present[req.key].data) begin
-            $display("ERROR cycle %0d: model lost present key %h", cycle, req.key);
-            errors++;
-          end
-        end else if (want.hit) begin
-          $display("ERROR cycle %0d: model finds absent key %h", cycle, req.key);
-          errors++;
-        end
-      end
-    end else if (req.kind == REQ_MAINT) begin
-      loc = loc_of(
-          int'(req.maint.index[IDX_BANK]),
-          int'(req.maint.index[IDX_ROW_LSB+:9]),
-          int'(req.maint.index[2:0])
-      );
-      want.maint.done = 1'b1;
-      case (req.maint.op)
-        MOP_WRITE: begin
-          want.maint.ecc_single = 1'b0;
-          want.maint.ecc_double = 1'b0;
-          entry.key             = req.maint.data[0+:KEY_W];
-          entry.data            = req.maint.data[WORD_ADATA*32+:ACT_DATA_W];
-          entry.action          = req.maint.data[WORD_CTRL*32+:ACT_NUM_W];
-          entry.valid           = req.maint.data[WORD_CTRL*32+CTRL_VALID];
-          model_entry[loc]      = entry;
-          flip_mask[loc]        = '0;
-        end
-        MOP_READ: begin
-          want.maint.ecc_single = (flips(loc) == 1);
-          want.maint.ecc_double = (flips(loc) == 2);
-          want.maint.data       = entry_words(read_value(loc));
-          expect_way_event(loc);
-        end
-        default: begin
-          want.maint.ecc_single = (flips(loc) == 1);
-          want.maint.ecc_double = (flips(loc) == 2);
-          expect_way_event(loc);
-          if (flips(loc) == 1) begin
-            flip_mask[loc] = '0;
-          end
-        end
-      endcase
-    end
-    return want;
+  function automatic bit injection_ready();
+    return cycle >= last_scrub + SCRUB_GAP + 1;
   endfunction
 
-  task automatic step();
-    req_t    req;
-    expect_t want;
-    @(negedge clk);
-    cycle++;
-    if (cycle > max_cycle) begin
-      $display("ERROR: watchdog at cycle %0d", cycle);
-      $finish;
-    end
-    check_outputs();
-    check_ecc();
-    apply_injections();
+  function automatic void store_word(input int loc, input logic [MAINT_DATA_W-1:0] words);
+    model_entry[loc].key    = words[0+:KEY_W];
+    model_entry[loc].data   = words[WORD_ADATA*32+:ACT_DATA_W];
+    model_entry[loc].action = words[WORD_CTRL*32+:ACT_NUM_W];
+    model_entry[loc].valid  = words[WORD_CTRL*32+CTRL_VALID];
+  endfunction
 
-    req.kind  = REQ_IDLE;
-    req.key   = KEY_W'(rng.bits(KEY_W));
-    req.maint = junk_maint();
-    if (req_q.size() != 0) begin
-      req = req_q.pop_front();
-    end
-    lookup      = (req.kind == REQ_LOOKUP);
-    key         = req.key;
-    maint_valid = (req.kind == REQ_MAINT);
-    maint_in    = req.maint;
-    if (req.kind == REQ_MAINT && req.maint.op == MOP_SCRUB) begin
-      last_scrub = cycle;
-    end
-    want = model_apply(req);
-    expect_q.push_back(want);
-  endtask
+  function automatic logic [MAINT_DATA_W-1:0] word_data(input int loc);
+    return entry_words(read_value(loc));
+  endfunction
 
-  task automatic drain();
-    while (req_q.size() != 0) begin
-      step();
-    end
-    repeat (LATENCY + ECC_WINDOW + 1) step();
-  endtask
+  function automatic void apply_maint(input maint_t maint, inout expect_t want);
+    apply_word_slot(
+        loc_of(
+        int'(maint.index[IDX_BANK]), int'(maint.index[IDX_ROW_LSB+:9]), int'(maint.index[2:0])),
+        maint, want);
+  endfunction
 
   // ===========================================================================
   // Requests
   // ===========================================================================
-  function automatic req_t idle_req();
-    req_t req;
-    req.kind  = REQ_IDLE;
-    req.key   = KEY_W'(rng.bits(KEY_W));
-    req.maint = junk_maint();
-    return req;
-  endfunction
-
-  function automatic void push_lookup(input logic [KEY_W-1:0] lookup_key);
-    req_t req;
-    req      = idle_req();
-    req.kind = REQ_LOOKUP;
-    req.key  = lookup_key;
-    req_q.push_back(req);
-  endfunction
-
   function automatic void push_maint(input maint_op_e op, input int loc, input em_entry_t entry);
     req_t req;
     req                = idle_req();
@@ -552,12 +324,8 @@ module tb_em;
     end
     req_q.push_back(req);
     if (op == MOP_SCRUB) begin
-      repeat (SCRUB_GAP) req_q.push_back(idle_req());
+      push_idle(SCRUB_GAP);
     end
-  endfunction
-
-  function automatic void push_idle(input int count);
-    repeat (count) req_q.push_back(idle_req());
   endfunction
 
   function automatic em_entry_t random_entry(input logic [KEY_W-1:0] entry_key);
@@ -698,66 +466,6 @@ module tb_em;
   endtask
 
   // ===========================================================================
-  // Reset and sweep
-  // ===========================================================================
-  task automatic reset_dut(input int unsigned cycles);
-    expect_t idle_expect;
-    @(negedge clk);
-    cycle++;
-    rst_n        = 1'b0;
-    lookup       = 1'b0;
-    maint_valid  = 1'b0;
-    maint_in     = junk_maint();
-    sweep_active = 1'b0;
-    sweep_addr   = '0;
-    req_q.delete();
-    inject_q.delete();
-    inject_mask_q.delete();
-    expect_q.delete();
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      ecc_q[b].delete();
-    end
-
-    // Results of slots in flight are lost, and nothing appears from the
-    // first edge with reset low on
-    repeat (cycles) begin
-      @(negedge clk);
-      cycle++;
-      if (hit !== 1'b0 || ecc[0].corrected || ecc[0].uncorrected || ecc[1].corrected ||
-          ecc[1].uncorrected) begin
-        $display("ERROR cycle %0d: output activity in reset", cycle);
-        errors++;
-      end
-    end
-    rst_n = 1'b1;
-    resets++;
-
-    // The sweep starts in the first cycle after reset
-    sweep_active = 1'b1;
-    for (int unsigned a = 0; a < sweep_words; a++) begin
-      sweep_addr = 14'(a);
-      @(negedge clk);
-      cycle++;
-      if (hit !== 1'b0 || ecc[0].corrected || ecc[0].uncorrected || ecc[1].corrected ||
-          ecc[1].uncorrected) begin
-        $display("ERROR cycle %0d: output activity during the reset sweep", cycle);
-        errors++;
-      end
-    end
-    sweep_active = 1'b0;
-    sweep_addr   = '0;
-    model_clear();
-    check_array();
-
-    // The cycles after the sweep carry no result
-    idle_expect       = '{default: '0};
-    idle_expect.check = 1'b1;
-    idle_expect.maint = maint_in;
-    repeat (LATENCY) expect_q.push_back(idle_expect);
-    last_scrub = 0;
-  endtask
-
-  // ===========================================================================
   // Scenarios
   // ===========================================================================
   task automatic check_crc();
@@ -800,7 +508,7 @@ module tb_em;
       end
     end
     drain();
-    check_array();
+    check_state();
     $display("cuckoo: %0d keys in %0d ways, %0d moves", present_keys.size(), NUM_LOCS, moves);
   endtask
 
@@ -858,7 +566,7 @@ module tb_em;
       drain_requests();
     end
     drain();
-    check_array();
+    check_state();
   endtask
 
   // Random slots over a small key pool, so keys sit in several ways at once
@@ -868,8 +576,6 @@ module tb_em;
     logic      [ KEY_W-1:0] pool_key;
     em_entry_t              entry;
     logic      [CODE_W-1:0] mask;
-    int                     first;
-    int                     second;
     for (int i = 0; i < count; i++) begin
       pool_key = pool[rng.below(POOL_KEYS)];
       loc      = candidate_loc(pool_key, int'(rng.below(NUM_BANKS * EM_WAYS)));
@@ -893,15 +599,7 @@ module tb_em;
         default: push_lookup(pool_key);
       endcase
       if (rng.chance(inject_pct)) begin
-        first  = int'(rng.below(CODE_W));
-        second = int'(rng.below(CODE_W - 1));
-        if (second >= first) begin
-          second++;
-        end
-        mask = CODE_W'(1) << first;
-        if (rng.chance(40)) begin
-          mask |= CODE_W'(1) << second;
-        end
+        mask = random_flips();
         inject_q.push_back(candidate_loc(
                            pool[rng.below(POOL_KEYS)], int'(rng.below(NUM_BANKS * EM_WAYS))));
         inject_mask_q.push_back(mask);
@@ -925,23 +623,13 @@ module tb_em;
     int                loc;
     logic [ KEY_W-1:0] probe;
     logic [CODE_W-1:0] mask;
-    int                first;
-    int                second;
     track_present = 1'b0;
     fill(NUM_LOCS / 2, 0);
     for (int i = 0; i < 6000; i++) begin
       probe = random_present();
       loc   = present_loc[probe];
       if (rng.chance(30)) begin
-        first  = int'(rng.below(CODE_W));
-        second = int'(rng.below(CODE_W - 1));
-        if (second >= first) begin
-          second++;
-        end
-        mask = CODE_W'(1) << first;
-        if (rng.chance(40)) begin
-          mask |= CODE_W'(1) << second;
-        end
+        mask = random_flips();
         // Neighbours in the same row too, so one lookup meets several errors
         if (rng.chance(25)) begin
           loc = loc_of(loc_bank(loc), loc_row(loc), int'(rng.below(EM_WAYS)));
@@ -968,7 +656,7 @@ module tb_em;
       end
     end
     drain();
-    check_array();
+    check_state();
   endtask
 
   // Resets in mid-traffic, each followed by the sweep and an access in the
@@ -1000,7 +688,7 @@ module tb_em;
       push_lookup(first_key);
       push_maint(MOP_READ, candidate_loc(first_key, 0), '0);
       drain();
-      check_array();
+      check_state();
     end
   endtask
 
@@ -1008,35 +696,15 @@ module tb_em;
   // Main
   // ===========================================================================
   initial begin
-    rst_n        = 1'b0;
-    lookup       = 1'b0;
-    key          = '0;
-    maint_valid  = 1'b0;
-    maint_in     = '0;
-    sweep_active = 1'b0;
-    sweep_addr   = '0;
-    crc_key      = '0;
-    errors       = 0;
-    cycle        = 0;
-    last_scrub   = 0;
-    rng          = new(run_seed());
-    max_cycle    = max_cycles(2_000_000);
-    if (!$value$plusargs("sweep_words=%d", sweep_words)) begin
-      sweep_words = SWEEP_WORDS;
-    end
-    if (!$value$plusargs("mode=%s", mode_name)) begin
-      mode_name = "cuckoo";
-    end
+    crc_key = '0;
+    start_run("cuckoo", 2_000_000);
     case (mode_name)
       "cuckoo": mode = MODE_CUCKOO;
       "race":   mode = MODE_RACE;
       "maint":  mode = MODE_MAINT;
       "ecc":    mode = MODE_ECC;
       "reset":  mode = MODE_RESET;
-      default: begin
-        $display("ERROR: unknown mode %s", mode_name);
-        $finish;
-      end
+      default:  unknown_mode();
     endcase
     $display("tb_em: mode %s, %0d rows, seed %0d", mode_name, EM_ROWS, run_seed());
 
@@ -1049,7 +717,7 @@ module tb_em;
       MODE_RACE:   run_race();
       MODE_MAINT: begin
         random_traffic(20000, 0);
-        check_array();
+        check_state();
       end
       MODE_ECC:    run_ecc();
       default:     run_reset();
@@ -1080,12 +748,7 @@ module tb_em;
     $display("tb_em: %0d lookups met two copies of their key", multi_copy_lookups);
     $display("tb_em: %0d moves, %0d racing lookups, %0d resets, %0d cycles", moves, race_lookups,
              resets, cycle);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("ERROR: %0d errors", errors);
-    end
-    $finish;
+    finish_run();
   end
 
 endmodule

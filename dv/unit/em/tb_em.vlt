@@ -8,3 +8,4 @@ lint_off -rule UNUSEDPARAM -file "*rtl/mi_pkg.sv"
 
 // Reference functions take whole slots and wide loop variables
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/em/*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/common/tb_match_harness.svh"

@@ -3,7 +3,7 @@
 # =============================================================================
 
 TCM_TB_SOURCES := dv/unit/tcm/tb_tcm.vlt rtl/mi_pkg.sv -f $(COMMON_LIST) rtl/stage/mi_stage_pkg.sv \
-                  rtl/stage/mi_tcm.sv $(TB_COMMON)/mi_tb_pkg.sv $(TB_COMMON)/mi_secded_ref_pkg.sv \
+                  rtl/stage/mi_tcm.sv -I$(TB_COMMON) $(TB_COMMON)/mi_tb_pkg.sv $(TB_COMMON)/mi_secded_ref_pkg.sv \
                   dv/unit/tcm/tb_tcm.sv
 
 # Full size, 64 entries
