@@ -63,6 +63,7 @@ class tb_test;
       "race_cuckoo":      test_race_cuckoo();
       "race_tables":      test_race_tables();
       "race_flow":        test_race_flow();
+      "race_hyst":        test_race_hyst();
       "race_bank":        test_race_bank();
       "csum_form":        test_csum_form();
       "fw_reasons":       test_fw_reasons();
@@ -1046,5 +1047,6 @@ class tb_test;
   `include "tb_test_reset.svh"
   `include "tb_test_late.svh"
   `include "tb_test_rate.svh"
+  `include "tb_test_hyst.svh"
 
 endclass
