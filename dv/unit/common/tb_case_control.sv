@@ -1,32 +1,27 @@
 // =============================================================================
-// tb_case_control.sv : clock, watchdog and verdict for case testbenches
+// tb_case_control.sv : watchdog and verdict for case testbenches
 // =============================================================================
 
+// The clock stays a variable of the top, set low at time zero. Driven through
+// an output port it can show a falling edge at time zero under random initial
+// state, which starts the cases before their first reset edge.
 module tb_case_control #(
     parameter int NUM_CASES   = 1,
     parameter int CYCLE_LIMIT = 100_000
 ) (
-    output logic                 o_clk,
-    input  logic [NUM_CASES-1:0] i_done
+    input logic                 i_clk,
+    input logic [NUM_CASES-1:0] i_done
 );
 
   int unsigned cycle;
   int unsigned cycle_limit;
-
-  // The clock starts low from its declaration, so that random initial state
-  // gives no falling edge at time zero
-  logic        clock = 1'b0;
-
-  always #5 clock = ~clock;
-
-  assign o_clk = clock;
 
   // ===========================================================================
   // Watchdog
   // ===========================================================================
   initial cycle_limit = mi_tb_pkg::max_cycles(CYCLE_LIMIT);
 
-  always @(posedge o_clk) begin
+  always @(posedge i_clk) begin
     cycle <= cycle + 1;
     if (cycle > cycle_limit) begin
       $fatal(1, "watchdog: no completion after %0d cycles", cycle);
@@ -37,7 +32,7 @@ module tb_case_control #(
   // Macro census and verdict
   // ===========================================================================
   task automatic wait_for_cases();
-    @(negedge o_clk);
+    @(negedge i_clk);
     wait (&i_done);
   endtask
 

@@ -9,11 +9,16 @@ module tb_secded_enc;
   logic                 clk;
   logic [NUM_CASES-1:0] done;
 
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
   tb_case_control #(
       .NUM_CASES  (NUM_CASES),
       .CYCLE_LIMIT(100_000)
   ) u_control (
-      .o_clk (clk),
+      .i_clk (clk),
       .i_done(done)
   );
 
