@@ -207,10 +207,8 @@ Each line gives an open item and its reason.
 | Open proofs | The flow-record forwarding proof and the delay-line and header-result credit proof are not written. The record unit has no size parameters to reduce for a proof. |
 | top_fw_ageing | Written but not in `dv/tests.txt` and not run to completion. It waits for one whole scrub walk, about 2.3 million cycles or an hour of simulation, so ageing by the walk across the report-time wrap is tested in the unit testbench only. |
 | Refusals while a command is pending | The reference model completes table commands and bank switches at once, so the SLVERR refusals while TBL_STATUS.busy or STATUS.switch_pending is high are not checked at the top level. |
-| Hysteresis race | No top-level test writes a hysteresis entry while frames use it. |
+| top_race_hyst fails | Hysteresis entry writes racing frames (`make test`, top_race_hyst). The first write, which disables the entry, is placed among the frames. For each later write no place among the frames of its command window gives the reports the design sent, although the design reports alternating crossings as the entries ask. Not diagnosed. |
 | Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em, mi_sal, mi_fw and mi_rpt check against references written by the same engineer as the unit. The top-level tests and the deparser and stage tests use the C reference model. |
-| Repeated testbench code | tb_em and tb_tcm share their scaffolding, and tb_ram_1p, tb_ram_2p and tb_fifo_dw repeat one checker loop. |
-| Tunnel headers in tshark | check_pcap.py decodes port 49999 as data, and older tests use it as the outer source port of VXLAN and GENEVE frames, so tshark does not check their inner headers. The race and checksum-form tests use another port. |
 | Specification gaps | The report FIFO depth, the exact walk length per scrub slot (and so the bound of section 8.2), and whether frames with the flow watch off update the hysteresis entries are not stated. Model and design agree on the last. |
 | Coverage exclusions | Three lines that choose the sweep or the encoded write data in mi_tcm, mi_act and mi_em_bank are excluded, because the coverage build reports a false combinational loop through them. Moving each into its own assignment would remove the exclusions. |
 | Long scrub slots | A three-cycle scrub slot holds the input ready low for two cycles. |
