@@ -310,9 +310,15 @@ PNR_MEMORY  ?= 10000000000
 # Icarus testbench releases reset from unknown state and requires every
 # control output known. The unit testbench runs its listed tests on the
 # netlist in place of the RTL, through a wrapper in dv/gate that delays the
-# netlist outputs past the clock edge.
+# netlist outputs past the clock edge. The mi_csr netlist is also compared
+# with the RTL cycle by cycle under random inputs, run with the assertions
+# off because the random inputs break the AXI4-Lite rules. Verilator builds
+# take their flops from dv/gate/gate_cells.sv in place of the platform's
+# table models, which race in Verilator.
 STDCELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_CELLS     := $(foreach model,$(STDCELL_MODELS),$(if $(findstring _SEQ_,$(model)),,$(model))) \
+                  dv/gate/gate_cells.sv
 GATE_FLAGS     := --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
                   --x-initial unique -j $(JOBS) +define+MI_REDUCED -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 gate_netlist    = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
@@ -328,9 +334,28 @@ GATE_TESTS_mi_tmd := tmd_all_reduced
 GATE_SOURCES_mi_tmd := dv/unit/tmd/tb_tmd.vlt rtl/mi_pkg.sv $(TB_COMMON)/mi_tb_pkg.sv \
                        dv/unit/tmd/mi_tmd_tb_pkg.sv dv/unit/tmd/tb_tmd.sv
 
-.PHONY: pnr gate
+GATE_COMPARE_DESIGNS := $(filter mi_csr,$(PNR_DESIGNS))
+GATE_COMPARE_SEED    ?= 11
+GATE_COMPARE_CYCLES  ?= 200000
+
+.PHONY: pnr gate gate-compare-mi_csr
 pnr: $(addprefix pnr-,$(PNR_DESIGNS))
-gate: $(addprefix gate-reset-,$(PNR_DESIGNS)) $(addprefix gate-test-,$(PNR_DESIGNS))
+gate: $(addprefix gate-reset-,$(PNR_DESIGNS)) $(addprefix gate-test-,$(PNR_DESIGNS)) \
+      $(addprefix gate-compare-,$(GATE_COMPARE_DESIGNS))
+
+gate-compare-mi_csr:
+	@test -f $(call gate_netlist,mi_csr) || { echo "ERROR: no netlist, run make pnr-mi_csr"; exit 1; }
+	@mkdir -p $(BUILD)/gate_compare_mi_csr
+	sed 's/^module mi_csr(/module mi_csr_netlist(/' $(call gate_netlist,mi_csr) \
+	  > $(BUILD)/gate_compare_mi_csr/netlist.v
+	$(VERILATOR) --binary $(GATE_FLAGS) --top-module tb_gate_compare_csr \
+	  -Mdir $(BUILD)/gate_compare_mi_csr -o Vtb $(BUILD)/gate_compare_mi_csr/netlist.v \
+	  $(GATE_CELLS) rtl/mi_pkg.sv -f rtl/csr/csr.f dv/gate/tb_gate_compare_csr.sv
+	$(BUILD)/gate_compare_mi_csr/Vtb +verilator+rand+reset+2 +verilator+seed+$(GATE_COMPARE_SEED) \
+	  +verilator+noassert +cycles=$(GATE_COMPARE_CYCLES) > $(BUILD)/gate_compare_mi_csr/run.log 2>&1 \
+	  || { tail -n 30 $(BUILD)/gate_compare_mi_csr/run.log; exit 1; }
+	@tail -n 2 $(BUILD)/gate_compare_mi_csr/run.log
+	@grep -q '^TEST PASSED$$' $(BUILD)/gate_compare_mi_csr/run.log
 
 define pnr_design
 .PHONY: pnr-$(1) gate-reset-$(1) gate-test-$(1)
@@ -353,7 +378,7 @@ gate-test-$(1):
 	@mkdir -p $(BUILD)/gate_test_$(1)
 	sed 's/^module $(1)(/module $(1)_netlist(/' $(call gate_netlist,$(1)) > $(BUILD)/gate_test_$(1)/netlist.v
 	$(VERILATOR) --binary $(GATE_FLAGS) --top-module $(GATE_TB_$(1)) -Mdir $(BUILD)/gate_test_$(1) \
-	  -o Vtb $(BUILD)/gate_test_$(1)/netlist.v $(STDCELL_MODELS) $(GATE_SOURCES_$(1)) dv/gate/gate_$(1).sv
+	  -o Vtb $(BUILD)/gate_test_$(1)/netlist.v $(GATE_CELLS) $(GATE_SOURCES_$(1)) dv/gate/gate_$(1).sv
 	@for test in $(GATE_TESTS_$(1)); do \
 	  log=$(BUILD)/gate_test_$(1)/$$$$test.log; \
 	  status=0; \
