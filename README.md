@@ -34,7 +34,7 @@ reports for 65,536 flows on a second stream.
 | dv/tb/ | Top-level testbench (traffic manager, MAC, collector, AXI4-Lite, scoreboard) |
 | dv/unit/ | Unit testbenches |
 | dv/formal/ | SymbiYosys proofs and their Verilator harnesses |
-| dv/gate/ | Gate-level reset check and netlist wrappers |
+| dv/gate/ | Gate-level checks, netlist wrappers and flop models |
 | dv/mutants/ | Mutant table and its runner |
 | dv/scripts/ | scapy frame generator and tshark checker |
 | syn/ | Elaboration checks, synthesis (syn/synth) and layout (syn/pnr) scripts |
@@ -164,18 +164,41 @@ the platform's macros. The reduced top keeps the 1,024-bit data path and is
 far past 40,000 cells, so units are laid out alone, starting with mi_csr and
 mi_tmd. `syn/pnr/check_pnr.py` passes only with every net routed, no
 router DRC violation, and no negative setup or hold slack at the WC and BC
-corners, and fails on a missing report or an unparsed line. `make gate`
-takes the flow's synthesized netlist from unknown state through reset in
-Icarus and requires every control output known, then runs the unit
-testbench on the netlist. The results so far are given in the following
-table.
+corners, and fails on a missing report or an unparsed line.
 
-| Design | Check | Result | Make target |
+Every port but the clock has its own minimum and maximum delay at 360 MHz,
+taken from the clock arrival at one register of the unit, because the
+partner flop of a port sits on the same clock tree. Inputs arrive at most
+556 ps (a fifth of the period) and at least 30 ps after that edge, and
+outputs must be stable 556 ps before the next edge and hold for 0 ps.
+
+`make gate` takes the flow's synthesized netlist from unknown state through
+reset in Icarus and requires every control output known. It then runs the
+unit testbench on the netlist in Verilator and, for mi_csr, compares the
+netlist with the RTL cycle by cycle under random inputs. The Verilator runs
+take their flops from `dv/gate/gate_cells.sv`, because Verilator compiles
+the table primitive of the platform's flops into a level-sensitive blocking
+assignment, with which one flop could take the new value of another at the
+same edge.
+
+The second layout attempts of `make pnr` (pnr-mi_csr, pnr-mi_tmd) reached
+the state of the following table. Slack is the worst path over the WC and BC
+corners, with the corner that sets it. Run time is summed over the finished
+flow steps.
+
+| Design | Cells | Area (um2) | Worst setup slack (ps) | Worst hold slack (ps) | Router DRC | Unrouted nets | Run time | Peak memory | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| mi_csr, reduced | 17,783 synthesized, 18,548 placed | 2,630 | +1,279.0 (WC) after global routing | +30.7 (BC) after global routing | 3,538 after the first detailed-routing iteration | not measured | 75 min to global routing, then detailed routing from 22:35 UTC | 5.4 GB (detailed routing) | Not finished, in the second detailed-routing iteration at 00:00 UTC |
+| mi_tmd, reduced | 40,384 placed | 6,831 | +979.1 (WC) after clock tree synthesis | +0.06 (WC) after clock tree synthesis, which added 87 hold buffers | not reached | not reached | 33 min to clock tree synthesis | 0.95 GB | Not finished, in global routing at 00:00 UTC |
+
+The gate-level checks gave the following results.
+
+| Netlist | Check | Result | Make target |
 | --- | --- | --- | --- |
-| mi_csr, reduced, 17,783 cells | Layout | Setup +1,279 ps and hold +30.7 ps after global routing, worst over WC and BC; stopped at detailed routing, so not passed | make pnr (pnr-mi_csr) |
-| mi_tmd, reduced, 45,184 cells | Layout | Stopped after floorplanning, not passed | make pnr (pnr-mi_tmd) |
-| mi_csr, mi_tmd netlists | Control outputs after reset from unknown state | Known from the first reset edge | make gate (gate-reset-mi_csr, gate-reset-mi_tmd) |
-| mi_csr netlist | csr_directed_reduced on the netlist | Fails at cycle 11, see known issues | make gate (gate-test-mi_csr) |
+| mi_csr, mi_tmd | Control outputs after reset from unknown state | Known from the first reset edge | make gate (gate-reset-mi_csr, gate-reset-mi_tmd) |
+| mi_csr | csr_directed_reduced | Passes | make gate (gate-test-mi_csr) |
+| mi_csr | Outputs against the RTL over 200,000 cycles of random inputs (seed 11), with 38,336 register-bus requests and 514 maintenance slots | Equal in every cycle | make gate (gate-compare-mi_csr) |
+| mi_tmd | tmd_all_reduced | Passes | make gate (gate-test-mi_tmd) |
 
 ## Formal
 
@@ -201,9 +224,9 @@ Each line gives an open item and its reason.
 | make synth, top total | The glue is synthesized with the units as black boxes, but its timing did not finish, so there is no top total. |
 | make synth, RAM address fan-out | The stateful ALU (256 tiles) and flow-record (640 tiles) address nets meet timing only after buffering before placement. Without it their slack is -5,694.7 ps and -18,001.6 ps. Placement will add wire delay across that spread, and duplicating the address registers per group of tiles has not been done. |
 | make synth, figures out of date | The table predates the output slices, the narrower header slot, the shared register slave and the RAM tiling module. |
-| make pnr not passed | mi_csr (17,783 cells) reached detailed routing and was stopped there for time, so its DRC count and final slack are unmeasured. mi_tmd (45,184 cells) stopped after floorplanning. The other units were not laid out, and the reduced top's cell count is unknown. |
-| gate-test-mi_csr fails | csr_directed_reduced on the synthesized netlist fails at cycle 11 (a read of 0x0014 returns SLVERR), while the RTL through the same wrapper passes. Not diagnosed: a synthesis mismatch or a simulation artifact of the cell models. No equivalence check of netlist against RTL has been run. |
-| Port delay model | The SDC gives port delays from the clock arrival at a register of the block. With ideal port clocks, mi_csr missed hold at clock tree synthesis (-74.7 ps after 3,914 buffers). |
+| make pnr not passed | The second attempts did not finish in the time available. mi_csr (17,783 cells) is in detailed routing with 3,538 router DRC violations after its first iteration, and its best figures are +1,279.0 ps setup and +30.7 ps hold after global routing. mi_tmd (40,384 placed cells) is in global routing, with +979.1 ps setup and +0.06 ps hold after clock tree synthesis. The other units were not laid out, and the reduced top's cell count is unknown. |
+| mi_tmd hold margin | Clock tree synthesis repairs hold to zero margin, so the +0.06 ps of mi_tmd can turn negative with routed parasitics. |
+| Port delay model | Port delays are taken from the clock arrival at the first register that the flow lists, so they assume that every partner flop at the top level sees that arrival. With ideal port clocks instead, mi_csr missed hold at clock tree synthesis (-74.7 ps after 3,914 buffers). The 556 ps budget on each side of a unit boundary is not yet confirmed by a top-level layout. |
 | Open proofs | The flow-record forwarding proof and the delay-line and header-result credit proof are not written. The record unit has no size parameters to reduce for a proof. |
 | top_fw_ageing | Written but not in `dv/tests.txt` and not run to completion. It waits for one whole scrub walk, about 2.3 million cycles or an hour of simulation, so ageing by the walk across the report-time wrap is tested in the unit testbench only. |
 | Refusals while a command is pending | The reference model completes table commands and bank switches at once, so the SLVERR refusals while TBL_STATUS.busy or STATUS.switch_pending is high are not checked at the top level. |
