@@ -188,8 +188,8 @@ flow steps.
 
 | Design | Cells | Area (um2) | Worst setup slack (ps) | Worst hold slack (ps) | Router DRC | Unrouted nets | Run time | Peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mi_csr, reduced | 17,783 synthesized, 18,548 placed | 2,630 | +1,279.0 (WC) after global routing | +30.7 (BC) after global routing | 3,538 after the first detailed-routing iteration | not measured | 75 min to global routing, then detailed routing from 22:35 UTC | 5.4 GB (detailed routing) | Not finished, in the second detailed-routing iteration at 00:00 UTC |
-| mi_tmd, reduced | 40,384 placed | 6,831 | +979.1 (WC) after clock tree synthesis | +0.06 (WC) after clock tree synthesis, which added 87 hold buffers | not reached | not reached | 33 min to clock tree synthesis | 0.95 GB | Not finished, in global routing at 00:00 UTC |
+| mi_csr, reduced | 17,783 synthesized, 18,548 placed | 2,630 | +1,279.0 (WC) after global routing | +30.7 (BC) after global routing | 3,538 after the first detailed-routing iteration, 1,959 at 70% of the second | not measured | 75 min to global routing, then detailed routing from 22:35 UTC | 5.6 GB (detailed routing) | Not finished, in the second detailed-routing iteration at 00:25 UTC |
+| mi_tmd, reduced | 40,384 placed | 6,831 | +909.7 (WC) after global routing | +4.7 (WC) after global routing | not reached | not reached | 108 min to global routing | 1.2 GB (global routing) | Not finished, starting detailed routing at 00:25 UTC |
 
 The gate-level checks gave the following results.
 
@@ -224,8 +224,8 @@ Each line gives an open item and its reason.
 | make synth, top total | The glue is synthesized with the units as black boxes, but its timing did not finish, so there is no top total. |
 | make synth, RAM address fan-out | The stateful ALU (256 tiles) and flow-record (640 tiles) address nets meet timing only after buffering before placement. Without it their slack is -5,694.7 ps and -18,001.6 ps. Placement will add wire delay across that spread, and duplicating the address registers per group of tiles has not been done. |
 | make synth, figures out of date | The table predates the output slices, the narrower header slot, the shared register slave and the RAM tiling module. |
-| make pnr not passed | The second attempts did not finish in the time available. mi_csr (17,783 cells) is in detailed routing with 3,538 router DRC violations after its first iteration, and its best figures are +1,279.0 ps setup and +30.7 ps hold after global routing. mi_tmd (40,384 placed cells) is in global routing, with +979.1 ps setup and +0.06 ps hold after clock tree synthesis. The other units were not laid out, and the reduced top's cell count is unknown. |
-| mi_tmd hold margin | Clock tree synthesis repairs hold to zero margin, so the +0.06 ps of mi_tmd can turn negative with routed parasitics. |
+| make pnr not passed | The second attempts did not finish in the time available. mi_csr (17,783 cells) is in detailed routing with 3,538 router DRC violations after its first iteration, and its best figures are +1,279.0 ps setup and +30.7 ps hold after global routing. mi_tmd (40,384 placed cells) has just started detailed routing, with +909.7 ps setup and +4.7 ps hold after global routing. The other units were not laid out, and the reduced top's cell count is unknown. |
+| mi_tmd hold margin | Clock tree synthesis repairs hold to zero margin (+0.06 ps for mi_tmd), so the +4.7 ps after global routing can turn negative with routed parasitics. |
 | Port delay model | Port delays are taken from the clock arrival at the first register that the flow lists, so they assume that every partner flop at the top level sees that arrival. With ideal port clocks instead, mi_csr missed hold at clock tree synthesis (-74.7 ps after 3,914 buffers). The 556 ps budget on each side of a unit boundary is not yet confirmed by a top-level layout. |
 | Open proofs | The flow-record forwarding proof and the delay-line and header-result credit proof are not written. The record unit has no size parameters to reduce for a proof. |
 | top_fw_ageing | Written but not in `dv/tests.txt` and not run to completion. It waits for one whole scrub walk, about 2.3 million cycles or an hour of simulation, so ageing by the walk across the report-time wrap is tested in the unit testbench only. |
