@@ -3,9 +3,10 @@
 // =============================================================================
 
 module mi_ram_2p #(
-    parameter  int WORDS  = 64,
-    parameter  int WIDTH  = 32,
-    localparam int ADDR_W = $clog2(WORDS)
+    parameter  int WORDS       = 64,
+    parameter  int WIDTH       = 32,
+    parameter  bit INPUT_STAGE = 1'b0,
+    localparam int ADDR_W      = $clog2(WORDS)
 ) (
     input  logic              i_clk,
     input  logic              i_rd_en,
@@ -28,16 +29,53 @@ module mi_ram_2p #(
     // Behavioural array
     // =========================================================================
     // The read samples the array before this cycle's write lands, so a read
-    // and a write of one address in one cycle return the old word.
-    logic [WIDTH-1:0] mem[WORDS];
-    logic [WIDTH-1:0] rd_data_r;
+    // and a write of one address in one cycle return the old word. With
+    // INPUT_STAGE every port is taken one cycle ahead, as the macro build
+    // takes it, and read data follows the request by two cycles.
+    logic [ WIDTH-1:0] mem       [WORDS];
+    logic [ WIDTH-1:0] rd_data_r;
+    logic              rd_en;
+    logic [ADDR_W-1:0] rd_addr;
+    logic              wr_en;
+    logic [ADDR_W-1:0] wr_addr;
+    logic [ WIDTH-1:0] wr_data;
+
+    if (!INPUT_STAGE) begin : g_direct
+      assign rd_en   = i_rd_en;
+      assign rd_addr = i_rd_addr;
+      assign wr_en   = i_wr_en;
+      assign wr_addr = i_wr_addr;
+      assign wr_data = i_wr_data;
+    end else begin : g_staged
+      // Enables are cleared through the ports, which the caller holds low in
+      // reset
+      logic              rd_en_r;
+      logic [ADDR_W-1:0] rd_addr_r;
+      logic              wr_en_r;
+      logic [ADDR_W-1:0] wr_addr_r;
+      logic [ WIDTH-1:0] wr_data_r;
+
+      always_ff @(posedge i_clk) begin
+        rd_en_r   <= i_rd_en;
+        rd_addr_r <= i_rd_addr;
+        wr_en_r   <= i_wr_en;
+        wr_addr_r <= i_wr_addr;
+        wr_data_r <= i_wr_data;
+      end
+
+      assign rd_en   = rd_en_r;
+      assign rd_addr = rd_addr_r;
+      assign wr_en   = wr_en_r;
+      assign wr_addr = wr_addr_r;
+      assign wr_data = wr_data_r;
+    end
 
     always_ff @(posedge i_clk) begin
-      if (i_rd_en) begin
-        rd_data_r <= mem[i_rd_addr];
+      if (rd_en) begin
+        rd_data_r <= mem[rd_addr];
       end
-      if (i_wr_en) begin
-        mem[i_wr_addr] <= i_wr_data;
+      if (wr_en) begin
+        mem[wr_addr] <= wr_data;
       end
     end
 
@@ -46,9 +84,10 @@ module mi_ram_2p #(
   end else begin : g_macro
 
     mi_ram_tiles #(
-        .WORDS   (WORDS),
-        .WIDTH   (WIDTH),
-        .TWO_PORT(1'b1)
+        .WORDS      (WORDS),
+        .WIDTH      (WIDTH),
+        .TWO_PORT   (1'b1),
+        .INPUT_STAGE(INPUT_STAGE)
     ) u_tiles (
         .i_clk    (i_clk),
         .i_rd_en  (i_rd_en),

@@ -5,10 +5,11 @@
 module mi_ram_tiles
   import mi_ram_pkg::*;
 #(
-    parameter  int WORDS    = 64,
-    parameter  int WIDTH    = 32,
-    parameter  bit TWO_PORT = 1'b0,
-    localparam int ADDR_W   = $clog2(WORDS)
+    parameter  int WORDS       = 64,
+    parameter  int WIDTH       = 32,
+    parameter  bit TWO_PORT    = 1'b0,
+    parameter  bit INPUT_STAGE = 1'b0,
+    localparam int ADDR_W      = $clog2(WORDS)
 ) (
     input  logic              i_clk,
     input  logic              i_rd_en,
@@ -32,33 +33,119 @@ module mi_ram_tiles
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int PADDED_W = COLUMNS * TILE_WIDTH;
 
-  logic [TILE_ADDR_W-1:0]               rd_tile_addr;
-  logic [TILE_ADDR_W-1:0]               wr_tile_addr;
-  logic [      ROW_W-1:0]               rd_row;
-  logic [      ROW_W-1:0]               wr_row;
-  logic [   PADDED_W-1:0]               wr_data_padded;
-  logic [       ROWS-1:0]               row_rd_en;
-  logic [       ROWS-1:0]               row_wr_en;
-  logic [       ROWS-1:0][PADDED_W-1:0] row_rd_data;
+  localparam int GROUP_SHIFT = 3;
+  localparam int GROUP_ROWS = 1 << GROUP_SHIFT;
+  localparam int GROUPS = (ROWS + GROUP_ROWS - 1) / GROUP_ROWS;
 
-  assign rd_tile_addr   = TILE_ADDR_W'(i_rd_addr);
-  assign wr_tile_addr   = TILE_ADDR_W'(i_wr_addr);
-  assign rd_row         = (ROWS > 1) ? ROW_W'(i_rd_addr >> TILE_ADDR_W) : '0;
-  assign wr_row         = (ROWS > 1) ? ROW_W'(i_wr_addr >> TILE_ADDR_W) : '0;
-  assign wr_data_padded = PADDED_W'(i_wr_data);
+  if (INPUT_STAGE && !TWO_PORT) begin : g_stage_check
+    $error("mi_ram_tiles: INPUT_STAGE needs TWO_PORT");
+  end
+
+  logic [ROW_W-1:0]                  rd_row;
+  logic [ROW_W-1:0]                  wr_row;
+  logic                              port_rd_en;
+  logic [ROW_W-1:0]                  port_rd_row;
+  logic [ ROWS-1:0]                  row_rd_en;
+  logic [ ROWS-1:0]                  row_wr_en;
+  logic [ ROWS-1:0][TILE_ADDR_W-1:0] row_rd_addr;
+  logic [ ROWS-1:0][TILE_ADDR_W-1:0] row_wr_addr;
+  logic [ ROWS-1:0][   PADDED_W-1:0] row_wr_data;
+  logic [ ROWS-1:0][   PADDED_W-1:0] row_rd_data;
+
+  assign rd_row = (ROWS > 1) ? ROW_W'(i_rd_addr >> TILE_ADDR_W) : '0;
+  assign wr_row = (ROWS > 1) ? ROW_W'(i_wr_addr >> TILE_ADDR_W) : '0;
+
+  if (!INPUT_STAGE) begin : g_direct
+    // =========================================================================
+    // Direct ports
+    // =========================================================================
+    logic [PADDED_W-1:0] wr_data_padded;
+
+    assign port_rd_en     = i_rd_en;
+    assign port_rd_row    = rd_row;
+    assign wr_data_padded = PADDED_W'(i_wr_data);
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      assign row_rd_en[r]   = i_rd_en & (rd_row == ROW_W'(r));
+      assign row_wr_en[r]   = i_wr_en & (wr_row == ROW_W'(r));
+      assign row_rd_addr[r] = TILE_ADDR_W'(i_rd_addr);
+      assign row_wr_addr[r] = TILE_ADDR_W'(i_wr_addr);
+      assign row_wr_data[r] = wr_data_padded;
+    end
+  end else begin : g_staged
+    // =========================================================================
+    // Input stage per group of rows
+    // =========================================================================
+    // The ports carry next cycle's access. Each group of rows keeps its own
+    // copy of it, so no net has to reach every tile. A group loads only for
+    // an access to its own rows, which keeps the copies apart in synthesis and
+    // leaves idle groups quiet. The enables are cleared through the ports,
+    // which the caller holds low in reset.
+    logic              stage_rd_en_r;
+    logic [ ROW_W-1:0] stage_rd_row_r;
+    logic [GROUPS-1:0] group_rd_en_r;
+    logic [GROUPS-1:0] group_wr_en_r;
+
+    always_ff @(posedge i_clk) begin
+      stage_rd_en_r <= i_rd_en;
+      if (i_rd_en) begin
+        stage_rd_row_r <= rd_row;
+      end
+    end
+
+    assign port_rd_en  = stage_rd_en_r;
+    assign port_rd_row = stage_rd_row_r;
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      localparam int FIRST_ROW = g * GROUP_ROWS;
+      localparam int LAST_ROW = (FIRST_ROW + GROUP_ROWS < ROWS) ? FIRST_ROW + GROUP_ROWS - 1 :
+          ROWS - 1;
+
+      logic              rd_select;
+      logic              wr_select;
+      logic [ADDR_W-1:0] rd_addr_r;
+      logic [ADDR_W-1:0] wr_addr_r;
+      logic [ WIDTH-1:0] wr_data_r;
+      logic [ ROW_W-1:0] rd_addr_row;
+      logic [ ROW_W-1:0] wr_addr_row;
+
+      assign rd_select = i_rd_en && ((32'(rd_row) >> GROUP_SHIFT) == g);
+      assign wr_select = i_wr_en && ((32'(wr_row) >> GROUP_SHIFT) == g);
+
+      always_ff @(posedge i_clk) begin
+        group_rd_en_r[g] <= rd_select;
+        group_wr_en_r[g] <= wr_select;
+        if (rd_select) begin
+          rd_addr_r <= i_rd_addr;
+        end
+        if (wr_select) begin
+          wr_addr_r <= i_wr_addr;
+          wr_data_r <= i_wr_data;
+        end
+      end
+
+      assign rd_addr_row = (ROWS > 1) ? ROW_W'(rd_addr_r >> TILE_ADDR_W) : '0;
+      assign wr_addr_row = (ROWS > 1) ? ROW_W'(wr_addr_r >> TILE_ADDR_W) : '0;
+
+      for (genvar r = FIRST_ROW; r <= LAST_ROW; r++) begin : g_row
+        assign row_rd_en[r]   = group_rd_en_r[g] & (rd_addr_row == ROW_W'(r));
+        assign row_wr_en[r]   = group_wr_en_r[g] & (wr_addr_row == ROW_W'(r));
+        assign row_rd_addr[r] = TILE_ADDR_W'(rd_addr_r);
+        assign row_wr_addr[r] = TILE_ADDR_W'(wr_addr_r);
+        assign row_wr_data[r] = PADDED_W'(wr_data_r);
+      end
+    end
+  end
 
   // ===========================================================================
   // Macros
   // ===========================================================================
   for (genvar r = 0; r < ROWS; r++) begin : g_row
-    assign row_rd_en[r] = i_rd_en & (rd_row == ROW_W'(r));
-    assign row_wr_en[r] = i_wr_en & (wr_row == ROW_W'(r));
-
     for (genvar c = 0; c < COLUMNS; c++) begin : g_column
       logic [TILE_WIDTH-1:0] wd;
       logic [TILE_WIDTH-1:0] rd;
 
-      assign wd = wr_data_padded[c*TILE_WIDTH+:TILE_WIDTH];
+      assign wd = row_wr_data[r][c*TILE_WIDTH+:TILE_WIDTH];
       assign row_rd_data[r][c*TILE_WIDTH+:TILE_WIDTH] = rd;
 
       if (!TWO_PORT) begin : g_one_port
@@ -66,7 +153,7 @@ module mi_ram_tiles
         logic [TILE_ADDR_W-1:0] addr;
 
         assign ce   = row_rd_en[r] | row_wr_en[r];
-        assign addr = i_wr_en ? wr_tile_addr : rd_tile_addr;
+        assign addr = i_wr_en ? row_wr_addr[r] : row_rd_addr[r];
 
         if (SHAPE == SHAPE_256X256) begin : g_256x256
           fakeram7_256x256 u_macro (
@@ -121,8 +208,8 @@ module mi_ram_tiles
               .wclk     (i_clk),
               .ren_in   (row_rd_en[r]),
               .wen_in   (row_wr_en[r]),
-              .raddr_in (rd_tile_addr),
-              .waddr_in (wr_tile_addr),
+              .raddr_in (row_rd_addr[r]),
+              .waddr_in (row_wr_addr[r]),
               .wdata_in (wd),
               .wmask_in ({TILE_WIDTH{1'b1}}),
               .rdata_out(rd)
@@ -133,8 +220,8 @@ module mi_ram_tiles
               .wclk     (i_clk),
               .ren_in   (row_rd_en[r]),
               .wen_in   (row_wr_en[r]),
-              .raddr_in (rd_tile_addr),
-              .waddr_in (wr_tile_addr),
+              .raddr_in (row_rd_addr[r]),
+              .waddr_in (row_wr_addr[r]),
               .wdata_in (wd),
               .wmask_in ({TILE_WIDTH{1'b1}}),
               .rdata_out(rd)
@@ -145,8 +232,8 @@ module mi_ram_tiles
               .wclk     (i_clk),
               .ren_in   (row_rd_en[r]),
               .wen_in   (row_wr_en[r]),
-              .raddr_in (rd_tile_addr),
-              .waddr_in (wr_tile_addr),
+              .raddr_in (row_rd_addr[r]),
+              .waddr_in (row_wr_addr[r]),
               .wdata_in (wd),
               .wmask_in ({TILE_WIDTH{1'b1}}),
               .rdata_out(rd)
@@ -167,12 +254,12 @@ module mi_ram_tiles
   logic [   WIDTH-1:0] hold_r;
 
   always_ff @(posedge i_clk) begin
-    read_r <= i_rd_en;
+    read_r <= port_rd_en;
     if (read_r) begin
       hold_r <= rd_data_selected[WIDTH-1:0];
     end
-    if (i_rd_en) begin
-      rd_row_r <= rd_row;
+    if (port_rd_en) begin
+      rd_row_r <= port_rd_row;
     end
   end
 

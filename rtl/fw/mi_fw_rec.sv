@@ -138,11 +138,14 @@ module mi_fw_rec
   logic  [CODE_W-1:0] ram_wr_code;
   logic  [CODE_W-1:0] ram_rd_code;
 
-  assign ram_rd_en = (i_kind != FW_ACC_NONE);
+  // The RAM registers its ports per group of tiles, so the address reaches
+  // the tiles in cycle R + 1 and the write port is driven one cycle ahead.
+  assign ram_rd_en = i_rst_n && (i_kind != FW_ACC_NONE);
 
   mi_ram_2p #(
-      .WORDS(FW_WORDS),
-      .WIDTH(CODE_W)
+      .WORDS      (FW_WORDS),
+      .WIDTH      (CODE_W),
+      .INPUT_STAGE(1'b1)
   ) u_ram (
       .i_clk    (i_clk),
       .i_rd_en  (ram_rd_en),
@@ -154,10 +157,8 @@ module mi_fw_rec
   );
 
   // ===========================================================================
-  // Decode, cycle R + 1
+  // Address stage, cycle R + 1
   // ===========================================================================
-  // A record with an uncorrectable error reads as all zero, that is invalid,
-  // and is written back that way by the next access that writes its word.
   fw_access_e                                dec_kind_r;
   logic       [   FW_IDX_W-1:0]              dec_index_r;
   fetch_t                                    fetch;
@@ -166,6 +167,9 @@ module mi_fw_rec
   mask_t                                     dec_double;
   logic       [FW_PER_WORD-1:0][CHECK_W-1:0] dec_syndrome;
 
+  // The word is decoded in the select cycle. A record with an uncorrectable
+  // error reads as all zero, that is invalid, and is written back that way by
+  // the next access that writes its word.
   for (genvar k = 0; k < FW_PER_WORD; k++) begin : g_dec
     mi_secded_dec #(
         .DATA_W(FW_REC_W)
@@ -240,7 +244,6 @@ module mi_fw_rec
   // with it is flagged here and taken from wr_r in the execute cycle.
   fw_access_e                                   sel_kind_r;
   logic       [   FW_IDX_W-1:0]                 sel_index_r;
-  fetch_t                                       fetch_r;
   logic                                         exec_valid_r;
   exec_t                                        exec_r;
   exec_t                                        exec_nxt;
@@ -266,14 +269,13 @@ module mi_fw_rec
 
   always_ff @(posedge i_clk) begin
     sel_index_r <= dec_index_r;
-    fetch_r     <= fetch;
   end
 
   assign sel_addr = sel_index_r[FW_IDX_W-1:FW_SLOT_W];
   assign sel_slot = sel_index_r[FW_SLOT_W-1:0];
 
   always_comb begin
-    sel_word     = fetch_r.word;
+    sel_word     = fetch.word;
     sel_from_ram = 1'b1;
     for (int j = HIST - 1; j >= 1; j--) begin
       if (hist_valid_r[j] && (hist_r[j].addr == sel_addr)) begin
@@ -334,8 +336,8 @@ module mi_fw_rec
     logic use_ram;
     logic found;
     use_ram             = (sel_kind_r != FW_ACC_NONE) && sel_from_ram && !sel_forward;
-    ecc_single_seen     = use_ram ? fetch_r.single : '0;
-    ecc_double_seen     = use_ram ? fetch_r.double_error : '0;
+    ecc_single_seen     = use_ram ? fetch.single : '0;
+    ecc_double_seen     = use_ram ? fetch.double_error : '0;
 
     ecc_nxt             = '0;
     ecc_nxt.corrected   = |ecc_single_seen;
@@ -344,13 +346,13 @@ module mi_fw_rec
     found               = 1'b0;
     for (int k = 0; k < FW_PER_WORD; k++) begin
       if (ecc_double_seen[k] && !found) begin
-        ecc_nxt.syndrome = ECC_SYNDROME_W'(fetch_r.syndrome[k]);
+        ecc_nxt.syndrome = ECC_SYNDROME_W'(fetch.syndrome[k]);
         found            = 1'b1;
       end
     end
     for (int k = 0; k < FW_PER_WORD; k++) begin
       if (ecc_single_seen[k] && !found) begin
-        ecc_nxt.syndrome = ECC_SYNDROME_W'(fetch_r.syndrome[k]);
+        ecc_nxt.syndrome = ECC_SYNDROME_W'(fetch.syndrome[k]);
         found            = 1'b1;
       end
     end
@@ -439,28 +441,31 @@ module mi_fw_rec
   // ===========================================================================
   // Write port
   // ===========================================================================
+  logic              port_wr_valid;
   logic [CODE_W-1:0] wr_code;
   logic              sweep_write;
+
+  assign port_wr_valid = i_rst_n && wr_valid_nxt;
 
   for (genvar k = 0; k < FW_PER_WORD; k++) begin : g_enc
     mi_secded_enc #(
         .DATA_W(FW_REC_W)
     ) u_enc (
-        .i_data(wr_r.word[k]),
+        .i_data(wr_nxt.word[k]),
         .o_code(wr_code[k*REC_CODE_W+:REC_CODE_W])
     );
   end
 
   assign sweep_write = i_sweep_active && (32'(i_sweep_addr) < FW_WORDS);
-  assign ram_wr_en   = wr_valid_r || sweep_write;
-  assign ram_wr_addr = wr_valid_r ? wr_r.addr : FW_ADDR_W'(i_sweep_addr);
-  assign ram_wr_code = wr_valid_r ? wr_code : '0;
+  assign ram_wr_en   = port_wr_valid || (i_rst_n && sweep_write);
+  assign ram_wr_addr = port_wr_valid ? wr_nxt.addr : FW_ADDR_W'(i_sweep_addr);
+  assign ram_wr_code = port_wr_valid ? wr_code : '0;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
   a_one_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wr_valid_r && sweep_write))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(port_wr_valid && sweep_write))
   else $error("mi_fw_rec: access write and sweep write in one cycle");
 
   a_quiet_in_sweep :

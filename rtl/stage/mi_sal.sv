@@ -39,7 +39,8 @@ module mi_sal
 
   localparam int CODE_W = secded_code_width(WORD_W);
   localparam int CHECK_W = secded_check_width(WORD_W);
-  localparam int CARRY = RD_TO_EX - 2;
+  localparam bit STAGED = (RD_TO_EX > 2);
+  localparam int CARRY = RD_TO_EX - 2 - int'(STAGED);
   localparam int HIST = RD_TO_EX;
   localparam int ECC_ADDR_W = $bits(o_ecc.addr);
   localparam int ECC_SYNDROME_W = $bits(o_ecc.syndrome);
@@ -116,17 +117,22 @@ module mi_sal
   // ===========================================================================
   // Array
   // ===========================================================================
+  // With STAGED the RAM registers its ports per group of tiles, so the read
+  // lands one cycle later and one fewer carry register follows it, and the
+  // write port is driven one cycle ahead.
+  logic              ram_rd_en;
   logic              ram_wr_en;
   logic [ IDX_W-1:0] ram_wr_addr;
   logic [CODE_W-1:0] ram_wr_code;
   logic [CODE_W-1:0] ram_rd_code;
 
   mi_ram_2p #(
-      .WORDS(WORDS),
-      .WIDTH(CODE_W)
+      .WORDS      (WORDS),
+      .WIDTH      (CODE_W),
+      .INPUT_STAGE(STAGED)
   ) u_ram (
       .i_clk    (i_clk),
-      .i_rd_en  (i_rd_valid),
+      .i_rd_en  (ram_rd_en),
       .i_rd_addr(i_rd_index),
       .o_rd_data(ram_rd_code),
       .i_wr_en  (ram_wr_en),
@@ -359,20 +365,32 @@ module mi_sal
   // ===========================================================================
   // Write port
   // ===========================================================================
-  logic [CODE_W-1:0] wr_code;
-  logic              sweep_write;
+  logic                port_wr_valid;
+  write_t              port_wr;
+  logic   [CODE_W-1:0] wr_code;
+  logic                sweep_write;
+
+  if (STAGED) begin : g_port_ahead
+    assign ram_rd_en     = i_rst_n && i_rd_valid;
+    assign port_wr_valid = i_rst_n && wr_valid_nxt;
+    assign port_wr       = wr_nxt;
+  end else begin : g_port_now
+    assign ram_rd_en     = i_rd_valid;
+    assign port_wr_valid = wr_valid_r;
+    assign port_wr       = wr_r;
+  end
 
   mi_secded_enc #(
       .DATA_W(WORD_W)
   ) u_enc (
-      .i_data(wr_r.value),
+      .i_data(port_wr.value),
       .o_code(wr_code)
   );
 
   assign sweep_write = i_sweep_active && (32'(i_sweep_addr) < WORDS);
-  assign ram_wr_en   = wr_valid_r || sweep_write;
-  assign ram_wr_addr = wr_valid_r ? wr_r.index : IDX_W'(i_sweep_addr);
-  assign ram_wr_code = wr_valid_r ? wr_code : '0;
+  assign ram_wr_en   = port_wr_valid || (sweep_write && (i_rst_n || !STAGED));
+  assign ram_wr_addr = port_wr_valid ? port_wr.index : IDX_W'(i_sweep_addr);
+  assign ram_wr_code = port_wr_valid ? wr_code : '0;
 
   // ===========================================================================
   // Assertions
@@ -381,7 +399,7 @@ module mi_sal
   assign unused_operand_fields = ^{i_instr.cmp_opnd, i_instr.lo_opnd, i_instr.hi_opnd};
 
   a_one_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wr_valid_r && sweep_write))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(port_wr_valid && sweep_write))
   else $error("mi_sal: frame write and sweep write in one cycle");
 
   a_op_has_read :

@@ -192,26 +192,62 @@ module mi_sal_fv
   // the execute cycle is accounted for.
   localparam int CODE_W = mi_secded_pkg::secded_code_width(WORD_W);
 
+  // As in the unit, a read more than two cycles ahead of execution registers
+  // the RAM ports. The array is then seen with its staged write applied,
+  // which holds wr_r or, after the sweep, the last sweep word.
+  localparam bit STAGED = (RD_TO_EX > 2);
+
   logic [ WORDS-1:0]             code_valid;
   logic [ WORDS-1:0][CODE_W-1:0] code_expected;
+  logic [ WORDS-1:0][CODE_W-1:0] array_view;
   logic                          exec_writes_track;
   logic                          port_writes_track;
   logic [CODE_W-1:0]             track_code;
+  logic [CODE_W-1:0]             port_code;
+
+  always_comb begin
+    for (int w = 0; w < WORDS; w++) begin
+      array_view[w] = u_dut.u_ram.g_flop.mem[w];
+    end
+    if (STAGED && u_dut.u_ram.g_flop.wr_en) begin
+      array_view[u_dut.u_ram.g_flop.wr_addr] = u_dut.u_ram.g_flop.wr_data;
+    end
+  end
 
   for (genvar w = 0; w < WORDS; w++) begin : g_code
     mi_secded_enc #(
         .DATA_W(WORD_W)
     ) u_enc (
-        .i_data(u_dut.u_ram.g_flop.mem[w][WORD_W-1:0]),
+        .i_data(array_view[w][WORD_W-1:0]),
         .o_code(code_expected[w])
     );
-    assign code_valid[w] = (code_expected[w] == u_dut.u_ram.g_flop.mem[w]);
+    assign code_valid[w] = (code_expected[w] == array_view[w]);
   end
+
+  mi_secded_enc #(
+      .DATA_W(WORD_W)
+  ) u_port_enc (
+      .i_data(u_dut.wr_r.value),
+      .o_code(port_code)
+  );
 
   assign exec_writes_track = u_dut.exec_valid_r && u_dut.exec_write_r &&
       (u_dut.exec_r.index == track_r);
   assign port_writes_track = u_dut.wr_valid_r && (u_dut.wr_r.index == track_r);
-  assign track_code = u_dut.u_ram.g_flop.mem[track_r];
+  assign track_code = array_view[track_r];
+
+  // The staged ports follow the unit's own registers
+  p_stage_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(STAGED && ready_r) || (u_dut.u_ram.g_flop.rd_en == u_dut.rd_valid_r[1] &&
+      (!u_dut.rd_valid_r[1] || u_dut.u_ram.g_flop.rd_addr == u_dut.rd_index_r[1])))
+  else $error("mi_sal_fv: staged read differs from the read pipeline");
+
+  p_stage_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(STAGED && ready_r && u_dut.wr_valid_r) || (u_dut.u_ram.g_flop.wr_en &&
+      u_dut.u_ram.g_flop.wr_addr == u_dut.wr_r.index && u_dut.u_ram.g_flop.wr_data == port_code))
+  else $error("mi_sal_fv: staged write differs from wr_r");
 
   p_array_coded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !ready_r || (&code_valid))

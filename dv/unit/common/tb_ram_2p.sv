@@ -4,7 +4,7 @@
 
 module tb_ram_2p;
 
-  localparam int NUM_CASES = 5;
+  localparam int NUM_CASES = 7;
 
   logic                        clk;
   logic        [NUM_CASES-1:0] done;
@@ -76,6 +76,26 @@ module tb_ram_2p;
       .o_done(done[4])
   );
 
+  tb_ram_2p_case #(
+      .WORDS      (2500),
+      .WIDTH      (72),
+      .INPUT_STAGE(1'b1),
+      .CASE_ID    (5)
+  ) u_case_2500x72_staged (
+      .clk   (clk),
+      .o_done(done[5])
+  );
+
+  tb_ram_2p_case #(
+      .WORDS      (100),
+      .WIDTH      (40),
+      .INPUT_STAGE(1'b1),
+      .CASE_ID    (6)
+  ) u_case_100x40_staged (
+      .clk   (clk),
+      .o_done(done[6])
+  );
+
   // ===========================================================================
   // Macro census and verdict
   // ===========================================================================
@@ -99,7 +119,7 @@ module tb_ram_2p;
 `ifndef MI_ASAP7_MACROS
       $fatal(1, "+macros given to a build without MI_ASAP7_MACROS");
 `endif
-      expect_instances("fakeregfile_128x64", 19);
+      expect_instances("fakeregfile_128x64", 59);
       expect_instances("fakeregfile_64x64", 2);
       expect_instances("fakeregfile_32x46", 5);
     end
@@ -114,9 +134,10 @@ endmodule
 // One configuration against an expected array
 // =============================================================================
 module tb_ram_2p_case #(
-    parameter int WORDS   = 64,
-    parameter int WIDTH   = 32,
-    parameter int CASE_ID = 0
+    parameter int WORDS       = 64,
+    parameter int WIDTH       = 32,
+    parameter bit INPUT_STAGE = 1'b0,
+    parameter int CASE_ID     = 0
 ) (
     input  logic clk,
     output logic o_done
@@ -125,6 +146,7 @@ module tb_ram_2p_case #(
   localparam int ADDR_W = $clog2(WORDS);
   localparam int OPS = 6000 + 4 * WORDS;
   localparam int HOT_ADDRESSES = 8;
+  localparam int LAG = INPUT_STAGE ? 2 : 1;
 
   logic              rd_en;
   logic [ADDR_W-1:0] rd_addr;
@@ -134,8 +156,9 @@ module tb_ram_2p_case #(
   logic [ WIDTH-1:0] wr_data;
 
   mi_ram_2p #(
-      .WORDS(WORDS),
-      .WIDTH(WIDTH)
+      .WORDS      (WORDS),
+      .WIDTH      (WIDTH),
+      .INPUT_STAGE(INPUT_STAGE)
   ) u_dut (
       .i_clk    (clk),
       .i_rd_en  (rd_en),
@@ -154,10 +177,10 @@ module tb_ram_2p_case #(
     int unsigned                         hot           [HOT_ADDRESSES];
     logic                   [ADDR_W-1:0] read_address;
     logic                   [ADDR_W-1:0] write_address;
-    bit                                  last_was_read;
-    bit                                  last_known;
+    bit                                  was_read      [          LAG];
+    bit                                  known         [          LAG];
+    logic                   [ WIDTH-1:0] expected      [          LAG];
     bit                                  have_value;
-    logic                   [ WIDTH-1:0] last_expected;
     logic                   [ WIDTH-1:0] last_value;
     int                                  reads_checked;
     int                                  collisions;
@@ -172,16 +195,18 @@ module tb_ram_2p_case #(
       written[i] = 1'b0;
     end
 
-    o_done        = 1'b0;
-    rd_en         = 1'b0;
-    rd_addr       = '0;
-    wr_en         = 1'b0;
-    wr_addr       = '0;
-    wr_data       = '0;
-    last_was_read = 1'b0;
-    last_known    = 1'b0;
+    o_done  = 1'b0;
+    rd_en   = 1'b0;
+    rd_addr = '0;
+    wr_en   = 1'b0;
+    wr_addr = '0;
+    wr_data = '0;
+    for (int i = 0; i < LAG; i++) begin
+      was_read[i] = 1'b0;
+      known[i]    = 1'b0;
+      expected[i] = '0;
+    end
     have_value    = 1'b0;
-    last_expected = '0;
     last_value    = '0;
     reads_checked = 0;
     collisions    = 0;
@@ -189,16 +214,22 @@ module tb_ram_2p_case #(
     for (int op = 0; op < OPS; op++) begin
       @(negedge clk);
 
-      // Check the previous cycle's read
-      if (last_was_read) begin
-        if (last_known && rd_data !== last_expected) begin
-          $error("case %0d op %0d: read data %h, expected %h", CASE_ID, op, rd_data, last_expected);
+      // Check the read of LAG cycles ago
+      if (was_read[LAG-1]) begin
+        if (known[LAG-1] && rd_data !== expected[LAG-1]) begin
+          $error("case %0d op %0d: read data %h, expected %h", CASE_ID, op, rd_data,
+                 expected[LAG-1]);
         end
-        reads_checked += int'(last_known);
+        reads_checked += int'(known[LAG-1]);
         have_value = 1'b1;
         last_value = rd_data;
       end else if (have_value && rd_data !== last_value) begin
         $error("case %0d op %0d: read data changed without a read", CASE_ID, op);
+      end
+      for (int i = LAG - 1; i > 0; i--) begin
+        was_read[i] = was_read[i-1];
+        known[i]    = known[i-1];
+        expected[i] = expected[i-1];
       end
 
       // Next cycle, read before write
@@ -209,16 +240,16 @@ module tb_ram_2p_case #(
       rd_addr       = read_address;
       wr_addr       = write_address;
       wr_data       = WIDTH'(rng.bits(WIDTH));
-      last_was_read = rd_en;
+      was_read[0]   = rd_en;
       if (rd_en) begin
-        last_known    = written[read_address];
-        last_expected = expected_mem[read_address];
+        known[0]    = written[read_address];
+        expected[0] = expected_mem[read_address];
       end
       if (wr_en) begin
         expected_mem[write_address] = wr_data;
         written[write_address]      = 1'b1;
       end
-      collisions += int'(rd_en && wr_en && read_address == write_address && last_known);
+      collisions += int'(rd_en && wr_en && read_address == write_address && known[0]);
     end
 
     @(negedge clk);
