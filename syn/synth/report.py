@@ -166,8 +166,8 @@ def main():
             worst = slack if worst is None else min(worst, slack)
         print(f"{'top total':<14} {total_cells:>9} {total_flops:>8}  {str(total_macros) + ' macros':<30} "
               f"{total_area:>11.1f} {worst:>8.1f}")
-        print("The top total is the glue plus every unit times its instance count "
-              f"({', '.join(f'{name} x{count}' for name, count in INSTANCES.items())}).")
+        summed = ", ".join(f"{unit} x{INSTANCES.get(unit, 1)}" for unit in rows if unit != TOP)
+        print(f"The top total is the glue plus {summed}, and its slack is the worst of them.")
 
     print()
     print("Worst paths (slack ps, cells on the path including buffers)")
