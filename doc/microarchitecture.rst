@@ -316,7 +316,15 @@ the ASAP7 fakeram7 (one port) and fakeregfile (one read, one write port)
 macros when MI_ASAP7_MACROS is defined, and are behavioural otherwise.
 Both wrappers build the macro array in mi_ram_tiles, which takes the shape
 of least footprint from the table in mi_ram_pkg, enables one row of tiles
-per access and holds the last read word. The
+per access and holds the last read word. The two-port wrapper can instead
+take its ports one cycle ahead (INPUT_STAGE) and register them per group of
+eight tile rows, so no address, enable or write-data net reaches every
+tile. A group loads only for an access to its own rows, and read data then
+follows the request by two cycles. The stateful ALU and the flow record use
+this mode, the stateful ALU whenever its read leads execution by more than
+two cycles (as in the stage). The stateful ALU then has one fetch register
+fewer, and the flow record decodes the word in its select cycle, so neither
+latency changes. The
 delay line, the side FIFO and the header-result FIFO are mi_fifo_dw, a FIFO on one
 one-port RAM of twice the entry width that writes two entries on one cycle
 and reads two on another. Every table RAM stores SECDED code words from
