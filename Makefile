@@ -238,7 +238,7 @@ elab-macro: lint-list
 SYNTH_DIR     := $(BUILD)/synth
 SYNTH_UNITS   := mi_stage mi_dep mi_prs mi_fw mi_rpt mi_rx mi_tmd mi_csr mi_top
 SYNTH_BOXES   := mi_rx mi_prs mi_stage mi_tmd mi_fw mi_dep mi_rpt mi_csr
-SYNTH_MEM_KB  ?= 8388608
+SYNTH_MEM_KB  ?= 9437184
 OPENROAD      ?= openroad
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_GZ_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \

@@ -134,25 +134,48 @@ equivalent by a bounded check (section Formal).
 
 `make synth` synthesizes each unit at full size with Yosys (read_slang)
 onto the ASAP7 RVT cells, with the RAM wrappers on the platform's macros,
-and times it with OpenROAD at 360 MHz (2,778 ps) at the slow corner. Timing
-is before placement and without wire load, after buffering of high fan-out
-nets for slew and capacitance only. The one timing exception is a false
-path from `i_rst_n`, because the reset is not buffered before placement.
-Unit ports are timed with zero external delay. One stage stands for the
-six. The figures of the following table are from the first attempt, on the
-RTL before the output slices and the narrower header slot.
+and times it with OpenROAD at 360 MHz (2,778 ps) at the slow corner. Every
+figure is before placement and without wire load. The worst slack is given
+after buffering of high fan-out nets for slew and capacitance only, and
+also before that buffering. The one timing exception is a false path from
+`i_rst_n`, because the reset is not buffered before placement. Unit ports
+are timed with zero external delay. One stage stands for the six. The top
+is synthesized with the units as black boxes, whose pins become ports of
+the glue, and the glue is timed like a unit.
 
-| Unit | Cells | Flops | RAM macros | Area (um2) | Worst setup slack (ps) |
-| --- | --- | --- | --- | --- | --- |
-| mi_rx | 24,145 | 7,071 | none | 4,110 | +1,044.7 |
-| mi_prs | not finished | | | | |
-| mi_stage | 434,160 | 64,122 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 211,006 | +746.6 |
-| mi_tmd | 52,750 | 24,406 | none | 11,670 | +1,165.6 |
-| mi_fw | 119,923 | 7,892 | 640 fakeregfile_128x64 | 200,092 | +1,137.1 |
-| mi_dep | not finished | | | | |
-| mi_rpt | 125,980 | 20,966 | 12 fakeram7_64x256 | 35,680 | +1,278.4 |
-| mi_csr | 34,747 | 6,628 | none | 5,171 | +1,668.4 |
-| mi_top glue (units as black boxes) | 230,179 | 40,331 | 37 fakeram7_128x64, 31 fakeram7_64x256 | 91,958 | not timed |
+The stateful ALU (256 tiles) and flow-record (640 tiles) arrays take their
+RAM ports one cycle ahead and register them per group of eight tile rows,
+so no address, enable or write-data net reaches more than one group. A
+group loads only for an access to its own rows. No latency is added,
+because the stateful ALU drops one of its fetch registers and the flow
+record decodes the word in its select cycle. Before this change the two
+address nets had -5,694.7 ps and -18,001.6 ps of slack before buffering.
+mi_sal synthesized alone (`make build/synth/mi_sal/timing.txt`) now has
++889.8 ps before buffering.
+
+The following table gives the results of `make synth` per unit, with the
+Yosys run time and peak memory. mi_rx, mi_tmd, mi_csr and mi_rpt were run
+on the RTL just before the RAM port change, which leaves their RAM wrappers
+on direct ports.
+
+| Unit | Cells | Flops | RAM macros | Area (um2) | Worst setup slack (ps) | Before buffering (ps) | Yosys time | Peak memory (MB) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| mi_rx | 24,149 | 7,071 | none | 4,110.7 | +878.9 | +1,012.1 | 0:32 | 190 |
+| mi_prs | not finished | | | | | | stopped after 14:12 | 2,060 |
+| mi_stage | 428,559 | 54,448 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 194,471.4 | +743.5 | -1,503.7 | 31:16 | 1,484 |
+| mi_tmd | 45,204 | 17,375 | none | 9,064.9 | +1,139.5 | +1,214.6 | 0:47 | 227 |
+| mi_fw | 134,271 | 12,686 | 640 fakeregfile_128x64 | 193,371.5 | +378.4 | +649.9 | 9:45 | 604 |
+| mi_dep | not finished | | | | | | killed after 23:20 | 5,516 |
+| mi_rpt | 134,025 | 23,277 | 12 fakeram7_64x256 | 37,148.7 | +1,104.5 | +1,260.2 | 6:37 | 528 |
+| mi_csr | 34,747 | 6,628 | none | 5,170.5 | +1,518.2 | +1,668.4 | 1:19 | 284 |
+| mi_top glue (units as black boxes) | 261,977 | 47,033 | 37 fakeram7_128x64, 38 fakeram7_64x256 | 107,486.8 | not timed | not timed | 8:34 | 1,221 |
+| Top total without mi_dep and mi_prs | 3,205,727 | 440,758 | 3,415 | 1,523,181.5 | +378.4 over the units, glue not timed | -1,503.7 over the units | | |
+
+The top total is the glue plus mi_rx, six times mi_stage, mi_tmd, mi_fw,
+mi_rpt and mi_csr, and its slack is the worst of the timed units. mi_dep and mi_prs
+are missing from it (known issues). The figures were read from the reports
+by `syn/synth/report.py`. `make synth` itself was not run to its end,
+because it would start the two unfinished units again.
 
 ## Place and route
 
@@ -197,10 +220,13 @@ Each line gives an open item and its reason.
 | --- | --- |
 | Test plan and cover points | No test plan document and no covergroup or cover property exist yet, so the cover points the specification asks for (insertion offset, word counts, length classes, parse paths, bank and way hits, operations, SAL outcomes, forwarding distances, report reasons and drops, error kinds, backpressure, reset per slot kind) are not measured. `make coverage` passes on lines and branches only. |
 | Error injection at the top level | SECDED errors, scrubbing and the ECC log are tested in the unit testbenches only. The reference model has no ECC, so no top-level test injects an error or scrubs a table under traffic. The hit and miss counters are read against the model after the stage tests. |
-| make synth, mi_dep and mi_prs | Their synthesis did not finish in the time available on a loaded machine (mi_dep passed 5.6 GB in optimization), so they have no figures. |
-| make synth, top total | The glue is synthesized with the units as black boxes, but its timing did not finish, so there is no top total. |
-| make synth, RAM address fan-out | The stateful ALU (256 tiles) and flow-record (640 tiles) address nets meet timing only after buffering before placement. Without it their slack is -5,694.7 ps and -18,001.6 ps. Placement will add wire delay across that spread, and duplicating the address registers per group of tiles has not been done. |
-| make synth, figures out of date | The table predates the output slices, the narrower header slot, the shared register slave and the RAM tiling module. |
+| make synth, mi_dep | Not finished. The kernel killed its Yosys run for lack of machine memory after 23:20 at 5.5 GB, at the end of the coarse passes, while other jobs shared the machine. It has no figures. |
+| make synth, mi_prs | Not finished. Its Yosys run was stopped after 14:12 at 2.1 GB, just past flattening, to leave the remaining time to mi_stage, whose RTL had changed. It has no figures. |
+| make synth, top total | The top total leaves out mi_dep and mi_prs, so it is short by their cells, flops, area and slack. |
+| make synth, mi_stage before buffering | Before buffering the stage misses by -1,503.7 ps on one net of fan-out 91, from the slot register (slot_r) into exact-match bank 0 (its row register and macro inputs). Buffering closes it with +743.5 ps, and the RTL was not changed for it. Placement has not been run to confirm. |
+| make synth, flow-record read | The flow record now decodes and compares the RAM word in one cycle, after the row select across 128 tile rows, with +378.4 ps before placement. Wire delay across the 640 tiles will take part of that margin. |
+| make synth, glue timing | The glue was synthesized, but its OpenROAD timing run had used 9 minutes of CPU at 1.3 GB without reaching its first report when the run ended, as in the first attempt. The cause was not found, so the glue and the top total have no slack of their own. |
+| make synth, figures before placement | Every figure of the synthesis table is before placement and without wire load. |
 | make pnr not passed | mi_csr (17,783 cells) reached detailed routing and was stopped there for time, so its DRC count and final slack are unmeasured. mi_tmd (45,184 cells) stopped after floorplanning. The other units were not laid out, and the reduced top's cell count is unknown. |
 | gate-test-mi_csr fails | csr_directed_reduced on the synthesized netlist fails at cycle 11 (a read of 0x0014 returns SLVERR), while the RTL through the same wrapper passes. Not diagnosed: a synthesis mismatch or a simulation artifact of the cell models. No equivalence check of netlist against RTL has been run. |
 | Port delay model | The SDC gives port delays from the clock arrival at a register of the block. With ideal port clocks, mi_csr missed hold at clock tree synthesis (-74.7 ps after 3,914 buffers). |
