@@ -225,7 +225,7 @@ Each line gives an open item and its reason.
 | make synth, top total | The top total leaves out mi_dep and mi_prs, so it is short by their cells, flops, area and slack. |
 | make synth, mi_stage before buffering | Before buffering the stage misses by -1,503.7 ps on one net of fan-out 91, from the slot register (slot_r) into exact-match bank 0 (its row register and macro inputs). Buffering closes it with +743.5 ps, and the RTL was not changed for it. Placement has not been run to confirm. |
 | make synth, flow-record read | The flow record now decodes and compares the RAM word in one cycle, after the row select across 128 tile rows, with +378.4 ps before placement. Wire delay across the 640 tiles will take part of that margin. |
-| make synth, glue timing | The glue was synthesized, but its OpenROAD timing run had used over 10 minutes of CPU at 1.3 GB without reaching its first report when the run ended, as in the first attempt. A stack sample showed it seeding the input-delay arrivals of its 33,982 input port bits (the box pins become ports). The glue and the top total have no slack of their own. |
+| make synth, glue timing | The glue was synthesized, but its OpenROAD timing run was stopped after 18:35 at 1.3 GB without having reached its first report, as in the first attempt. A stack sample showed it seeding the input-delay arrivals of its 33,982 input port bits (the box pins become ports). The glue and the top total have no slack of their own. |
 | make synth, figures before placement | Every figure of the synthesis table is before placement and without wire load. |
 | make pnr not passed | mi_csr (17,783 cells) reached detailed routing and was stopped there for time, so its DRC count and final slack are unmeasured. mi_tmd (45,184 cells) stopped after floorplanning. The other units were not laid out, and the reduced top's cell count is unknown. |
 | gate-test-mi_csr fails | csr_directed_reduced on the synthesized netlist fails at cycle 11 (a read of 0x0014 returns SLVERR), while the RTL through the same wrapper passes. Not diagnosed: a synthesis mismatch or a simulation artifact of the cell models. No equivalence check of netlist against RTL has been run. |
