@@ -4,7 +4,7 @@
 
 module tb_ram_2p;
 
-  localparam int NUM_CASES = 5;
+  localparam int NUM_CASES = 7;
 
   logic                 clk;
   logic [NUM_CASES-1:0] done;
@@ -70,13 +70,33 @@ module tb_ram_2p;
       .o_done(done[4])
   );
 
+  tb_ram_2p_case #(
+      .WORDS      (2500),
+      .WIDTH      (72),
+      .INPUT_STAGE(1'b1),
+      .CASE_ID    (5)
+  ) u_case_2500x72_staged (
+      .clk   (clk),
+      .o_done(done[5])
+  );
+
+  tb_ram_2p_case #(
+      .WORDS      (100),
+      .WIDTH      (40),
+      .INPUT_STAGE(1'b1),
+      .CASE_ID    (6)
+  ) u_case_100x40_staged (
+      .clk   (clk),
+      .o_done(done[6])
+  );
+
   // ===========================================================================
   // Verdict
   // ===========================================================================
   initial begin
     u_control.wait_for_cases();
     if (u_control.census_requested()) begin
-      u_control.expect_instances("fakeregfile_128x64", 19);
+      u_control.expect_instances("fakeregfile_128x64", 59);
       u_control.expect_instances("fakeregfile_64x64", 2);
       u_control.expect_instances("fakeregfile_32x46", 5);
     end
@@ -89,9 +109,10 @@ endmodule
 // One configuration against an expected array
 // =============================================================================
 module tb_ram_2p_case #(
-    parameter int WORDS   = 64,
-    parameter int WIDTH   = 32,
-    parameter int CASE_ID = 0
+    parameter int WORDS       = 64,
+    parameter int WIDTH       = 32,
+    parameter bit INPUT_STAGE = 1'b0,
+    parameter int CASE_ID     = 0
 ) (
     input  logic clk,
     output logic o_done
@@ -100,6 +121,7 @@ module tb_ram_2p_case #(
   localparam int ADDR_W = $clog2(WORDS);
   localparam int OPS = 6000 + 4 * WORDS;
   localparam int HOT_ADDRESSES = 8;
+  localparam int LAG = INPUT_STAGE ? 2 : 1;
 
   logic              rd_en;
   logic [ADDR_W-1:0] rd_addr;
@@ -109,8 +131,9 @@ module tb_ram_2p_case #(
   logic [ WIDTH-1:0] wr_data;
 
   mi_ram_2p #(
-      .WORDS(WORDS),
-      .WIDTH(WIDTH)
+      .WORDS      (WORDS),
+      .WIDTH      (WIDTH),
+      .INPUT_STAGE(INPUT_STAGE)
   ) u_dut (
       .i_clk    (clk),
       .i_rd_en  (rd_en),
@@ -129,6 +152,7 @@ module tb_ram_2p_case #(
 
   tb_read_check #(
       .WIDTH  (WIDTH),
+      .LAG    (LAG),
       .CASE_ID(CASE_ID)
   ) u_check (
       .i_clk          (clk),
