@@ -70,6 +70,15 @@ void mi_model_rx_discard(int beats);
 /* One full scrub walk of the flow records ending at time now_ns */
 void mi_model_fw_age(uint64_t now_ns);
 
+/* Table RAM errors: ram as numbered by the ECC log, loc the entry (exact
+ * match: row << 7 | way, flow records: the record), flips 1 or 2, the
+ * syndrome the log shows and the data bits the flips changed */
+void mi_model_ecc_inject(int ram, uint32_t loc, int flips, uint32_t syndrome, uint64_t raw_xor);
+int  mi_model_ecc_faults(void);
+void mi_model_ecc_scrub(int ram, uint32_t loc, uint32_t addr);
+int  mi_model_em_locate(int stage, const uint32_t key[4]);
+int  mi_model_fw_valid(int nth);
+
 /* Copies of the whole model state, so a caller can try several orders of
  * events and keep one. Slots 0 and 1. */
 void mi_model_save(int slot);

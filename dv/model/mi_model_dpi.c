@@ -277,3 +277,40 @@ int mi_dpi_edit_out_byte(int index)
 #ifdef __cplusplus
 }
 #endif
+
+/* ========================================================================= */
+/* Table RAM errors                                                          */
+/* ========================================================================= */
+
+void mi_dpi_ecc_inject(int ram, unsigned int loc, int flips, unsigned int syndrome,
+                       unsigned int raw_lo, unsigned int raw_hi)
+{
+  mi_model_ecc_inject(ram, loc, flips, syndrome, ((uint64_t)raw_hi << 32) | raw_lo);
+}
+
+int mi_dpi_ecc_faults(void)
+{
+  return mi_model_ecc_faults();
+}
+
+int mi_dpi_em_locate(int stage, unsigned int key0, unsigned int key1, unsigned int key2,
+                     unsigned int key3)
+{
+  uint32_t key[4];
+
+  key[0] = key0;
+  key[1] = key1;
+  key[2] = key2;
+  key[3] = key3;
+  return mi_model_em_locate(stage, key);
+}
+
+int mi_dpi_fw_valid(int nth)
+{
+  return mi_model_fw_valid(nth);
+}
+
+void mi_dpi_ecc_scrub(int ram, unsigned int loc, unsigned int addr)
+{
+  mi_model_ecc_scrub(ram, loc, addr);
+}

@@ -110,3 +110,27 @@ import "DPI-C" function void mi_dpi_edit_in_byte(
 );
 import "DPI-C" function int mi_dpi_edit_run(input int len);
 import "DPI-C" function int mi_dpi_edit_out_byte(input int index);
+
+// Table RAM errors the testbench injects, and where entries sit
+import "DPI-C" function void mi_dpi_ecc_inject(
+  input int          ram,
+  input int unsigned loc,
+  input int          flips,
+  input int unsigned syndrome,
+  input int unsigned raw_lo,
+  input int unsigned raw_hi
+);
+import "DPI-C" function int mi_dpi_ecc_faults();
+import "DPI-C" function void mi_dpi_ecc_scrub(
+  input int          ram,
+  input int unsigned loc,
+  input int unsigned addr
+);
+import "DPI-C" function int mi_dpi_em_locate(
+  input int          stage,
+  input int unsigned key0,
+  input int unsigned key1,
+  input int unsigned key2,
+  input int unsigned key3
+);
+import "DPI-C" function int mi_dpi_fw_valid(input int nth);

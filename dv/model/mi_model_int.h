@@ -110,6 +110,14 @@ extern "C" {
 #define MI_ID_VALUE      0x4D494E54u
 #define MI_VERSION_VALUE 0x00010000u
 #define MI_RAMS          31
+#define MI_FAULTS        64
+
+/* RAM numbers of the ECC log */
+#define MI_RAM_EM(stage, bank) (5 * (stage) + (bank))
+#define MI_RAM_TCM(stage)      (5 * (stage) + 2)
+#define MI_RAM_ACT(stage)      (5 * (stage) + 3)
+#define MI_RAM_SAL(stage)      (5 * (stage) + 4)
+#define MI_RAM_FLOW            30
 
 /* Counter numbers, in address order from 0x0800 */
 enum {
@@ -258,6 +266,15 @@ typedef struct {
   uint32_t seq;
 } mi_collector_t;
 
+/* A corrupted RAM word as the testbench left it */
+typedef struct {
+  int      ram;
+  uint32_t loc;
+  int      flips;
+  uint32_t syndrome;
+  uint64_t raw_xor;
+} mi_fault_t;
+
 typedef struct {
   /* global */
   uint32_t ctrl;
@@ -298,6 +315,15 @@ typedef struct {
   mi_stage_t     stage[MI_STAGES];
   uint64_t       flow[MI_FW_RECORDS];
   mi_hyst_t      hyst[MI_QUEUES];
+
+  /* ECC log and injected faults */
+  uint32_t   ecc_corr[MI_RAMS];
+  uint32_t   ecc_uncorr[MI_RAMS];
+  uint32_t   ecc_addr[MI_RAMS];
+  uint32_t   ecc_info[MI_RAMS];
+  uint32_t   ecc_uncorr_rams;
+  mi_fault_t fault[MI_FAULTS];
+  int        faults;
 
   /* averages */
   int64_t  qavg[MI_QUEUES];
@@ -372,6 +398,11 @@ uint16_t mi_be16(const uint8_t *bytes);
 void     mi_put_be32(uint8_t *bytes, uint32_t value);
 void     mi_put_be16(uint8_t *bytes, uint16_t value);
 int      mi_bitmap_words(uint32_t bitmap);
+
+int      mi_ecc_read(int ram, uint32_t loc, uint32_t addr, uint64_t *raw_xor);
+uint32_t mi_ecc_em_row(int stage, int bank, uint32_t row);
+void     mi_ecc_clear(int ram, uint32_t loc);
+void     mi_ecc_clear_counts(void);
 
 void mi_model_regs_reset(void);
 void mi_model_count(int counter);

@@ -14,8 +14,10 @@ mi_model_t       *mi_model = &model_state;
 #define RESP_SLVERR 2
 
 /* TBL_STATUS bits */
-#define TBL_DONE  0x02u
-#define TBL_ERROR 0x10u
+#define TBL_DONE   0x02u
+#define TBL_CORR   0x04u
+#define TBL_UNCORR 0x08u
+#define TBL_ERROR  0x10u
 
 /* ========================================================================= */
 /* Reset                                                                     */
@@ -93,6 +95,56 @@ static void clear_counters(void)
     m->stage[s].tcm_hit  = 0;
     m->stage[s].tcm_miss = 0;
   }
+  mi_ecc_clear_counts();
+}
+
+/* RAM word behind a table entry, or -1 for a table held in registers */
+static int table_ram(int table, int stage, uint32_t index, uint32_t *loc, uint32_t *addr)
+{
+  switch (table) {
+    case 0:
+      *loc  = index & 0xFFFFu;
+      *addr = *loc;
+      return MI_RAM_EM(stage, (index >> 16) & 1u);
+    case 2:
+      *loc  = index;
+      *addr = index;
+      return MI_RAM_TCM(stage);
+    case 3:
+      *loc  = index;
+      *addr = index;
+      return MI_RAM_ACT(stage);
+    case 4:
+      *loc  = index;
+      *addr = index;
+      return MI_RAM_SAL(stage);
+    case 5:
+      *loc  = index;
+      *addr = index >> 2;
+      return MI_RAM_FLOW;
+    default:
+      return -1;
+  }
+}
+
+/* Writes store valid check bits. A read reports the ECC result in
+ * TBL_STATUS and logs it. */
+static uint32_t table_ecc(int write, int table, int stage, uint32_t index)
+{
+  uint32_t loc;
+  uint32_t addr;
+  int      ram = table_ram(table, stage, index, &loc, &addr);
+  int      flips;
+
+  if (ram < 0) {
+    return 0;
+  }
+  if (write) {
+    mi_ecc_clear(ram, loc);
+    return 0;
+  }
+  flips = mi_ecc_read(ram, loc, addr, 0);
+  return flips == 1 ? TBL_CORR : flips == 2 ? TBL_UNCORR : 0u;
 }
 
 /* ========================================================================= */
@@ -274,7 +326,8 @@ static void table_command(uint32_t cmd)
   if (operation <= 1) {
     ok = table_access((int)operation, table, stage, m->tbl_index);
   }
-  m->tbl_status = TBL_DONE | (ok ? 0u : TBL_ERROR);
+  m->tbl_status = TBL_DONE | (ok ? table_ecc((int)operation, table, stage, m->tbl_index)
+                                  : TBL_ERROR);
 }
 
 /* ========================================================================= */
@@ -505,9 +558,16 @@ static decode_t decode(uint32_t addr)
     }
   }
 
-  /* ECC logs hold no error in the model */
+  /* ECC logs */
   if (addr >= MI_REG_ECC_LOG && addr < MI_REG_ECC_LOG + 16u * MI_RAMS) {
-    return ro(0);
+    uint32_t ram = (addr - MI_REG_ECC_LOG) / 16u;
+
+    switch ((addr - MI_REG_ECC_LOG) % 16u) {
+      case 0x0: return ro(m->ecc_corr[ram]);
+      case 0x4: return ro(m->ecc_uncorr[ram]);
+      case 0x8: return ro(m->ecc_addr[ram]);
+      default:  return ro(m->ecc_info[ram]);
+    }
   }
 
   if (addr >= MI_REG_STAGE_BASE && addr < MI_REG_STAGE_BASE + MI_REG_STAGE_STRIDE * MI_STAGES) {
@@ -545,6 +605,8 @@ int mi_model_reg_write(uint32_t addr, uint32_t data, uint32_t strb)
     case ACC_W1C:
       if (addr == MI_REG_IRQ_STATUS) {
         m->irq_status &= ~data;
+      } else if (addr == MI_REG_ECC_UNCORR) {
+        m->ecc_uncorr_rams &= ~data;
       }
       break;
 
@@ -580,7 +642,7 @@ int mi_model_reg_read(uint32_t addr, uint32_t *data)
       *data = d.value;
       break;
     case ACC_W1C:
-      *data = addr == MI_REG_IRQ_STATUS ? m->irq_status : 0u;
+      *data = addr == MI_REG_IRQ_STATUS ? m->irq_status : m->ecc_uncorr_rams;
       break;
     default:
       break;

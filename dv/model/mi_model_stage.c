@@ -46,18 +46,28 @@ static void build_key(const mi_hv_t *hv, uint32_t select, const uint32_t mask[4]
 /* Lookups                                                                   */
 /* ========================================================================= */
 
-static const mi_em_entry_t *em_lookup(const mi_stage_t *s, const uint32_t key[4])
+static const mi_em_entry_t *em_lookup(int stage_number, const uint32_t key[4])
 {
   static const uint32_t poly[MI_EM_BANKS] = {MI_EM_POLY0, MI_EM_POLY1};
+  const mi_stage_t     *s = &mi_model->stage[stage_number];
+  uint32_t              row[MI_EM_BANKS];
+  uint32_t              bad[MI_EM_BANKS];
   int                   bank;
   int                   way;
 
+  /* both banks are read on every lookup, so both log their errors */
   for (bank = 0; bank < MI_EM_BANKS; bank++) {
-    uint32_t row = mi_crc32_key(poly[bank], key) & (MI_EM_ROWS - 1u);
+    row[bank] = mi_crc32_key(poly[bank], key) & (MI_EM_ROWS - 1u);
+    bad[bank] = mi_ecc_em_row(stage_number, bank, row[bank]);
+  }
 
+  for (bank = 0; bank < MI_EM_BANKS; bank++) {
     for (way = 0; way < MI_EM_WAYS; way++) {
-      const mi_em_entry_t *e = &s->em[bank][row][way];
+      const mi_em_entry_t *e = &s->em[bank][row[bank]][way];
 
+      if ((bad[bank] >> way) & 1u) {
+        continue;
+      }
       if (e->valid && e->key[0] == key[0] && e->key[1] == key[1] && e->key[2] == key[2] &&
           e->key[3] == key[3]) {
         return e;
@@ -145,9 +155,16 @@ void mi_stage_run(int stage_number, mi_hv_t *hv)
 
   /* lookups */
   build_key(&in, s->em_sel, s->em_mask, key);
-  em_hit = em_lookup(s, key);
+  em_hit = em_lookup(stage_number, key);
   build_key(&in, s->tcm_sel, s->tcm_mask, key);
   tcm_hit = tcm_lookup(s, key);
+  if (tcm_hit != 0) {
+    uint32_t entry = (uint32_t)(tcm_hit - s->tcm);
+
+    if (mi_ecc_read(MI_RAM_TCM(stage_number), entry, entry, 0) == 2) {
+      tcm_hit = 0;
+    }
+  }
   if (em_hit) {
     s->em_hit++;
   } else {
@@ -178,6 +195,12 @@ void mi_stage_run(int stage_number, mi_hv_t *hv)
   }
   hit  = em_hit != 0 || tcm_hit != 0;
   prog = &s->prog[action & (MI_PROGS - 1u)];
+
+  /* a program with an uncorrectable error does nothing */
+  if (mi_ecc_read(MI_RAM_ACT(stage_number), action & (MI_PROGS - 1u), action & (MI_PROGS - 1u), 0) ==
+      2) {
+    return;
+  }
 
   /* operations, higher number written last */
   for (i = 0; i < MI_OPS; i++) {
@@ -233,8 +256,11 @@ void mi_stage_run(int stage_number, mi_hv_t *hv)
     uint32_t  hi_w  = s->sal_hi[prog->sal & 7u];
     uint64_t  instr = ((uint64_t)hi_w << 32) | lo_w;
     uint64_t *reg   = &s->sal[index];
-    uint32_t  lo    = (uint32_t)*reg;
-    uint32_t  hi    = (uint32_t)(*reg >> 32);
+    uint64_t  raw   = 0;
+    int       flips = mi_ecc_read(MI_RAM_SAL(stage_number), index, index, &raw);
+    uint64_t  value = flips == 2 ? *reg ^ raw : *reg;
+    uint32_t  lo    = (uint32_t)value;
+    uint32_t  hi    = (uint32_t)(value >> 32);
     uint32_t  cmp_v = operand(&in, data, (uint32_t)(instr & 0x1FFu));
     uint32_t  lo_v  = operand(&in, data, (uint32_t)((instr >> 12) & 0x1FFu));
     uint32_t  hi_v  = operand(&in, data, (uint32_t)((instr >> 27) & 0x1FFu));
@@ -252,6 +278,7 @@ void mi_stage_run(int stage_number, mi_hv_t *hv)
       default: out = hi_n; break;
     }
     *reg = ((uint64_t)hi_n << 32) | lo_n;
+    mi_ecc_clear(MI_RAM_SAL(stage_number), index);
 
     if ((s->sal_ctrl >> 22) & 1u) {
       uint32_t dst = (s->sal_ctrl >> 16) & 0x3Fu;

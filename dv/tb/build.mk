@@ -8,7 +8,8 @@ TB_MODEL_C := $(filter-out %_test.c,$(wildcard dv/model/*.c))
 
 SIM_BUILDS += tb
 tb_TOP     := tb_top
-tb_SOURCES := dv/tb/tb_waivers.vlt -f rtl/mi_top.f dv/tb/tb_pkg.sv dv/tb/tb_top.sv \
+tb_SOURCES := dv/tb/tb_waivers.vlt -f rtl/mi_top.f \
+              dv/unit/common/mi_secded_ref_pkg.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv \
               dv/tb/tb_pcap.c dv/tb/tb_prog.c $(TB_MODEL_C)
 tb_FLAGS   := --timescale 1ps/1ps +incdir+dv/tb +incdir+dv/model \
               -CFLAGS -I$(CURDIR)/dv/model

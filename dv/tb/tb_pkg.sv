@@ -258,6 +258,7 @@ package tb_pkg;
     return words;
   endfunction
 
+  `include "tb_ecc.svh"
   `include "tb_frame.svh"
   `include "tb_tm.svh"
   `include "tb_sink.svh"

@@ -70,6 +70,8 @@ class tb_test;
       "fw_ageing":        test_fw_ageing();
       "late_giant":       test_late_giant();
       "throughput_random": test_throughput_random();
+      "ecc_frames":       test_ecc_frames();
+      "ecc_scrub":        test_ecc_scrub();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1046,5 +1048,6 @@ class tb_test;
   `include "tb_test_reset.svh"
   `include "tb_test_late.svh"
   `include "tb_test_rate.svh"
+  `include "tb_test_ecc.svh"
 
 endclass

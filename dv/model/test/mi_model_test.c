@@ -920,6 +920,55 @@ static void test_report(void)
 }
 
 /* ========================================================================= */
+/* ECC log                                                                   */
+/* ========================================================================= */
+
+/* Stateful register 7 of stage 2 (RAM 14) and program 5 of stage 1 (RAM 8) */
+static void test_ecc_log(void)
+{
+  mi_model_reset();
+  set(MI_REG_IRQ_ENABLE, 0x3u);
+
+  /* a single-bit error read through indirect access is corrected and logged */
+  mi_model_ecc_inject(14, 7, 1, 0x15u, 0);
+  set(MI_REG_TBL_INDEX, 7);
+  set(MI_REG_TBL_CMD, 0x240u);
+  check("ECC read status corrected", reg(MI_REG_TBL_STATUS), 0x06u);
+  check("ECC corrected count", reg(MI_REG_ECC_LOG + 16u * 14u), 1);
+  check("ECC last address", reg(MI_REG_ECC_LOG + 16u * 14u + 8u), 7);
+  check("ECC info corrected", reg(MI_REG_ECC_LOG + 16u * 14u + 12u), 0x15u);
+  check("ECC corrected interrupt", reg(MI_REG_IRQ_STATUS), MI_IRQ_ECC_CORR);
+  check("ECC corrected irq level", (uint64_t)mi_model_irq(), 1);
+
+  /* a write stores valid check bits */
+  set(MI_REG_TBL_CMD, 0x241u);
+  set(MI_REG_TBL_CMD, 0x240u);
+  check("ECC status after rewrite", reg(MI_REG_TBL_STATUS), 0x02u);
+  check("ECC faults after rewrite", (uint64_t)mi_model_ecc_faults(), 0);
+
+  /* a double-bit error sets the per-RAM bit and the info flag */
+  mi_model_ecc_inject(8, 5, 2, 0x2A3u, 0);
+  set(MI_REG_TBL_INDEX, 5);
+  set(MI_REG_TBL_CMD, 0x130u);
+  check("ECC read status uncorrected", reg(MI_REG_TBL_STATUS), 0x0Au);
+  check("ECC uncorrected count", reg(MI_REG_ECC_LOG + 16u * 8u + 4u), 1);
+  check("ECC info uncorrected", reg(MI_REG_ECC_LOG + 16u * 8u + 12u), 0x102A3u);
+  check("ECC_UNCORR bit", reg(MI_REG_ECC_UNCORR), 1u << 8);
+  check("ECC uncorrected interrupt", reg(MI_REG_IRQ_STATUS), 0x3u);
+
+  /* COUNTER_CLEAR clears the counts only, W1C clears ECC_UNCORR */
+  set(MI_REG_COUNTER_CLEAR, 1);
+  check("ECC count cleared", reg(MI_REG_ECC_LOG + 16u * 8u + 4u), 0);
+  check("ECC address kept", reg(MI_REG_ECC_LOG + 16u * 8u + 8u), 5);
+  check("ECC info kept", reg(MI_REG_ECC_LOG + 16u * 8u + 12u), 0x102A3u);
+  set(MI_REG_ECC_UNCORR, 1u << 8);
+  check("ECC_UNCORR cleared", reg(MI_REG_ECC_UNCORR), 0);
+  set(MI_REG_IRQ_STATUS, 0x3u);
+  check("ECC irq cleared", (uint64_t)mi_model_irq(), 0);
+  mi_model_reset();
+}
+
+/* ========================================================================= */
 /* Main                                                                      */
 /* ========================================================================= */
 
@@ -941,6 +990,7 @@ int main(void)
   test_stage();
   test_cuckoo();
   test_report();
+  test_ecc_log();
   check("model errors", (uint64_t)mi_model_errors(), 0);
 
   printf("%d checks, %d failures\n", checks, failures);
