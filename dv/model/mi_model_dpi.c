@@ -274,10 +274,6 @@ int mi_dpi_edit_out_byte(int index)
   return index >= 0 && index < edit_len ? edit_out[index] : 0;
 }
 
-#ifdef __cplusplus
-}
-#endif
-
 /* ========================================================================= */
 /* Table RAM errors                                                          */
 /* ========================================================================= */
@@ -314,3 +310,7 @@ void mi_dpi_ecc_scrub(int ram, unsigned int loc, unsigned int addr)
 {
   mi_model_ecc_scrub(ram, loc, addr);
 }
+
+#ifdef __cplusplus
+}
+#endif

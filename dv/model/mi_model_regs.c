@@ -140,6 +140,18 @@ static uint32_t table_ecc(int write, int table, int stage, uint32_t index)
     return 0;
   }
   if (write) {
+    /* A flow record is merged into its word of four, so the write reads
+     * the word and logs what it finds there first */
+    if (table == 5) {
+      uint32_t first = loc & ~3u;
+      uint32_t k;
+
+      for (k = first; k < first + 4u; k++) {
+        (void)mi_ecc_read(ram, k, addr, 0);
+        mi_ecc_clear(ram, k);
+      }
+      return 0;
+    }
     mi_ecc_clear(ram, loc);
     return 0;
   }

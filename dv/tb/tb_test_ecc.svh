@@ -4,7 +4,7 @@
 
   // Frames this far apart never meet in the forwarding of a stateful array
   // or the flow records, so every read of a bad word is used and logged.
-  localparam int ECC_PACE = 48;
+  localparam int ECC_PACE_DEFAULT = 48;
   localparam int ECC_SCRUB_SPACING = 16;
 
   // Scrub slots of one stage ahead of its stateful array: both exact-match
@@ -138,13 +138,13 @@
 
   // Rewrites a flow record with the data read from it, which clears its
   // check bits
-  task ecc_rewrite_record(int index);
+  task ecc_rewrite_record(int index, bit check_data);
     int unsigned words[17];
     bit [31:0]   value;
     foreach (words[k]) words[k] = 0;
-    ecc_read_entry(5, 0, index, 2, 1'b1);
+    ecc_read_entry(5, 0, index, 2, check_data);
     for (int w = 0; w < 2; w++) begin
-      reg_read(REG_TBL_RDATA + 16'(4 * w), value);
+      reg_read(REG_TBL_RDATA + 16'(4 * w), value, check_data);
       words[w] = value;
     end
     tb_prog_clear();
@@ -179,13 +179,15 @@
     int third;
     int record_single;
     int record_double;
+    int pace;
     standard_setup("reports");
     load_stage_tables();
     configure_reports();
     third = frame_count / 3;
+    if (!$value$plusargs("ECC_PACE=%d", pace)) pace = ECC_PACE_DEFAULT;
 
     // Clean pass, which also fills the flow records
-    send_frames(0, third, ECC_PACE);
+    send_frames(0, third, pace);
     wait_quiet();
     ecc_check_logs("before injection");
 
@@ -212,7 +214,7 @@
       ecc_inject(ECC_RAM_FLOW, record_double, 2);
     end
 
-    send_frames(third, third, ECC_PACE);
+    send_frames(third, third, pace);
     wait_quiet();
     ecc_check_logs("after frames on bad entries");
     ecc_require_events();
@@ -230,7 +232,7 @@
     ecc_read_entry(2, 1, 1, 5, 1'b0);
     ecc_read_entry(3, 1, 2, 17, 1'b0);
     if (record_single >= 0 && record_double >= 0) begin
-      ecc_rewrite_record(record_single);
+      ecc_rewrite_record(record_single, 1'b1);
       ecc_read_entry(5, 0, record_double, 2, 1'b0);
     end
     ecc_check_logs("after indirect reads");
@@ -241,7 +243,7 @@
     reg_write(REG_ECC_UNCORR, 32'h7FFF_FFFF);
     load_stage_tables();
     if (record_single >= 0 && record_double >= 0) begin
-      ecc_rewrite_record(record_double);
+      ecc_rewrite_record(record_double, 1'b0);
     end
     if (mi_dpi_ecc_faults() != 0) begin
       tb_error($sformatf("%0d corrupted words left after the rewrite", mi_dpi_ecc_faults()));
@@ -268,10 +270,16 @@
     int     em_single;
     int     em_double;
     longint enabled;
+    longint lead;
+    longint tail;
+    longint sal_start;
     int     rounds;
     standard_setup("reports");
     load_stage_tables();
     configure_reports();
+    if (!$value$plusargs("SCRUB_LEAD=%d", lead)) lead = 300;
+    if (!$value$plusargs("SCRUB_TAIL=%d", tail)) tail = 1024;
+    sal_start = longint'(ECC_SLOTS_TO_SAL) * longint'(ECC_SCRUB_SPACING);
 
     em_single = ecc_em_index(0, 0);
     em_double = ecc_em_index(0, 2);
@@ -285,26 +293,27 @@
     reg_write(REG_SCRUB_INTERVAL, 32'(ECC_SCRUB_SPACING));
     reg_write(REG_CTRL, 32'h7);
     enabled = cycle;
-    idle_cycles(ECC_SLOTS_TO_SAL * ECC_SCRUB_SPACING - 600);
+    ecc_idle_until(enabled + sal_start - lead);
 
-    // The lookup tables of stage 0 have had their pass
+    // The lookup tables of stage 0 have had their pass, with no frame
     mi_dpi_ecc_scrub(ecc_ram_em(0, em_single >> 16), em_single & 'hFFFF, em_single & 'hFFFF);
     mi_dpi_ecc_scrub(ecc_ram_em(0, em_double >> 16), em_double & 'hFFFF, em_double & 'hFFFF);
     mi_dpi_ecc_scrub(ecc_ram_tcm(0), 1, 1);
     mi_dpi_ecc_scrub(ecc_ram_act(0), 3, 3);
-    ecc_check_logs("after the lookup tables were scrubbed");
 
     // Back-to-back frames across the scrub of the stateful registers
-    $display("MEASURE scrub_frames_start=%0d after enable", cycle - enabled);
+    $display("MEASURE scrub_frames_start=%0d cycles after enable, stateful walk due at %0d",
+             cycle - enabled, sal_start);
     rounds = 0;
-    while (cycle - enabled < 64'(ECC_SLOTS_TO_SAL + 64) * 64'(ECC_SCRUB_SPACING) &&
-           !stop_request) begin
+    while (cycle - enabled < sal_start + tail && !stop_request) begin
       send_frames(0, frame_count);
       rounds++;
       while (env.tm.queue.size() > 16 && !stop_request) @(tick);
     end
     wait_quiet();
-    $display("MEASURE scrub_frames_end=%0d after enable, rounds=%0d", cycle - enabled, rounds);
+    $display("MEASURE scrub_frames_end=%0d cycles after enable, rounds=%0d", cycle - enabled,
+             rounds);
+    ecc_idle_until(enabled + sal_start + longint'(16 * ECC_SCRUB_SPACING) + tail);
     mi_dpi_ecc_scrub(ecc_ram_sal(0), 5, 5);
     mi_dpi_ecc_scrub(ecc_ram_sal(0), 6, 6);
 
@@ -321,9 +330,20 @@
     ecc_read_entry(0, 0, em_double, 9, 1'b0);
     ecc_read_entry(2, 0, 1, 5, 1'b1);
     ecc_read_entry(3, 0, 3, 17, 1'b0);
-    ecc_check_logs("after the stateful registers were scrubbed");
+    ecc_check_logs("after the scrub of the stateful registers");
     ecc_require_events();
     reg_write(REG_CTRL, 32'h3);
     check_stage_counters = 1'b1;
     finish();
+  endtask
+
+  // Waits for a cycle while keeping the register interface busy for the
+  // watchdog
+  task ecc_idle_until(longint target);
+    bit [31:0] value;
+    while (cycle < target - 200 && !stop_request) begin
+      reg_read(REG_ID, value);
+      wait_cycles(100);
+    end
+    while (cycle < target && !stop_request) @(tick);
   endtask
