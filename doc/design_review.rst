@@ -26,10 +26,10 @@ The findings are listed in the following table.
 No.   Failing case                                Severity  Fix                                         Covered by
 ====  ==========================================  ========  ==========================================  ==============================
 1     A correcting scrub of a read-modify-write   High      Scrubs of the stateful arrays are            Unit tests ``sal_ecc``,
-      array reads entry X, a frame updates X                one-cycle identity updates at the frames'    ``sal_b2b``, ``fw_ecc``; no
-      first, and the scrub writes back the old              own read and write points, through the       top-level scrub test yet
-      value or adds a second write in a cycle               same forwarding. Three-cycle scrubs only
-                                                            on lookup-only tables.
+      array reads entry X, a frame updates X                one-cycle identity updates at the frames'    ``sal_b2b``, ``fw_ecc``,
+      first, and the scrub writes back the old              own read and write points, through the       top-level test ``ecc_scrub``
+      value or adds a second write in a cycle               same forwarding. Three-cycle scrubs only     (stateful arrays, the flow
+                                                            on lookup-only tables.                       records in ``fw_ecc`` only)
 2     A giant frame with a shim is processed as   High      Errors found after the slot only flag the    Top-level tests ``rx_errors``
       good and flagged only at its last beat,               last output beat. The header-path length     and ``late_giant``
       and a 1,500-byte frame has no length on               is the received length within the window,

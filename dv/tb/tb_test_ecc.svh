@@ -295,9 +295,15 @@
     enabled = cycle;
     ecc_idle_until(enabled + sal_start - lead);
 
-    // The lookup tables of stage 0 have had their pass, with no frame
-    mi_dpi_ecc_scrub(ecc_ram_em(0, em_single >> 16), em_single & 'hFFFF, em_single & 'hFFFF);
-    mi_dpi_ecc_scrub(ecc_ram_em(0, em_double >> 16), em_double & 'hFFFF, em_double & 'hFFFF);
+    // The lookup tables of stage 0 have had their pass, with no frame. The
+    // walk goes up the addresses, which decides the last logged error.
+    if (em_double < em_single) begin
+      ecc_scrub_em(em_double);
+      ecc_scrub_em(em_single);
+    end else begin
+      ecc_scrub_em(em_single);
+      ecc_scrub_em(em_double);
+    end
     mi_dpi_ecc_scrub(ecc_ram_tcm(0), 1, 1);
     mi_dpi_ecc_scrub(ecc_ram_act(0), 3, 3);
 
@@ -336,6 +342,10 @@
     check_stage_counters = 1'b1;
     finish();
   endtask
+
+  function void ecc_scrub_em(int index);
+    mi_dpi_ecc_scrub(ecc_ram_em(0, index >> 16), index & 'hFFFF, index & 'hFFFF);
+  endfunction
 
   // Waits for a cycle while keeping the register interface busy for the
   // watchdog
