@@ -196,8 +196,8 @@ Each line gives an open item and its reason.
 | Item | Reason |
 | --- | --- |
 | Test plan and cover points | No test plan document and no covergroup or cover property exist yet, so the cover points the specification asks for (insertion offset, word counts, length classes, parse paths, bank and way hits, operations, SAL outcomes, forwarding distances, report reasons and drops, error kinds, backpressure, reset per slot kind) are not measured. `make coverage` passes on lines and branches only. |
-| top_ecc_scrub fails | After the scrub walk has passed a stateful register holding a double-bit error, an indirect read of it gives TBL_STATUS without the uncorrected bit and is not logged, where the specification leaves the word uncorrectable and reports it. Seen with seed 52 in a version of the test whose frames came after the walk. |
-| Error injection at the top level | top_ecc_frames and top_ecc_scrub corrupt table words only while no frame or table command is in flight, so an error that lands during a table write is tested in the unit testbenches only. The walk reaches the flow records after about two million cycles, so their scrub under back-to-back frames is also tested in the unit testbench only. The committed versions of both tests have not yet been run to completion. |
+| top_ecc_scrub fails | After the scrub walk has passed a stateful register holding a double-bit error, an indirect read of it gives TBL_STATUS without the uncorrected bit and is not logged, where the specification leaves the word uncorrectable and reports it. Every frame, report and stateful register of the test matches the model. |
+| Error injection at the top level | top_ecc_frames and top_ecc_scrub corrupt table words only while no frame or table command is in flight, so an error that lands during a table write is tested in the unit testbenches only. The walk reaches the flow records after about two million cycles, so their scrub under back-to-back frames is also tested in the unit testbench only. The double-bit flow record of top_ecc_frames is met by indirect access only, because no later frame of seed 51 reaches it. |
 | make synth, mi_dep and mi_prs | Their synthesis did not finish in the time available on a loaded machine (mi_dep passed 5.6 GB in optimization), so they have no figures. |
 | make synth, top total | The glue is synthesized with the units as black boxes, but its timing did not finish, so there is no top total. |
 | make synth, RAM address fan-out | The stateful ALU (256 tiles) and flow-record (640 tiles) address nets meet timing only after buffering before placement. Without it their slack is -5,694.7 ps and -18,001.6 ps. Placement will add wire delay across that spread, and duplicating the address registers per group of tiles has not been done. |
