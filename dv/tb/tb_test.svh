@@ -73,6 +73,8 @@ class tb_test;
       "throughput_random": test_throughput_random();
       "parse_paths":      test_frames("parse_paths", 1);
       "stage_ops":        test_stage_ops();
+      "ecc_frames":       test_ecc_frames();
+      "ecc_scrub":        test_ecc_scrub();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1051,5 +1053,6 @@ class tb_test;
   `include "tb_test_late.svh"
   `include "tb_test_rate.svh"
   `include "tb_test_hyst.svh"
+  `include "tb_test_ecc.svh"
 
 endclass

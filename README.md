@@ -284,7 +284,8 @@ Each line gives an open item and its reason.
 | Item | Reason |
 | --- | --- |
 | Test plan cover points | `doc/test_plan.rst` defines 210 cover points, the bins of the covergroups in `dv/tb/tb_cover.svh`. The checker of `make coverage` found 207 hit over 17 top-level tests (top_axil, top_backpressure, top_bitmap, top_fw_reasons, top_hops, top_insert_128_129, top_jumbo, top_mtu, top_parse_paths, top_parser, top_report_stall, top_reset_mid, top_reset_mid_report, top_rx_errors, top_smoke, top_stage_ops, top_sweep). The rest of `make test` was not run for it. The token drop cause is hit only by top_report_rate, which was not run. ECC single and double errors are unhit because no top-level test injects an error yet. |
-| Error injection at the top level | SECDED errors, scrubbing and the ECC log are tested in the unit testbenches only. The reference model has no ECC, so no top-level test injects an error or scrubs a table under traffic. The hit and miss counters are read against the model after the stage tests. |
+| top_ecc_scrub fails | After the scrub walk has passed a stateful register holding a double-bit error, an indirect read of it gives TBL_STATUS without the uncorrected bit and is not logged, where the specification leaves the word uncorrectable and reports it. Every frame, report and stateful register of the test matches the model. |
+| Error injection at the top level | top_ecc_frames and top_ecc_scrub corrupt table words only while no frame or table command is in flight, so an error that lands during a table write is tested in the unit testbenches only. The walk reaches the flow records after about two million cycles, so their scrub under back-to-back frames is also tested in the unit testbench only. The double-bit flow record of top_ecc_frames is met by indirect access only, because no later frame of seed 51 reaches it. |
 | make synth, mi_dep | Not finished. The kernel killed its Yosys run for lack of machine memory after 23:20 at 5.5 GB, at the end of the coarse passes, while other jobs shared the machine. It has no figures. |
 | make synth, mi_prs | Not finished. Its Yosys run was stopped after 14:12 at 2.1 GB, just past flattening, to leave the remaining time to mi_stage, whose RTL had changed. It has no figures. |
 | make synth, top total | The top total leaves out mi_dep and mi_prs, so it is short by their cells, flops, area and slack. |
