@@ -219,9 +219,21 @@ module mi_fw_rec_fv
   localparam int REC_CODE_W = mi_secded_pkg::secded_code_width(REC_W);
 
   logic [WORDS-1:0][FW_PER_WORD-1:0][REC_CODE_W-1:0] ref_code;
+  logic [WORDS-1:0][FW_PER_WORD-1:0][REC_CODE_W-1:0] array_view;
   logic [WORDS-1:0]                                  port_word;
   logic [WORDS-1:0]                                  port_newest;
   logic [WORDS-1:0]                                  array_newest;
+
+  // The RAM registers its ports, so the array is seen with its staged write
+  // applied, which holds wr_r or, after the sweep, the last sweep word
+  always_comb begin
+    for (int w = 0; w < WORDS; w++) begin
+      array_view[w] = u_dut.u_ram.g_flop.mem[w];
+    end
+    if (u_dut.u_ram.g_flop.wr_en) begin
+      array_view[u_dut.u_ram.g_flop.wr_addr] = u_dut.u_ram.g_flop.wr_data;
+    end
+  end
 
   for (genvar w = 0; w < WORDS; w++) begin : g_word
     for (genvar k = 0; k < FW_PER_WORD; k++) begin : g_record
@@ -234,7 +246,7 @@ module mi_fw_rec_fv
     end
     assign port_word[w] = u_dut.wr_valid_r && (32'(u_dut.wr_r.addr) == w);
     assign port_newest[w] = !port_word[w] || (u_dut.wr_r.word == ref_r[w*FW_PER_WORD+:FW_PER_WORD]);
-    assign array_newest[w] = port_word[w] || (u_dut.u_ram.g_flop.mem[w] == ref_code[w]);
+    assign array_newest[w] = port_word[w] || (array_view[w] == ref_code[w]);
   end
 
   p_port_newest :
