@@ -20,6 +20,7 @@ module mi_sal
     // Operation of that read, cycle R + RD_TO_EX - 1
     input  logic                    i_op_valid,
     input  logic                    i_op_write,
+    input  logic                    i_op_scrub,
     input  sal_instr_t              i_instr,
     input  logic       [HALF_W-1:0] i_cmp_value,
     input  logic       [HALF_W-1:0] i_lo_value,
@@ -294,7 +295,9 @@ module mi_sal
       ecc_r        <= '0;
     end else begin
       exec_valid_r <= i_op_valid;
-      exec_write_r <= i_op_valid && i_op_write;
+      // A scrub leaves an uncorrectable word in place, so no later access
+      // takes it as a newer write
+      exec_write_r <= i_op_valid && i_op_write && !(i_op_scrub && exec_nxt.uncorrected);
       ecc_r        <= ecc_nxt;
     end
   end

@@ -300,6 +300,7 @@ module mi_stage
   maint_t                    sal_maint;
   logic                      sal_op_valid;
   logic                      sal_op_write;
+  logic                      sal_op_scrub;
   sal_instr_t                sal_instr;
   logic       [  CONT_W-1:0] sal_cmp_value;
   logic       [  CONT_W-1:0] sal_lo_value;
@@ -318,6 +319,7 @@ module mi_stage
     if (route_r[CYC_OPS].sal) begin
       sal_op_valid       = 1'b1;
       sal_op_write       = (sal_maint.op != MOP_READ);
+      sal_op_scrub       = (sal_maint.op == MOP_SCRUB);
       sal_instr          = '0;
       sal_instr.cmp      = CMP_TRUE;
       sal_instr.lo_true  = (sal_maint.op == MOP_WRITE) ? UPD_SET : UPD_KEEP;
@@ -331,6 +333,7 @@ module mi_stage
     end else begin
       sal_op_valid  = act_sal_enable;
       sal_op_write  = 1'b1;
+      sal_op_scrub  = 1'b0;
       sal_instr     = cfg.sal_instr[act_sal_instr];
       sal_cmp_value = operand_value(src_ops, action_data_r, sal_instr.cmp_opnd);
       sal_lo_value  = operand_value(src_ops, action_data_r, sal_instr.lo_opnd);
@@ -349,6 +352,7 @@ module mi_stage
       .i_rd_index    (sal_index_r),
       .i_op_valid    (sal_op_valid),
       .i_op_write    (sal_op_write),
+      .i_op_scrub    (sal_op_scrub),
       .i_instr       (sal_instr),
       .i_cmp_value   (sal_cmp_value),
       .i_lo_value    (sal_lo_value),

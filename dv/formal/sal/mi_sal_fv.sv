@@ -51,6 +51,7 @@ module mi_sal_fv
       .i_rd_index    (i_rd_index),
       .i_op_valid    (i_op_valid),
       .i_op_write    (i_op_write),
+      .i_op_scrub    (1'b0),
       .i_instr       (i_instr),
       .i_cmp_value   (i_cmp_value),
       .i_lo_value    (i_lo_value),

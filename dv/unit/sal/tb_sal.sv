@@ -94,6 +94,7 @@ module tb_sal;
   logic       [ IDX_W-1:0] rd_index;
   logic                    op_valid;
   logic                    op_write;
+  logic                    op_scrub;
   sal_instr_t              instr;
   logic       [HALF_W-1:0] cmp_value;
   logic       [HALF_W-1:0] lo_value;
@@ -119,6 +120,7 @@ module tb_sal;
       .i_rd_index    (rd_index),
       .i_op_valid    (op_valid),
       .i_op_write    (op_write),
+      .i_op_scrub    (op_scrub),
       .i_instr       (instr),
       .i_cmp_value   (cmp_value),
       .i_lo_value    (lo_value),
@@ -225,7 +227,8 @@ module tb_sal;
       OUT_OLD_HI: result.out = hi;
       default:    result.out = new_hi;
     endcase
-    if (access.kind != ACC_READ) begin
+    // A scrub leaves an uncorrectable word in place
+    if (access.kind != ACC_READ && !(access.kind == ACC_SCRUB && flips == 2)) begin
       model_mem[access.index] = {new_hi, new_lo};
       flip_mask[access.index] = '0;
     end
@@ -357,6 +360,7 @@ module tb_sal;
     rd_index  = '0;
     op_valid  = 1'b0;
     op_write  = 1'b0;
+    op_scrub  = 1'b0;
     instr     = '0;
     cmp_value = '0;
     lo_value  = '0;
@@ -427,6 +431,7 @@ module tb_sal;
         instruction = random_instr();
         op_valid    = 1'b1;
         op_write    = 1'b1;
+        op_scrub    = 1'b0;
         cmp_value   = pick_operand(current[HALF_W-1:0]);
         lo_value    = pick_operand(current[HALF_W-1:0]);
         hi_value    = pick_operand(current[WORD_W-1:HALF_W]);
@@ -441,6 +446,7 @@ module tb_sal;
         instruction.out_sel  = OUT_OLD_LO;
         op_valid             = 1'b1;
         op_write             = (due.kind != ACC_READ);
+        op_scrub             = (due.kind == ACC_SCRUB);
         lo_value             = due.data[HALF_W-1:0];
         hi_value             = due.data[WORD_W-1:HALF_W];
       end
