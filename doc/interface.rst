@@ -873,9 +873,12 @@ writes back the corrected word. On the stateful ALU arrays and the flow records 
 one-cycle read-modify-write that leaves the value unchanged, performed at
 the frames' own read and write points with the same forwarding, so it
 never writes back a value older than a frame's update. On the flow records
-it also applies the ageing of section 8.2. A scrub writes back only a
-word that had a corrected error. An uncorrectable word is left in place and
-reported again on each pass. An error is logged when the word read is
+it also applies the ageing of section 8.2. A scrub writes back a corrected
+word and leaves an uncorrectable word in place, so that word is reported
+again on each pass. The flow records are the exception, because their
+scrub writes back every word to apply the ageing: a record with an
+uncorrectable error is written back invalid (all zero), so it is reported
+once and its flow is next seen as new. An error is logged when the word read is
 used, so a read that a newer write in flight supersedes logs nothing. The
 syndrome in ECC_INFO is the low 10 bits of the code word's syndrome.
 

@@ -181,10 +181,16 @@ int mi_model_fw_valid(int nth)
 }
 
 /* A scrub slot read the word: it logs the error and writes back a word it
- * could correct */
+ * could correct. A flow record is always written back, an uncorrectable one
+ * as invalid. */
 void mi_model_ecc_scrub(int ram, uint32_t loc, uint32_t addr)
 {
-  if (mi_ecc_read(ram, loc, addr, 0) == 1) {
+  int result = mi_ecc_read(ram, loc, addr, 0);
+
+  if (result == 1) {
+    mi_ecc_clear(ram, loc);
+  } else if (result == 2 && ram == MI_RAM_FLOW) {
+    mi_model->flow[loc] = 0;
     mi_ecc_clear(ram, loc);
   }
 }
