@@ -185,11 +185,11 @@ Point                          Samples                         Bins             
 ``cg_reason.cp_reason``        Report reason bits              Latency bucket, depth bucket, new   fw_reasons, report_stall,
                                                                flow, eviction, refresh, upward     reset_mid_report
                                                                and downward crossing
-``cg_drop.cp_cause``           Nonzero drop counter read       Token, report FIFO full, reports    fw_reasons, report_stall;
-                                                               disabled                            unhit: token
+``cg_drop.cp_cause``           Nonzero drop counter read       Token, report FIFO full, reports    fw_reasons, report_stall,
+                                                               disabled                            report_rate (token)
 ``cg_error.cp_kind``           Error of a frame or an ECC      Runt, giant, sideband error,        parse_paths, parser,
-                               register read                   malformed keep early and late,      rx_errors; unhit: ecc_single,
-                                                               abort, truncated, parse error, ECC  ecc_double
+                               register read                   malformed keep early and late,      rx_errors, ecc_frames,
+                                                               abort, truncated, parse error, ECC  ecc_scrub (ECC)
                                                                single and double
 =============================  ==============================  ==================================  ==============================
 
@@ -253,27 +253,12 @@ stage_ops        Stage 0 holds one key in every exact-match bank and way, two
 7. Status
 =========
 
-The cover points were measured with the checker of ``make coverage``
-(``dv/check_coverage.py``) over the coverage files of 17 top-level tests:
-``axil``, ``backpressure``, ``bitmap``, ``fw_reasons``, ``hops``,
-``insert_128_129``, ``jumbo``, ``mtu``, ``parse_paths``, ``parser``,
-``report_stall``, ``reset_mid``, ``reset_mid_report``, ``rx_errors``,
-``smoke``, ``stage_ops`` and ``sweep``. The other tests of
-``dv/tests.txt`` were not run for this measurement, so ``make coverage``
-as a whole was not run, and the "Hit by" columns name only tests of this
-list.
-
-These tests hit 207 of the 210 bins. The three bins left unhit are listed
-in the following table, and each is a failure of ``make coverage`` until a
-test hits it.
-
-===================================  ==================================================
-Bin                                  Reason
-===================================  ==================================================
-``cg_drop.cp_cause.token``           Only ``report_rate`` runs reports past the token
-                                     rate, and its 100,000 frames were not run for this
-                                     measurement
-``cg_error.cp_kind.ecc_single``      No test in the suite injects a SECDED error at the
-                                     top level yet
-``cg_error.cp_kind.ecc_double``      As for ecc_single
-===================================  ==================================================
+The cover points were measured by ``make coverage`` over the 133 tests of
+``make test`` that passed (``race_hyst``, a known failure, leaves no
+coverage data), and all 210 bins are hit. The "Hit by" column names the
+tests of an earlier measurement over 17 top-level tests (``axil``,
+``backpressure``, ``bitmap``, ``fw_reasons``, ``hops``, ``insert_128_129``,
+``jumbo``, ``mtu``, ``parse_paths``, ``parser``, ``report_stall``,
+``reset_mid``, ``reset_mid_report``, ``rx_errors``, ``smoke``, ``stage_ops``
+and ``sweep``), and for the three bins that those left unhit, the test
+whose coverage file of the full run holds the hit.

@@ -143,31 +143,38 @@ The following features are in the RTL and run at the top level.
 | mi_rpt | Report frames from four collector templates, sequence numbers, token buckets, report FIFO, output register slice |
 | mi_csr | AXI4-Lite slave, indirect table access, reset sweep, scrubber, counters, ECC log, interrupt |
 
-## Measured results
+## Results
 
-The following figures were measured by `make test` through the top-level
-tests named in the last column, on the full-size design with six stages.
+This is release 1.0. Every feature of the statement of work is in the RTL
+and runs at the top level, and every target measured by simulation is met.
+The release misses the following, each listed under Known issues: the
+layout passes for mi_csr only, the synthesis of mi_dep and mi_prs did not
+finish, CI takes longer than its aim, and top_race_hyst fails undiagnosed.
 
-| Target | Requirement | Measured | Test |
+The following table gives each target of the specification, the figure
+measured and the make target that measured it. Simulation figures are from
+the top-level tests named in brackets, on the full-size design with six
+stages.
+
+| Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
-| Latency, first beat in to first beat out, isolated frames | at most 96 cycles | 92 to 93 cycles | top_latency |
-| Latency spread across three programs | at most 2 cycles | 0 cycles | top_latency_programs |
-| Throughput with 12-word insertion, 60 to 300 bytes | at least 200 Gb/s | 311.3 Gb/s | top_sweep |
-| Throughput with 12-word insertion, 2,000 frames of random length from 60 to 9,216 bytes | at least 200 Gb/s | 365.2 Gb/s, no frame lost | top_throughput_random |
-| Throughput, stream paced to the output rate | at least 200 Gb/s | 241.9 Gb/s, latency 92 cycles | top_latency |
-| Overdriven stream (measured apart) | none | latency up to 131 cycles | top_latency |
-| Reset sweep | 16,384 cycles | 16,385 cycles to ready | top_reset_mid |
-| Report rate above the limit, 100,000 frames each raising a report | within 1% | 15,007 reports against 15,007.9 earned at the setting, -0.006% | top_report_rate |
-| Report port held not ready, against the same frames with it ready | main path unchanged | identical throughput (331.7 Gb/s) and per-frame latency, 2,514 reports dropped and counted as FIFO full | top_report_stall |
-| Reports below the limit | match the model, none missed or duplicated | every reason and edge, 84 reports byte for byte and in sequence | top_fw_reasons, top_reports |
-
-`make coverage` merged the data of 125 tests of `make test` and measured
-94.0% of the statement blocks (1,009 of 1,073) and 94.7% of the branches
-(2,417 of 2,553) under `rtl/`, against the 90% target. The testbench has
-no cover points yet, so the test plan's part of the target is not met
-(known issues). `make mutants` killed 29 of the 30 rows of
-`dv/mutants/mutants.tsv`, and row 15 survives as the one waiver, proved
-equivalent by a bounded check (section Formal).
+| Latency, first beat in to first beat out, isolated frames | at most 96 cycles | 92 to 93 cycles | make test (top_latency) |
+| Latency spread across three programs | at most 2 cycles | 0 cycles | make test (top_latency_programs) |
+| Throughput with 12-word insertion, 60 to 300 bytes | at least 200 Gb/s | 311.3 Gb/s | make test (top_sweep) |
+| Throughput with 12-word insertion, 2,000 frames of random length from 60 to 9,216 bytes | at least 200 Gb/s | 365.2 Gb/s, no frame lost | make test (top_throughput_random) |
+| Throughput, stream paced to the output rate | at least 200 Gb/s | 241.9 Gb/s, latency 92 cycles | make test (top_latency) |
+| Overdriven stream (measured apart) | none | latency up to 131 cycles | make test (top_latency) |
+| Reset sweep | 16,384 cycles | 16,385 cycles to ready | make test (top_reset_mid) |
+| Report rate above the limit, 100,000 frames each raising a report | within 1% | 15,007 reports against 15,007.9 earned at the setting, -0.006% | make test (top_report_rate) |
+| Report port held not ready, against the same frames with it ready | main path unchanged | identical throughput (331.7 Gb/s) and per-frame latency, 2,512 reports dropped and counted as FIFO full | make test (top_report_stall) |
+| Reports below the limit | match the model, none missed or duplicated | every reason and edge, 84 reports byte for byte and in sequence | make test (top_fw_reasons, top_reports) |
+| Line and branch coverage under rtl/ | at least 90% each | 94.37% of lines (1,073 of 1,137), 94.79% of branches (2,586 of 2,728), over the 133 tests that passed | make coverage |
+| Test plan cover points | every point hit | 210 of 210 hit | make coverage |
+| Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
+| Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
+| Timing at 360 MHz, slow corner, full size | no negative slack | +378.4 ps worst over the timed units before placement, mi_dep and mi_prs not finished | make synth |
+| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr passes, mi_tmd PNR_TMD | make pnr |
+| Gate-level netlist | one test passes, known outputs after reset from X | passes for mi_csr and mi_tmd | make gate |
 
 ## Synthesis
 
@@ -245,12 +252,14 @@ same edge.
 
 The second layout attempts of `make pnr` (pnr-mi_csr, pnr-mi_tmd) reached
 the state of the following table. Slack is the worst path over the WC and BC
-corners, with the corner that sets it. Run time is summed over the finished
-flow steps.
+corners after detailed routing, with the corner that sets it. Run time is
+summed over the flow steps, on a machine shared with other builds. The
+mi_csr run was resumed at detailed routing from the global route of its
+own earlier run on the same RTL, configuration and SDC.
 
 | Design | Cells | Area (um2) | Worst setup slack (ps) | Worst hold slack (ps) | Router DRC | Unrouted nets | Run time | Peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mi_csr, reduced | 17,783 synthesized, 18,548 placed | 2,630 | +1,279.0 (WC) after global routing | +30.7 (BC) after global routing | 3,538 after the first detailed-routing iteration, 1,959 at 70% of the second | not measured | 75 min to global routing, then detailed routing from 22:35 UTC | 5.6 GB (detailed routing) | Not finished, in the second detailed-routing iteration at 00:25 UTC |
+| mi_csr, reduced | 17,783 synthesized, 18,548 placed | 2,600 | +1,307.1 (WC) | +33.2 (BC) | 0 | 0 | 202.9 min | 5.7 GB | Pass |
 | mi_tmd, reduced | 40,384 placed | 6,831 | +909.7 (WC) after global routing | +4.7 (WC) after global routing | not reached | not reached | 108 min to global routing | 1.2 GB (global routing) | Not finished, starting detailed routing at 00:25 UTC |
 
 The gate-level checks gave the following results.
@@ -283,8 +292,6 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| Test plan cover points | `doc/test_plan.rst` defines 210 cover points, the bins of the covergroups in `dv/tb/tb_cover.svh`. The checker of `make coverage` found 207 hit over 17 top-level tests (top_axil, top_backpressure, top_bitmap, top_fw_reasons, top_hops, top_insert_128_129, top_jumbo, top_mtu, top_parse_paths, top_parser, top_report_stall, top_reset_mid, top_reset_mid_report, top_rx_errors, top_smoke, top_stage_ops, top_sweep). The rest of `make test` was not run for it. The token drop cause is hit only by top_report_rate, which was not run. ECC single and double errors are unhit because no top-level test injects an error yet. |
-| top_ecc_scrub fails | After the scrub walk has passed a stateful register holding a double-bit error, an indirect read of it gives TBL_STATUS without the uncorrected bit and is not logged, where the specification leaves the word uncorrectable and reports it. Every frame, report and stateful register of the test matches the model. |
 | Error injection at the top level | top_ecc_frames and top_ecc_scrub corrupt table words only while no frame or table command is in flight, so an error that lands during a table write is tested in the unit testbenches only. The walk reaches the flow records after about two million cycles, so their scrub under back-to-back frames is also tested in the unit testbench only. The double-bit flow record of top_ecc_frames is met by indirect access only, because no later frame of seed 51 reaches it. |
 | make synth, mi_dep | Not finished. The kernel killed its Yosys run for lack of machine memory after 23:20 at 5.5 GB, at the end of the coarse passes, while other jobs shared the machine. It has no figures. |
 | make synth, mi_prs | Not finished. Its Yosys run was stopped after 14:12 at 2.1 GB, just past flattening, to leave the remaining time to mi_stage, whose RTL had changed. It has no figures. |
