@@ -105,24 +105,23 @@ until the test run has built its testbench, so that its copy compiles from
 the cache. Each check has its own log in `build/ci`. The run prints each
 check's result, minutes and CPU minutes, and ends with `N passed, N failed`.
 
-The following figures were measured one check at a time on the shared
-8-core machine while other builds kept its load near 25, so the CPU time and
-peak memory carry over to another machine and the wall time does not.
-`.ci/run` reserves memory for each check from these figures and from the
-top-level testbench build (1.6 GB to verilate, about 1 GB a compile job).
+The following figures are from one `.ci/run` on a clean clone, on an
+8-core machine with 24 GB that also ran a layout and a synthesis, so its
+load stayed between 7 and 33. Wall times on an idle machine are shorter,
+and the CPU times carry over to another machine. `.ci/run` reserves memory
+for each check from the peak figures measured one check at a time
+(elaboration 6 GB, the top-level testbench build 1.6 GB to verilate and
+about 1 GB a compile job).
 
-| Check | Make target | CPU minutes | Peak memory |
+| Check | Make target | Minutes | CPU minutes |
 | --- | --- | --- | --- |
-| Verilator lint, full size | lint-full-verilator | 2.2 | 1.2 GB |
-| Verilator lint, reduced | lint-reduced-verilator | 0.7 | 0.4 GB |
-| slang lint, full size | lint-full-slang | under 0.1 | 0.2 GB |
-| Elaboration, behavioural build | elab-rtl | 15.8 | 5.9 GB |
-| Elaboration, macro build | elab-macro | 0.4 | 0.2 GB |
-| FIFO proof | formal-fifo | 0.4 | 0.1 GB |
-| Forwarding proofs, both depths | formal-sal | 1.1 | 0.1 GB |
-| Inserter proof | formal-dep | 6.8 | 0.1 GB |
-| Mutant row 14, cold compiler cache | mutants | 12.3 | 1.2 GB |
-| Mutant row 16, after row 14 | mutants | 1.9 | 0.5 GB |
+| Lint, four linters at once | lint | 4.6 | 2.6 |
+| Tests, the 135 of `dv/tests.txt` | test | 27.7 | 119.4 |
+| Coverage check | coverage-report | 0.1 | 0.1 |
+| Elaboration, both builds | elab | 31.2 | 15.9 |
+| Proofs | formal | 18.0 | 16.1 |
+| Mutants, 30 rows | mutants | 15.7 | 35.8 |
+| Whole run | .ci/run | 43.4 | 189.9 |
 
 `make synth` and `make pnr` run outside CI (sections below).
 
@@ -173,7 +172,7 @@ stages.
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
 | Timing at 360 MHz, slow corner, full size | no negative slack | +378.4 ps worst over the timed units before placement, mi_dep and mi_prs not finished | make synth |
-| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr passes, mi_tmd PNR_TMD | make pnr |
+| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr passes (setup +1,307.1 ps, hold +33.2 ps, no DRC), mi_tmd not finished | make pnr |
 | Gate-level netlist | one test passes, known outputs after reset from X | passes for mi_csr and mi_tmd | make gate |
 
 ## Synthesis
@@ -202,7 +201,9 @@ mi_sal synthesized alone (`make build/synth/mi_sal/timing.txt`) now has
 The following table gives the results of `make synth` per unit, with the
 Yosys run time and peak memory. mi_rx, mi_tmd, mi_csr and mi_rpt were run
 on the RTL just before the RAM port change, which leaves their RAM wrappers
-on direct ports.
+on direct ports. mi_stage was run before one term was added to the write
+condition of the stateful ALU, which keeps a scrub from rewriting an
+uncorrectable word.
 
 | Unit | Cells | Flops | RAM macros | Area (um2) | Worst setup slack (ps) | Before buffering (ps) | Yosys time | Peak memory (MB) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -260,7 +261,7 @@ own earlier run on the same RTL, configuration and SDC.
 | Design | Cells | Area (um2) | Worst setup slack (ps) | Worst hold slack (ps) | Router DRC | Unrouted nets | Run time | Peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | mi_csr, reduced | 17,783 synthesized, 18,548 placed | 2,600 | +1,307.1 (WC) | +33.2 (BC) | 0 | 0 | 202.9 min | 5.7 GB | Pass |
-| mi_tmd, reduced | 40,384 placed | 6,831 | +909.7 (WC) after global routing | +4.7 (WC) after global routing | not reached | not reached | 108 min to global routing | 1.2 GB (global routing) | Not finished, starting detailed routing at 00:25 UTC |
+| mi_tmd, reduced | 40,384 placed | 6,831 | +909.7 (WC) after global routing | +4.7 (WC) after global routing | not measured | not measured | 108 min to global routing, then detailed routing from 00:25 UTC | 10.9 GB (detailed routing) | Not finished, in the first detailed-routing iteration |
 
 The gate-level checks gave the following results.
 
@@ -300,7 +301,7 @@ Each line gives an open item and its reason.
 | make synth, flow-record read | The flow record now decodes and compares the RAM word in one cycle, after the row select across 128 tile rows, with +378.4 ps before placement. Wire delay across the 640 tiles will take part of that margin. |
 | make synth, glue timing | The glue was synthesized, but its OpenROAD timing run was stopped after 18:35 at 1.3 GB without having reached its first report, as in the first attempt. A stack sample showed it seeding the input-delay arrivals of its 33,982 input port bits (the box pins become ports). The glue and the top total have no slack of their own. |
 | make synth, figures before placement | Every figure of the synthesis table is before placement and without wire load. |
-| make pnr not passed | The second attempts did not finish in the time available. mi_csr (17,783 cells) is in detailed routing with 3,538 router DRC violations after its first iteration, and its best figures are +1,279.0 ps setup and +30.7 ps hold after global routing. mi_tmd (40,384 placed cells) has just started detailed routing, with +909.7 ps setup and +4.7 ps hold after global routing. The other units were not laid out, and the reduced top's cell count is unknown. |
+| make pnr, mi_tmd not finished | The second attempt of mi_tmd (40,384 placed cells) was still in its first detailed-routing iteration when this release was cut, with +909.7 ps setup and +4.7 ps hold after global routing. mi_csr passes. The other units were not laid out, and the reduced top's cell count is unknown. |
 | mi_tmd hold margin | Clock tree synthesis repairs hold to zero margin (+0.06 ps for mi_tmd), so the +4.7 ps after global routing can turn negative with routed parasitics. |
 | Port delay model | Port delays are taken from the clock arrival at the first register that the flow lists, so they assume that every partner flop at the top level sees that arrival. With ideal port clocks instead, mi_csr missed hold at clock tree synthesis (-74.7 ps after 3,914 buffers). The 556 ps budget on each side of a unit boundary is not yet confirmed by a top-level layout. |
 | Proof scope | The credit proof covers mi_rx and the three FIFOs of mi_top with a 40-cycle delay line in place of the header path, in the reduced configuration only, and takes that path as fixed-length and drop-free. The flow-record proof covers mi_fw_rec at 8 records of 11 bits on an error-free array. The hash, buckets and output register of mi_fw are covered by simulation only. |
@@ -313,5 +314,5 @@ Each line gives an open item and its reason.
 | Waived mutant | Row 15 of the mutant table survives its tests and is waived as equivalent, with the bounded proof named in the table. |
 | Model frame size | The reference model takes frames of at most 10,240 bytes. |
 | Receive slot width | mi_rx still carries the maintenance request beside the header window in its own slot. |
-| CI time | The preflight `.ci/run` took about 62 minutes on 8 cores (test 28, then elaboration 34 beside the mutants' 12), against the 30-minute aim. |
-| CI on two cores | `.ci/run` spends about 175 CPU minutes in `make test` alone, so on a two-core machine CI would pass the 120-minute limit. |
+| CI time | The preflight `.ci/run` took 43.4 minutes on 8 cores against the 30-minute aim, on a machine that also ran a layout. The critical path is the top-level testbench build (about 23 minutes under that load) and its longest tests, and the elaboration pass (15.9 CPU minutes for one Yosys check of the flattened design). |
+| CI on two cores | The run takes 189.9 CPU minutes, so on two cores it needs at least 95 minutes, and more where memory keeps checks apart. It has not been run on a two-core machine, so whether it stays inside the 120-minute limit is not measured. |
