@@ -144,7 +144,7 @@ The following features are in the RTL and run at the top level.
 
 ## Results
 
-This is release 1.0. Every feature of the statement of work is in the RTL
+This is release 1.0. Every feature of the specification is in the RTL
 and runs at the top level, and every target measured by simulation is met.
 The release misses the following, each listed under Known issues: the
 layout passes for mi_csr only, the synthesis of mi_dep and mi_prs did not
@@ -152,7 +152,7 @@ finish, CI takes longer than its aim, and top_race_hyst fails undiagnosed.
 
 The following table gives each target of the specification, the figure
 measured and the make target that measured it. Simulation figures are from
-the top-level tests named in brackets, on the full-size design with six
+the top-level tests named in parentheses, on the full-size design with six
 stages.
 
 | Target | Requirement | Measured | Make target |
