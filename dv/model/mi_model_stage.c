@@ -84,10 +84,12 @@ static const mi_em_entry_t *em_lookup(int stage_number, const uint32_t key[4], i
   return 0;
 }
 
-/* Every hitting entry is counted, so the cover points see priority at work */
-static const mi_tcm_entry_t *tcm_lookup(const mi_stage_t *s, const uint32_t key[4], int *hit_entry,
+/* Every hitting entry is counted, so the cover points see priority at work.
+ * An uncorrectable result of the winning entry makes the lookup a miss. */
+static const mi_tcm_entry_t *tcm_lookup(int stage_number, const uint32_t key[4], int *hit_entry,
                                         int *matches)
 {
+  const mi_stage_t     *s     = &mi_model->stage[stage_number];
   const mi_tcm_entry_t *first = 0;
   int                   e;
   int                   k;
@@ -110,6 +112,11 @@ static const mi_tcm_entry_t *tcm_lookup(const mi_stage_t *s, const uint32_t key[
         *hit_entry = e;
       }
     }
+  }
+  if (first && mi_ecc_read(MI_RAM_TCM(stage_number), (uint32_t)*hit_entry,
+                           (uint32_t)*hit_entry, 0) == 2) {
+    *hit_entry = -1;
+    return 0;
   }
   return first;
 }
@@ -188,14 +195,7 @@ void mi_stage_run_traced(int stage_number, mi_hv_t *hv, mi_stage_cover_t *cover)
   build_key(&in, s->em_sel, s->em_mask, key);
   em_hit = em_lookup(stage_number, key, &cover->em_bank, &cover->em_way);
   build_key(&in, s->tcm_sel, s->tcm_mask, key);
-  tcm_hit = tcm_lookup(s, key, &cover->tcm_entry, &cover->tcm_matches);
-  if (tcm_hit != 0) {
-    uint32_t entry = (uint32_t)(tcm_hit - s->tcm);
-
-    if (mi_ecc_read(MI_RAM_TCM(stage_number), entry, entry, 0) == 2) {
-      tcm_hit = 0;
-    }
-  }
+  tcm_hit = tcm_lookup(stage_number, key, &cover->tcm_entry, &cover->tcm_matches);
   if (em_hit) {
     s->em_hit++;
   } else {
