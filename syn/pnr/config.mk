@@ -55,5 +55,9 @@ export PLACE_DENSITY    ?= 0.55
 
 export NUM_CORES ?= 3
 
+# Clock tree synthesis repairs hold to zero margin, which routed parasitics
+# can turn negative, so hold is repaired to this margin (ps)
+export HOLD_SLACK_MARGIN ?= 20
+
 # Per-corner slack, cells, area and route status for check_pnr.py
 export POST_FINAL_REPORT_TCL = $(MI_ROOT)/syn/pnr/final_report.tcl
