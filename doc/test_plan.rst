@@ -227,11 +227,24 @@ Point                          Samples                         Bins             
                                                                switch, empty                       reset_mid
 =============================  ==============================  ==================================  ==============================
 
+The maintenance point is sampled once for each table command that finds a
+frame presented at the input before its TBL_STATUS read shows it done, and
+once for each run of input traffic that lasts a whole SCRUB_INTERVAL at its
+reset value (4,096 cycles) with CTRL.scrub_enable set, so that a scrub slot
+must have met the frames. It is listed in the following table.
+
+=============================  ==============================  ==================================  ==============================
+Point                          Samples                         Bins                                Hit by
+=============================  ==============================  ==================================  ==============================
+``cg_maintenance.cp_kind``     Maintenance met by frames at    Table command, scrub at the reset   sweep_maint
+                               the input                       interval
+=============================  ==============================  ==================================  ==============================
+
 6. Tests Added for the Plan
 ===========================
 
-Two top-level tests exist to reach bins that the feature tests leave open.
-They are listed in the following table.
+Three top-level tests exist to reach bins that the feature tests leave
+open. They are listed in the following table.
 
 ===============  ======================================================================
 Test             Stimulus
@@ -248,6 +261,11 @@ stage_ops        Stage 0 holds one key in every exact-match bank and way, two
                  instructions, chosen by queue ID, on register 0 for every frame, with
                  runs of one-beat frames for the short distances. The test ends with a
                  reset while the header path is empty.
+sweep_maint      The frames of sweep, 60 to 300 bytes with 12 words inserted, sent 30
+                 times back to back with the scrub on at its reset interval and a
+                 stateful register write after every 1,000 frames. Every frame is
+                 checked against the model, and the output must carry at least
+                 200 Gb/s with no frame lost.
 ===============  ======================================================================
 
 7. Status

@@ -835,25 +835,56 @@ def report_stall(f):
 
 def fw_ageing(f):
     """Flows idle across the wrap of the report time, aged by the scrub walk
-    while time stands in the second half of the wrap."""
+    while time stands in the second half of the wrap. Every record sits in
+    the first flow-record words of the walk, so the test ends soon after the
+    walk reaches them."""
     report_templates(f)
     watch = Watch(f)
-    watch.setting(fw_time_shift=3, fw_refresh=1 << 29, fw_lat_delta=0, fw_depth_delta=0)
-    wrap = (1 << 30) << 3
+    shift = 3
+    watch.setting(fw_time_shift=shift, fw_refresh=1 << 29, fw_lat_delta=0, fw_depth_delta=0)
+    unit = 1 << shift
+    wrap = (1 << 30) * unit
     start = 1 << 40
-    # Records in the first and the last word of the walk
-    destinations = [destination_for_index(index) for index in (0, 3, 65532, 65535)]
-    for destination in destinations:
+    window = start + wrap // 2 + wrap // 8
+
+    # Idle flows in words 0 and 1
+    idle = [destination_for_index(index) for index in (0, 3, 4, 7)]
+    for destination in idle:
         watch.send(fw_packet(f, destination), start)
-    f.settings["window_at"] = start + wrap // 2 + wrap // 8
+
+    # Ages of half the wrap and one unit less in word 2 when the walk passes
+    edge = [destination_for_index(index) for index in (8, 9)]
+    watch.send(fw_packet(f, edge[0]), window - wrap // 2)
+    watch.send(fw_packet(f, edge[1]), window - wrap // 2 + unit)
+    f.settings["window_at"] = window
     f.settings["aged_first"] = len(f.frames)
-    watch.age(f.settings["window_at"])
-    watch.send(fw_packet(f, "10.22.99.1"), f.settings["window_at"])
-    for destination in destinations + ["10.22.99.1"]:
+    f.settings["aged_words"] = 3
+    watch.age(window)
+
+    # A flow new in the window is too young for a mark after the wrap
+    late = "10.22.99.1"
+    if watch.record_of(fw_packet(f, late))[0] < 4 * f.settings["aged_words"]:
+        raise ValueError("flow %s falls in the aged words" % late)
+    watch.send(fw_packet(f, late), window)
+
+    # After the wrap the idle flows look young, so only the mark refreshes them
+    for destination in idle + edge + [late]:
         watch.send(fw_packet(f, destination), start + wrap + 100)
     f.settings["read_records"] = len(watch.records)
     for number, index in enumerate(sorted(watch.records)):
         f.settings["record%d" % number] = index
+
+
+def fw_scrub(f):
+    """One-beat frames of eight flows whose records fill the first two
+    flow-record words of the walk. Each flow is refreshed every few frames,
+    so the records change while the walk scrubs them."""
+    report_templates(f)
+    f.settings.update(fw_time_shift=0, fw_refresh=96, fw_lat_delta=0, fw_depth_delta=0)
+    destinations = [destination_for_index(index) for index in range(8)]
+    for number in range(64):
+        f.add(fw_packet(f, destinations[number % 8], length=64, bitmap=0), ig_port=1, qid=0,
+              deq_depth=0)
 
 
 def fw_reasons(f):
@@ -1039,7 +1070,8 @@ TESTS = {"smoke": smoke, "sweep": sweep, "jumbo": jumbo, "latency": latency,
          "util_qavg": util_qavg, "stages": stages, "reports": reports,
          "reset_mid_report": reset_mid_report, "report_rate": report_rate,
          "race": race, "csum_form": csum_form,
-         "fw_reasons": fw_reasons, "report_stall": report_stall, "fw_ageing": fw_ageing}
+         "fw_reasons": fw_reasons, "report_stall": report_stall, "fw_ageing": fw_ageing,
+         "fw_scrub": fw_scrub}
 
 
 TESTS.update({"late_giant": late_giant, "throughput_random": throughput_random})

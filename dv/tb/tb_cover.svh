@@ -62,6 +62,11 @@ class tb_cover;
     SLOT_EMPTY
   } slot_kind_e;
 
+  typedef enum int {
+    MAINT_TABLE,
+    MAINT_SCRUB
+  } maint_kind_e;
+
   // ==========================================================================
   // Sampled values
   // ==========================================================================
@@ -98,6 +103,7 @@ class tb_cover;
   bit          stall_b;
   bit          stall_rd;
   slot_kind_e  slot_kind;
+  maint_kind_e maint_kind;
 
   // ==========================================================================
   // Covergroups
@@ -341,6 +347,15 @@ class tb_cover;
     }
   endgroup
 
+  // Maintenance met by frames at the input: a table command, and a whole
+  // scrub interval at the reset value
+  covergroup cg_maintenance;
+    cp_kind: coverpoint maint_kind {
+      bins table_command = {MAINT_TABLE};
+      bins scrub_default = {MAINT_SCRUB};
+    }
+  endgroup
+
   // ==========================================================================
   // Testbench state behind the samples
   // ==========================================================================
@@ -354,6 +369,8 @@ class tb_cover;
   bit          switch_open;
   bit          scrub_enabled;
   int          scrub_interval;
+  bit          table_met;
+  int          scrub_traffic;
 
   function new();
     cg_insertion    = new();
@@ -373,6 +390,7 @@ class tb_cover;
     cg_error        = new();
     cg_backpressure = new();
     cg_reset        = new();
+    cg_maintenance  = new();
     scrub_interval  = SCRUB_DEFAULT;
     if (mi_dpi_cov_parse_edges() != PARSE_EDGES) begin
       tb_error($sformatf("cover: default parse graph has %0d entries, the plan %0d",
@@ -533,6 +551,7 @@ class tb_cover;
       REG_TBL_CMD: begin
         table_open  = sweep_done;
         table_cycle = c;
+        table_met   = 1'b0;
       end
       REG_BANK_SWITCH: begin
         if (req.data[0]) begin
@@ -598,11 +617,31 @@ class tb_cover;
       cg_backpressure.sample();
     end
 
+    sample_maintenance(env);
+
     if (rd_valid && rd_ready && read_addr.size() > 0) begin
       sample_read(read_addr.pop_front(), rd_data, rd_resp);
     end
     if (ar_valid && ar_ready) begin
       read_addr.push_back(ar_addr);
+    end
+  endfunction
+
+  function void sample_maintenance(tb_env env);
+    if (table_open && !table_met && env.tm.valid) begin
+      table_met  = 1'b1;
+      maint_kind = MAINT_TABLE;
+      cg_maintenance.sample();
+    end
+    if (scrub_enabled && scrub_interval == SCRUB_DEFAULT && env.tm.valid && !env.sweep_wait) begin
+      scrub_traffic++;
+      if (scrub_traffic == scrub_interval) begin
+        scrub_traffic = 0;
+        maint_kind    = MAINT_SCRUB;
+        cg_maintenance.sample();
+      end
+    end else begin
+      scrub_traffic = 0;
     end
   endfunction
 
@@ -643,6 +682,7 @@ class tb_cover;
     switch_open    = 1'b0;
     scrub_enabled  = 1'b0;
     scrub_interval = SCRUB_DEFAULT;
+    scrub_traffic  = 0;
   endfunction
 
 endclass

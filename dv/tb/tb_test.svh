@@ -69,6 +69,8 @@ class tb_test;
       "fw_reasons":       test_fw_reasons();
       "report_stall":     test_report_stall();
       "fw_ageing":        test_fw_ageing();
+      "fw_scrub_frames":  test_fw_scrub_frames();
+      "sweep_maint":      test_sweep_maint();
       "late_giant":       test_late_giant();
       "throughput_random": test_throughput_random();
       "parse_paths":      test_frames("parse_paths", 1);
@@ -1054,5 +1056,6 @@ class tb_test;
   `include "tb_test_rate.svh"
   `include "tb_test_hyst.svh"
   `include "tb_test_ecc.svh"
+  `include "tb_test_ageing.svh"
 
 endclass

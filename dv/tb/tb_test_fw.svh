@@ -117,8 +117,9 @@
   // Scripted frames on frozen time
   // --------------------------------------------------------------------------
   // A frame with "at" runs at that egress time. Time stands still between
-  // two such frames, so every hop latency equals the frame's ts_offset.
-  task run_script(int first, int count);
+  // two such frames, so every hop latency equals the frame's ts_offset. A
+  // script that sets out to raise only some reasons clears every_reason.
+  task run_script(int first, int count, bit every_reason = 1'b1);
     for (int i = first; i < first + count && i < frame_count && !stop_request; i++) begin
       longint  at = tb_meta(i, "at", -1);
       tb_frame frame;
@@ -136,7 +137,7 @@
       script_frames.push_back(frame);
     end
     wait_quiet();
-    check_script_reasons();
+    check_script_reasons(every_reason);
   endtask
 
   // Flow record written through the table registers
@@ -161,7 +162,7 @@
   endtask
 
   // Reasons of the model against those the frame generator worked out
-  function void check_script_reasons();
+  function void check_script_reasons(bit every_reason);
     int unsigned raised[7];
     foreach (script_frames[i]) begin
       tb_frame frame = script_frames[i];
@@ -181,7 +182,7 @@
     $display("MEASURE reasons latency=%0d depth=%0d new=%0d eviction=%0d refresh=%0d up=%0d down=%0d",
              raised[0], raised[1], raised[2], raised[3], raised[4], raised[5], raised[6]);
     foreach (raised[r]) begin
-      if (raised[r] == 0) begin
+      if (every_reason && raised[r] == 0) begin
         tb_error($sformatf("no frame raised report reason %0d", r));
       end
     end
@@ -317,37 +318,4 @@
       wait_cycles(high);
     end
     env.col.ready_pct = 100;
-  endtask
-
-  // --------------------------------------------------------------------------
-  // Ageing by the scrub walk
-  // --------------------------------------------------------------------------
-  // A walk is every exact-match way, ternary result, action program and
-  // stateful register of the six stages, then the 16,384 flow record words.
-  localparam int WALK_SLOTS = 6 * (2 * 512 * 5 + 64 + 32 + 16384) + 16384;
-  localparam int SCRUB_SPACING = 16;
-
-  task test_fw_ageing();
-    int     aged_first;
-    longint window_at;
-    standard_setup("fw_ageing");
-    load_watch_program();
-    configure_watch(32'hFFFF_FFFF, 255);
-    reg_write(REG_SCRUB_INTERVAL, SCRUB_SPACING);
-    reg_write(REG_CTRL, 32'h7);
-    env.time_step = 0;
-    aged_first = int'(tb_meta(-1, "aged_first", 0));
-    window_at  = tb_meta(-1, "window_at", 0);
-
-    // New flows, then a whole walk with their age in the second half of the wrap
-    run_script(0, aged_first);
-    set_time_now(longint'(window_at));
-    idle_cycles((WALK_SLOTS + 256) * SCRUB_SPACING);
-    mi_dpi_fw_age(window_at);
-    read_watch_state();
-
-    // Across the wrap only the refresh_due mark raises a refresh
-    run_script(aged_first, frame_count - aged_first);
-    read_watch_state();
-    finish();
   endtask
