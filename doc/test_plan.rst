@@ -279,4 +279,7 @@ tests of an earlier measurement over 17 top-level tests (``axil``,
 ``jumbo``, ``mtu``, ``parse_paths``, ``parser``, ``report_stall``,
 ``reset_mid``, ``reset_mid_report``, ``rx_errors``, ``smoke``, ``stage_ops``
 and ``sweep``), and for the three bins that those left unhit, the test
-whose coverage file of the full run holds the hit.
+whose coverage file of the full run holds the hit. The two bins of
+``cg_maintenance`` were added after that measurement. The coverage file of
+``sweep_maint`` alone holds both, with 7 table commands and 4 scrub
+intervals.
