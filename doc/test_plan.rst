@@ -268,6 +268,38 @@ sweep_maint      The frames of sweep, 60 to 300 bytes with 12 words inserted, se
                  200 Gb/s with no frame lost.
 ===============  ======================================================================
 
+Two tests of the scrub walk over the flow records are run by name and are
+not in ``dv/tests.txt``. At full size the walk reaches the first
+flow-record word only after the 129,600 scrub slots of the six stages, or
+2,073,600 cycles at the shortest SCRUB_INTERVAL of 16 cycles, and no
+register shortens the walk. Each test therefore takes about 22 CPU minutes
+(one run each took 1,346 and 1,338 CPU seconds), past the 900-second limit
+of a test in ``make test``. Both pass, and fw_ageing measured the walk's
+arrival at the flow records 2,073,688 cycles after the scrub was enabled.
+Their runs are not counted by ``make coverage``, and no cover point depends
+on them. Each is started from the top of the tree as ``build/tb/Vtb +verilator+rand+reset+2
++TEST=<test> +SEED=<seed> +verilator+seed+<seed>`` and passes with a line
+``TEST PASSED``. They are listed in the following table.
+
+================  ====  ==================================================================
+Test              Seed  Stimulus and checks
+================  ====  ==================================================================
+fw_ageing         803   Six flows are created, and time is then held in the second half
+                        of the report-time wrap (FW_TIME_SHIFT 3, FW_REFRESH 2^29) while
+                        the walk passes flow-record words 0 to 2. Two of the flows are
+                        aged exactly 2^29 time units and one unit less when the walk
+                        passes. The records are read against the model. After the wrap
+                        the four idle flows, at an apparent age of 12 units, must raise
+                        a refresh by the refresh_due mark alone, and a flow new in the
+                        window raises none.
+fw_scrub_frames   804   One-beat frames run back to back on eight flows of flow-record
+                        words 0 and 1, each refreshed about every 32 cycles (FW_REFRESH
+                        96 ns), while the walk scrubs words 0 to 4. A single-bit error
+                        waits in word 3 and a double-bit error in word 4. Every frame,
+                        report, record and ECC log register is checked against the
+                        model's serial execution.
+================  ====  ==================================================================
+
 7. Status
 =========
 
