@@ -277,9 +277,10 @@ register shortens the walk. Each test therefore takes about 22 CPU minutes
 of a test in ``make test``. Both pass, and fw_ageing measured the walk's
 arrival at the flow records 2,073,688 cycles after the scrub was enabled.
 Their runs are not counted by ``make coverage``, and no cover point depends
-on them. After ``make tb``, each is started from the top of the tree as ``build/tb/Vtb +verilator+rand+reset+2
-+TEST=<test> +SEED=<seed> +verilator+seed+<seed>`` and passes with a line
-``TEST PASSED``. They are listed in the following table.
+on them. After ``make tb``, each is started from the top of the tree as
+``build/tb/Vtb +verilator+rand+reset+2 +TEST=<test> +SEED=<seed>
++verilator+seed+<seed>`` and passes with a line ``TEST PASSED``. They are
+listed in the following table.
 
 ================  ====  ==================================================================
 Test              Seed  Stimulus and checks
