@@ -227,11 +227,24 @@ Point                          Samples                         Bins             
                                                                switch, empty                       reset_mid
 =============================  ==============================  ==================================  ==============================
 
+The maintenance point is sampled once for each table command that finds a
+frame presented at the input before its TBL_STATUS read shows it done, and
+once for each run of input traffic that lasts a whole SCRUB_INTERVAL at its
+reset value (4,096 cycles) with CTRL.scrub_enable set, so that a scrub slot
+must have met the frames. It is listed in the following table.
+
+=============================  ==============================  ==================================  ==============================
+Point                          Samples                         Bins                                Hit by
+=============================  ==============================  ==================================  ==============================
+``cg_maintenance.cp_kind``     Maintenance met by frames at    Table command, scrub at the reset   sweep_maint
+                               the input                       interval
+=============================  ==============================  ==================================  ==============================
+
 6. Tests Added for the Plan
 ===========================
 
-Two top-level tests exist to reach bins that the feature tests leave open.
-They are listed in the following table.
+Three top-level tests exist to reach bins that the feature tests leave
+open. They are listed in the following table.
 
 ===============  ======================================================================
 Test             Stimulus
@@ -248,7 +261,45 @@ stage_ops        Stage 0 holds one key in every exact-match bank and way, two
                  instructions, chosen by queue ID, on register 0 for every frame, with
                  runs of one-beat frames for the short distances. The test ends with a
                  reset while the header path is empty.
+sweep_maint      The frames of sweep, 60 to 300 bytes with 12 words inserted, sent 30
+                 times back to back with the scrub on at its reset interval and a
+                 stateful register write after every 1,000 frames. Every frame is
+                 checked against the model, and the output must carry at least
+                 200 Gb/s with no frame lost.
 ===============  ======================================================================
+
+Two tests of the scrub walk over the flow records are run by name and are
+not in ``dv/tests.txt``. At full size the walk reaches the first
+flow-record word only after the 129,600 scrub slots of the six stages, or
+2,073,600 cycles at the shortest SCRUB_INTERVAL of 16 cycles, and no
+register shortens the walk. Each test therefore takes about 22 CPU minutes
+(one run each took 1,346 and 1,338 CPU seconds), past the 900-second limit
+of a test in ``make test``. Both pass, and fw_ageing measured the walk's
+arrival at the flow records 2,073,688 cycles after the scrub was enabled.
+Their runs are not counted by ``make coverage``, and no cover point depends
+on them. After ``make tb``, each is started from the top of the tree as
+``build/tb/Vtb +verilator+rand+reset+2 +TEST=<test> +SEED=<seed>
++verilator+seed+<seed>`` and passes with a line ``TEST PASSED``. They are
+listed in the following table.
+
+================  ====  ==================================================================
+Test              Seed  Stimulus and checks
+================  ====  ==================================================================
+fw_ageing         803   Six flows are created, and time is then held in the second half
+                        of the report-time wrap (FW_TIME_SHIFT 3, FW_REFRESH 2^29) while
+                        the walk passes flow-record words 0 to 2. Two of the flows are
+                        aged exactly 2^29 time units and one unit less when the walk
+                        passes. The records are read against the model. After the wrap
+                        the four idle flows, at an apparent age of 12 units, must raise
+                        a refresh by the refresh_due mark alone, and a flow new in the
+                        window raises none.
+fw_scrub_frames   804   One-beat frames run back to back on eight flows of flow-record
+                        words 0 and 1, each refreshed about every 32 cycles (FW_REFRESH
+                        96 ns), while the walk scrubs words 0 to 4. A single-bit error
+                        waits in word 3 and a double-bit error in word 4. Every frame,
+                        report, record and ECC log register is checked against the
+                        model's serial execution.
+================  ====  ==================================================================
 
 7. Status
 =========
@@ -261,4 +312,7 @@ tests of an earlier measurement over 17 top-level tests (``axil``,
 ``jumbo``, ``mtu``, ``parse_paths``, ``parser``, ``report_stall``,
 ``reset_mid``, ``reset_mid_report``, ``rx_errors``, ``smoke``, ``stage_ops``
 and ``sweep``), and for the three bins that those left unhit, the test
-whose coverage file of the full run holds the hit.
+whose coverage file of the full run holds the hit. The two bins of
+``cg_maintenance`` were added after that measurement. The coverage file of
+``sweep_maint`` alone holds both, with 7 table commands and 4 scrub
+intervals.
