@@ -17,6 +17,11 @@ unit_dep_reduced_TOP     := tb_dep
 unit_dep_reduced_SOURCES := $(unit_dep_SOURCES)
 unit_dep_reduced_FLAGS   := $(unit_dep_FLAGS) +define+MI_REDUCED
 
+# The full-size build skips the DFG passes of Verilator, which took 157 of the
+# 179 CPU seconds of its verilation and saved less than that in the compile.
+# Its tests run as fast and write the same coverage data without them.
+unit_dep_FLAGS += -fno-dfg
+
 # =============================================================================
 # Formal
 # =============================================================================
