@@ -17,10 +17,10 @@ tb_FLAGS   := --timescale 1ps/1ps +incdir+dv/tb +incdir+dv/model \
 # The generated C++ of the full design is large, so it is split finely and
 # compiled at low optimization to keep the build within a few minutes.
 tb_FLAGS   += --output-split 5000 $(PRS_UNROLL)
+tb_OPT     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # The DFG passes of Verilator are skipped, because they took 220 of the 353 CPU
 # seconds of verilation, which each mutant row on this testbench repeats. The
 # C++ is then a quarter larger, which costs the full build about as much
 # again in the compile, and the tests write the same coverage data.
 tb_FLAGS   += -fno-dfg
-tb_OPT     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
