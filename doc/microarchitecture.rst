@@ -329,4 +329,9 @@ delay line, the side FIFO and the header-result FIFO are mi_fifo_dw, a FIFO on o
 one-port RAM of twice the entry width that writes two entries on one cycle
 and reads two on another. Every table RAM stores SECDED code words from
 mi_secded_enc and checks them with mi_secded_dec. The exact-match banks
-are one RAM per way, so an entry write never needs a read.
+are one RAM per way, so an entry write never needs a read. Each bank takes
+the slot in the first cycle of the stage, hashes the key there and
+registers the RAM request once per way, so no address or enable net
+reaches more than one way's tiles. Each address copy loads under its way's
+own enable, which keeps synthesis from merging the copies. The lookup
+latency does not change.

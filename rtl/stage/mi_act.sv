@@ -98,8 +98,9 @@ module mi_act
     end else begin
       ram_addr = scrub_index_r;
     end
-    ram_wdata = sweep_write ? '0 : enc_code;
   end
+
+  assign ram_wdata = sweep_write ? '0 : enc_code;
 
   mi_secded_enc #(
       .DATA_W(PROG_W)

@@ -10,7 +10,7 @@ module mi_em
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
-    // Lookup and maintenance slot, cycle 1
+    // Lookup and maintenance slot, cycle 0
     input  logic                        i_lookup,
     input  logic       [     KEY_W-1:0] i_key,
     input  logic                        i_maint_valid,
@@ -45,7 +45,7 @@ module mi_em
   end
 
   // ===========================================================================
-  // Cycle 1: slot decode
+  // Cycle 0: slot decode
   // ===========================================================================
   logic      [NUM_BANKS-1:0] bank_maint;
   logic      [ EM_ROW_W-1:0] maint_row;
@@ -67,23 +67,25 @@ module mi_em
   // ===========================================================================
   // Slot pipeline
   // ===========================================================================
-  logic   [4:2]            maint_valid_r;
-  maint_t [5:2]            maint_r;
-  logic   [3:2][KEY_W-1:0] key_r;
+  logic   [4:1]            maint_valid_r;
+  maint_t [5:1]            maint_r;
+  logic   [3:1][KEY_W-1:0] key_r;
   maint_t                  maint_filled;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       maint_valid_r <= '0;
     end else begin
-      maint_valid_r <= {maint_valid_r[3:2], i_maint_valid};
+      maint_valid_r <= {maint_valid_r[3:1], i_maint_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    key_r[2]   <= i_key;
+    key_r[1]   <= i_key;
+    key_r[2]   <= key_r[1];
     key_r[3]   <= key_r[2];
-    maint_r[2] <= i_maint;
+    maint_r[1] <= i_maint;
+    maint_r[2] <= maint_r[1];
     maint_r[3] <= maint_r[2];
     maint_r[4] <= maint_filled;
     maint_r[5] <= maint_r[4];
@@ -214,7 +216,7 @@ module mi_em
   // Assertions
   // ===========================================================================
   logic [3:2] scrub_r;
-  logic [4:2] lookup_r;
+  logic [4:1] lookup_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -222,7 +224,7 @@ module mi_em
       lookup_r <= '0;
     end else begin
       scrub_r  <= {scrub_r[2], i_maint_valid && (i_maint.op == MOP_SCRUB)};
-      lookup_r <= {lookup_r[3:2], i_lookup};
+      lookup_r <= {lookup_r[3:1], i_lookup};
     end
   end
 

@@ -11,7 +11,7 @@ module mi_em_bank
 ) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
-    // RAM access, cycle 1
+    // RAM request, cycle 0
     input  logic                                      i_lookup,
     input  logic       [   KEY_W-1:0]                 i_key,
     input  logic                                      i_maint_valid,
@@ -40,29 +40,22 @@ module mi_em_bank
   localparam int ADDR_ROW_LSB = 7;
 
   // ===========================================================================
-  // Cycle 1: row hash and RAM access
+  // Cycle 0: row hash and request decode
   // ===========================================================================
-  logic      [EM_ROW_W-1:0]               lookup_row;
-  logic                                   maint_access;
-  logic                                   sweep_write;
-  logic                                   scrub_back;
-  logic      [ EM_WAYS-1:0]               maint_way_hit;
-  logic      [ EM_WAYS-1:0]               scrub_way_hit;
-  logic      [ EM_WAYS-1:0]               ram_en;
-  logic      [ EM_WAYS-1:0]               ram_we;
-  logic      [EM_ROW_W-1:0]               ram_addr;
-  em_entry_t                              enc_entry;
-  logic      [  CODE_W-1:0]               enc_code;
-  logic      [  CODE_W-1:0]               ram_wdata;
-  logic      [ EM_WAYS-1:0][  CODE_W-1:0] ram_rdata;
+  logic [EM_ROW_W-1:0]               lookup_row;
+  logic                              maint_access;
+  logic                              sweep_write;
+  logic                              slot_access;
+  logic [ EM_WAYS-1:0]               maint_way_hit;
+  logic [ EM_WAYS-1:0]               way_en_nxt;
+  logic [ EM_WAYS-1:0]               way_we_nxt;
+  logic [ EM_WAYS-1:0]               way_load;
+  logic [EM_ROW_W-1:0]               addr_nxt;
 
-  logic      [         3:2]               scrub_r;
-  logic      [         3:2][EM_ROW_W-1:0] row_r;
-  logic      [         3:2][   WAY_W-1:0] way_r;
-  em_entry_t [ EM_WAYS-1:0]               entry_r;
-  logic      [ EM_WAYS-1:0]               single_r;
-  logic      [ EM_WAYS-1:0]               double_r;
-  logic      [ EM_WAYS-1:0][ CHECK_W-1:0] syndrome_r;
+  logic [         2:1]               scrub_r;
+  logic [         3:1][EM_ROW_W-1:0] row_r;
+  logic [         3:1][   WAY_W-1:0] way_r;
+  logic [ EM_WAYS-1:0]               single_r;
 
   mi_em_crc #(
       .POLY (POLY),
@@ -76,34 +69,87 @@ module mi_em_bank
   assign maint_access = i_maint_valid && (i_maint_op == MOP_WRITE || i_maint_op == MOP_READ ||
                                           i_maint_op == MOP_SCRUB);
   assign sweep_write = i_sweep_active && (32'(i_sweep_addr) < EM_ROWS);
+  assign slot_access = i_lookup || i_maint_valid || sweep_write;
+
+  for (genvar w = 0; w < EM_WAYS; w++) begin : g_request
+    assign maint_way_hit[w] = maint_access && (32'(i_maint_way) == w);
+    assign way_en_nxt[w] = i_lookup || maint_way_hit[w] || sweep_write;
+    assign way_we_nxt[w] = (maint_way_hit[w] && (i_maint_op == MOP_WRITE)) || sweep_write;
+    assign way_load[w] = way_en_nxt[w] || scrub_r[2];
+  end
+
+  // The scrub row is the fallback, so a slot that meets a scrub write-back
+  // takes the address.
+  always_comb begin
+    if (sweep_write) begin
+      addr_nxt = EM_ROW_W'(i_sweep_addr);
+    end else if (maint_access) begin
+      addr_nxt = i_maint_row;
+    end else if (i_lookup) begin
+      addr_nxt = lookup_row;
+    end else begin
+      addr_nxt = row_r[2];
+    end
+  end
+
+  // ===========================================================================
+  // Cycle 1: RAM ports
+  // ===========================================================================
+  // Each way has its own copy of the request registers, so no address net
+  // reaches more than one way's macros. The copies load under different
+  // enables, which keeps synthesis from merging them.
+  logic      [EM_WAYS-1:0]               way_en_r;
+  logic      [EM_WAYS-1:0]               way_we_r;
+  logic      [EM_WAYS-1:0][EM_ROW_W-1:0] way_addr_r;
+  logic                                  sweep_r;
+  logic                                  scrub_select_r;
+  em_entry_t                             maint_entry_r;
+  em_entry_t [EM_WAYS-1:0]               entry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      way_en_r       <= '0;
+      way_we_r       <= '0;
+      sweep_r        <= 1'b0;
+      scrub_select_r <= 1'b0;
+    end else begin
+      way_en_r       <= way_en_nxt;
+      way_we_r       <= way_we_nxt;
+      sweep_r        <= sweep_write;
+      scrub_select_r <= scrub_r[2] && !slot_access;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int w = 0; w < EM_WAYS; w++) begin
+      if (way_load[w]) begin
+        way_addr_r[w] <= addr_nxt;
+      end
+    end
+    maint_entry_r <= i_maint_entry;
+  end
 
   // A scrub writes back in its third cycle, which the header path keeps
   // empty. Should a slot use the RAMs anyway, the slot wins and the word is
   // left for the next pass.
-  assign scrub_back   = scrub_r[3] && single_r[way_r[3]] && !i_lookup && !i_maint_valid &&
-      !sweep_write;
+  logic                                scrub_back;
+  logic      [EM_WAYS-1:0]             scrub_way_hit;
+  logic      [EM_WAYS-1:0]             ram_en;
+  logic      [EM_WAYS-1:0]             ram_we;
+  em_entry_t                           enc_entry;
+  logic      [ CODE_W-1:0]             enc_code;
+  logic      [ CODE_W-1:0]             ram_wdata;
+  logic      [EM_WAYS-1:0][CODE_W-1:0] ram_rdata;
+
+  assign scrub_back = scrub_select_r && single_r[way_r[3]];
 
   for (genvar w = 0; w < EM_WAYS; w++) begin : g_select
-    assign maint_way_hit[w] = maint_access && (32'(i_maint_way) == w);
     assign scrub_way_hit[w] = scrub_back && (32'(way_r[3]) == w);
-    assign ram_en[w] = i_lookup || maint_way_hit[w] || scrub_way_hit[w] || sweep_write;
-    assign ram_we[w] = (maint_way_hit[w] && (i_maint_op == MOP_WRITE)) || scrub_way_hit[w] ||
-        sweep_write;
+    assign ram_en[w] = way_en_r[w] || scrub_way_hit[w];
+    assign ram_we[w] = way_we_r[w] || scrub_way_hit[w];
   end
 
-  always_comb begin
-    if (sweep_write) begin
-      ram_addr = EM_ROW_W'(i_sweep_addr);
-    end else if (maint_access) begin
-      ram_addr = i_maint_row;
-    end else if (scrub_back) begin
-      ram_addr = row_r[3];
-    end else begin
-      ram_addr = lookup_row;
-    end
-    enc_entry = scrub_back ? entry_r[way_r[3]] : i_maint_entry;
-    ram_wdata = sweep_write ? '0 : enc_code;
-  end
+  assign enc_entry = scrub_select_r ? entry_r[way_r[3]] : maint_entry_r;
 
   mi_secded_enc #(
       .DATA_W(ENTRY_W)
@@ -111,6 +157,8 @@ module mi_em_bank
       .i_data(enc_entry),
       .o_code(enc_code)
   );
+
+  assign ram_wdata = sweep_r ? '0 : enc_code;
 
   // ===========================================================================
   // Way RAMs
@@ -123,7 +171,7 @@ module mi_em_bank
         .i_clk  (i_clk),
         .i_en   (ram_en[w]),
         .i_we   (ram_we[w]),
-        .i_addr (ram_addr),
+        .i_addr (way_addr_r[w]),
         .i_wdata(ram_wdata),
         .o_rdata(ram_rdata[w])
     );
@@ -133,6 +181,8 @@ module mi_em_bank
   // Cycle 2: check and correct
   // ===========================================================================
   logic      [EM_WAYS-1:0]              read_r;
+  logic      [EM_WAYS-1:0]              double_r;
+  logic      [EM_WAYS-1:0][CHECK_W-1:0] syndrome_r;
   em_entry_t [EM_WAYS-1:0]              dec_entry;
   logic      [EM_WAYS-1:0]              dec_single;
   logic      [EM_WAYS-1:0]              dec_double;
@@ -144,15 +194,17 @@ module mi_em_bank
       scrub_r <= '0;
     end else begin
       read_r     <= ram_en & ~ram_we;
-      scrub_r[2] <= maint_access && (i_maint_op == MOP_SCRUB);
-      scrub_r[3] <= scrub_r[2];
+      scrub_r[1] <= maint_access && (i_maint_op == MOP_SCRUB);
+      scrub_r[2] <= scrub_r[1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    row_r[2] <= ram_addr;
+    row_r[1] <= addr_nxt;
+    row_r[2] <= row_r[1];
     row_r[3] <= row_r[2];
-    way_r[2] <= i_maint_way;
+    way_r[1] <= i_maint_way;
+    way_r[2] <= way_r[1];
     way_r[3] <= way_r[2];
   end
 
@@ -186,6 +238,7 @@ module mi_em_bank
   // ===========================================================================
   // Cycle 3: key compare
   // ===========================================================================
+  logic                               lookup_r1;
   logic                               lookup_r2;
   logic                               lookup_r3;
   logic [EM_WAYS-1:0]                 hit_nxt;
@@ -195,11 +248,13 @@ module mi_em_bank
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      lookup_r1 <= 1'b0;
       lookup_r2 <= 1'b0;
       lookup_r3 <= 1'b0;
       hit_r     <= '0;
     end else begin
-      lookup_r2 <= i_lookup;
+      lookup_r1 <= i_lookup;
+      lookup_r2 <= lookup_r1;
       lookup_r3 <= lookup_r2;
       hit_r     <= hit_nxt;
     end
@@ -265,14 +320,22 @@ module mi_em_bank
   for (genvar w = 0; w < EM_WAYS; w++) begin : g_assert
     a_one_access :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        {i_lookup, maint_way_hit[w], scrub_way_hit[w], sweep_write}
+        {i_lookup, maint_way_hit[w], sweep_write}
     ))
-    else $error("mi_em_bank: way %0d accessed twice in one cycle", w);
+    else $error("mi_em_bank: way %0d requested twice in one cycle", w);
+
+    a_scrub_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) scrub_way_hit[w] |-> !way_en_r[w])
+    else $error("mi_em_bank: way %0d scrub write-back meets an access", w);
+
+    a_way_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_en[w] |-> way_addr_r[w] == row_r[1])
+    else $error("mi_em_bank: way %0d address copy differs from the bank row", w);
   end
 
   a_scrub_back_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      scrub_r[3] |-> !i_lookup && !i_maint_valid && !i_sweep_active)
+      scrub_r[2] |-> !i_lookup && !i_maint_valid && !i_sweep_active)
   else $error("mi_em_bank: scrub write-back cycle is not free");
 
   a_maint_op :

@@ -99,7 +99,6 @@ module mi_stage
   logic       [    KEY_W-1:0] em_key_nxt;
   logic       [    KEY_W-1:0] tcm_key_nxt;
   logic       [SAL_IDX_W-1:0] sal_index_nxt;
-  logic       [    KEY_W-1:0] em_key_r;
   logic       [    KEY_W-1:0] tcm_key_r;
   logic       [SAL_IDX_W-1:0] sal_index_r;
 
@@ -131,14 +130,15 @@ module mi_stage
   end
 
   always_ff @(posedge i_clk) begin
-    em_key_r    <= em_key_nxt;
     tcm_key_r   <= tcm_key_nxt;
     sal_index_r <= sal_index_nxt;
   end
 
   // ===========================================================================
-  // Cycles 1 to 5: match units
+  // Cycles 0 to 5: match units
   // ===========================================================================
+  // The exact match takes its slot in cycle 0 and registers it per RAM way,
+  // so its row hash shares the key cycle.
   logic                        em_hit;
   logic       [ ACT_NUM_W-1:0] em_action;
   logic       [ACT_DATA_W-1:0] em_data;
@@ -155,10 +155,10 @@ module mi_stage
   ) u_em (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_lookup      (route_r[CYC_LOOKUP].active),
-      .i_key         (em_key_r),
-      .i_maint_valid (route_r[CYC_LOOKUP].em),
-      .i_maint       (slot_r[CYC_LOOKUP].body.maint.req),
+      .i_lookup      (route_in.active),
+      .i_key         (em_key_nxt),
+      .i_maint_valid (route_in.em),
+      .i_maint       (i_slot.body.maint.req),
       .o_hit         (em_hit),
       .o_action      (em_action),
       .o_data        (em_data),

@@ -232,8 +232,9 @@ module mi_tcm
       enc_result.action = maint_r[2].data[DATA_ACTION_LSB+:ACT_NUM_W];
       enc_result.data   = maint_r[2].data[DATA_ADATA_LSB+:ACT_DATA_W];
     end
-    ram_wdata = sweep_write ? '0 : enc_code;
   end
+
+  assign ram_wdata = sweep_write ? '0 : enc_code;
 
   mi_secded_enc #(
       .DATA_W(RESULT_W)

@@ -11,7 +11,7 @@ module tb_em;
   import mi_secded_ref_pkg::*;
   import mi_em_ref_pkg::*;
 
-  localparam int LATENCY = 4;
+  localparam int LATENCY = 5;
   localparam int ECC_WINDOW = 6;
   localparam int SCRUB_GAP = 2;
   localparam int ECC_PORTS = NUM_BANKS;
@@ -260,7 +260,25 @@ module tb_em;
     endcase
   endfunction
 
+  // The bank registers its RAM request, so a request reads its row at the
+  // clock edge after the step that issued the next one. A flip waits for that
+  // edge, which keeps it behind every request issued before it.
+  int                pending_loc [$];
+  logic [CODE_W-1:0] pending_mask[$];
+
   task automatic flip_word(input int loc, input logic [CODE_W-1:0] mask);
+    pending_loc.push_back(loc);
+    pending_mask.push_back(mask);
+  endtask
+
+  always @(posedge clk) begin
+    #1;
+    while (pending_loc.size() != 0) begin
+      flip_now(pending_loc.pop_front(), pending_mask.pop_front());
+    end
+  end
+
+  task automatic flip_now(input int loc, input logic [CODE_W-1:0] mask);
     int row;
     row = loc_row(loc);
     case (loc_bank(
