@@ -773,7 +773,12 @@ writes the entry's words to TBL_WDATA, its index to TBL_INDEX and the
 command to TBL_CMD. TBL_STATUS.busy is high until the command completes,
 when TBL_RDATA holds the entry (for a read) and TBL_STATUS gives the ECC
 result. A write to TBL_CMD, TBL_INDEX or TBL_WDATA while busy is refused
-with SLVERR. The tables are listed in the following table.
+with SLVERR, and so is a write to TBL_CMD while a parse bank switch is
+pending (section 4.5). A refused write has no effect. A write is refused
+when a read of TBL_STATUS.busy or STATUS.switch_pending performed in the
+same cycle would return the bit high, so a write performed in the first or
+the last cycle in which the bit reads high is refused. The tables are
+listed in the following table.
 
 ======  ============  =====================  =========================================
 Code    Table         Index                  Data words
@@ -879,7 +884,12 @@ again on each pass. The flow records are the exception, because their
 scrub writes back every word to apply the ageing: a record with an
 uncorrectable error is written back invalid (all zero), so it is reported
 once and its flow is next seen as new. An error is logged when the word read is
-used, so a read that a newer write in flight supersedes logs nothing. The
+used, so a read that a newer write in flight supersedes logs nothing.
+
+A table command that writes a word stores it whole with new check bits. An
+error that strikes the word in the cycle at whose end the write stores it,
+or earlier, is replaced and never reported. An error that strikes in a
+later cycle stays in the word, and the next read of the word reports it. The
 syndrome in ECC_INFO is the low 10 bits of the code word's syndrome.
 
 12. Reset

@@ -142,6 +142,14 @@ int  mi_model_fw_valid(int nth);
  * events and keep one. Slots 0 and 1. */
 void mi_model_save(int slot);
 void mi_model_restore(int slot);
+
+/* Table commands and bank switches held pending: with hold on, each one
+ * takes effect at once but stays busy until the caller completes it, and
+ * the accesses refused while it is pending are refused */
+#define MI_PENDING_TABLE  0
+#define MI_PENDING_SWITCH 1
+void mi_model_hold_commands(int on);
+void mi_model_command_done(int kind);
 /* Reports of a collector that the block dropped for lack of a token (cause
  * 0) or a full FIFO (cause 1), which the model counted as sent */
 void mi_model_rpt_dropped(int collector, int cause, uint32_t count);

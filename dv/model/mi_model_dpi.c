@@ -52,6 +52,16 @@ void mi_dpi_restore(int slot)
   mi_model_restore(slot);
 }
 
+void mi_dpi_hold_commands(int on)
+{
+  mi_model_hold_commands(on);
+}
+
+void mi_dpi_command_done(int kind)
+{
+  mi_model_command_done(kind);
+}
+
 void mi_dpi_util_interval(unsigned int count0, unsigned int count1, unsigned int count2,
                           unsigned int count3, unsigned int count4, unsigned int count5,
                           unsigned int count6, unsigned int count7)

@@ -15,6 +15,8 @@ import "DPI-C" function int mi_dpi_reg_read(
 );
 import "DPI-C" function void mi_dpi_save(input int slot);
 import "DPI-C" function void mi_dpi_restore(input int slot);
+import "DPI-C" function void mi_dpi_hold_commands(input int on);
+import "DPI-C" function void mi_dpi_command_done(input int kind);
 import "DPI-C" function void mi_dpi_util_interval(
   input int unsigned count0,
   input int unsigned count1,

@@ -291,6 +291,12 @@ typedef struct {
   uint32_t tbl_wdata[MI_TBL_WORDS];
   uint32_t tbl_rdata[MI_TBL_WORDS];
 
+  /* commands held pending until the caller completes them */
+  uint32_t hold_commands;
+  uint32_t tbl_pending;
+  uint32_t tbl_status_done;
+  uint32_t switch_pending;
+
   /* telemetry */
   uint32_t node_id;
   uint32_t qavg_k;

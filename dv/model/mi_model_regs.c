@@ -14,6 +14,7 @@ mi_model_t       *mi_model = &model_state;
 #define RESP_SLVERR 2
 
 /* TBL_STATUS bits */
+#define TBL_BUSY   0x01u
 #define TBL_DONE   0x02u
 #define TBL_CORR   0x04u
 #define TBL_UNCORR 0x08u
@@ -340,6 +341,39 @@ static void table_command(uint32_t cmd)
   }
   m->tbl_status = TBL_DONE | (ok ? table_ecc((int)operation, table, stage, m->tbl_index)
                                   : TBL_ERROR);
+
+  /* A held command shows busy alone until the caller completes it. A
+   * refused command completes at once. */
+  if (m->hold_commands && ok) {
+    m->tbl_status_done = m->tbl_status;
+    m->tbl_status      = TBL_BUSY;
+    m->tbl_pending     = 1;
+  }
+}
+
+void mi_model_hold_commands(int on)
+{
+  mi_model->hold_commands = on ? 1u : 0u;
+}
+
+void mi_model_command_done(int kind)
+{
+  mi_model_t *m = mi_model;
+
+  if (kind == MI_PENDING_TABLE) {
+    if (!m->tbl_pending) {
+      mi_model_error("table command completed while none was pending");
+      return;
+    }
+    m->tbl_status  = m->tbl_status_done;
+    m->tbl_pending = 0;
+  } else {
+    if (!m->switch_pending) {
+      mi_model_error("bank switch completed while none was pending");
+      return;
+    }
+    m->switch_pending = 0;
+  }
 }
 
 /* ========================================================================= */
@@ -401,7 +435,8 @@ static decode_t special(int access)
 
 static uint32_t status_value(void)
 {
-  return (mi_model->active_bank & 1u) << 1;
+  return ((mi_model->active_bank & 1u) << 1) | ((mi_model->switch_pending & 1u) << 2) |
+         ((mi_model->tbl_pending & 1u) << 3);
 }
 
 static decode_t decode_bank(uint32_t addr)
@@ -595,6 +630,25 @@ static decode_t decode(uint32_t addr)
 /* Access                                                                    */
 /* ========================================================================= */
 
+/* A table command is refused while one is busy or a bank switch is
+ * pending, and a bank switch or bank write while a switch is pending */
+static int refused_while_pending(uint32_t addr, uint32_t data, const decode_t *d)
+{
+  const mi_model_t *m       = mi_model;
+  int               command = addr == MI_REG_TBL_CMD || addr == MI_REG_TBL_INDEX ||
+                              (addr >= MI_REG_TBL_WDATA &&
+                               addr < MI_REG_TBL_WDATA + 4u * MI_TBL_WORDS);
+
+  if (m->tbl_pending && command) {
+    return 1;
+  }
+  if (m->switch_pending && (addr == MI_REG_TBL_CMD || d->bank >= 0 ||
+                            (addr == MI_REG_BANK_SWITCH && (data & 1u)))) {
+    return 1;
+  }
+  return 0;
+}
+
 int mi_model_reg_write(uint32_t addr, uint32_t data, uint32_t strb)
 {
   mi_model_t *m = mi_model;
@@ -604,6 +658,9 @@ int mi_model_reg_write(uint32_t addr, uint32_t data, uint32_t strb)
     return RESP_SLVERR;
   }
   if (d.bank >= 0 && (uint32_t)d.bank == m->active_bank) {
+    return RESP_SLVERR;
+  }
+  if (refused_while_pending(addr, data, &d)) {
     return RESP_SLVERR;
   }
 
@@ -627,6 +684,7 @@ int mi_model_reg_write(uint32_t addr, uint32_t data, uint32_t strb)
         clear_counters();
       } else if (addr == MI_REG_BANK_SWITCH && (data & 1u)) {
         m->active_bank ^= 1u;
+        m->switch_pending = m->hold_commands;
       } else if (addr == MI_REG_TBL_CMD) {
         table_command(data);
       }
