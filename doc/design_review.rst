@@ -76,9 +76,9 @@ No.   Failing case                                Severity  Fix                 
 ====  ==========================================  ========  ==========================================  ==============================
 13    A container map or parse graph change       High      Two parse banks switched by a maintenance    Unit test ``prs_random_prog``
       under traffic makes a waiting frame                   slot. Each frame carries the container       (bank switches under traffic),
-      write a dirty container back through the              locations it was parsed with to the          top-level test ``race_bank``
-      new map, or be parsed with a half-written             deparser. Writes to the active bank, or
-      entry                                                 during a switch, are refused.
+      write a dirty container back through the              locations it was parsed with to the          top-level tests ``race_bank``
+      new map, or be parsed with a half-written             deparser. Writes to the active bank, or      and ``refuse`` (writes in the
+      entry                                                 during a switch, are refused.                first and last pending cycle)
 14    Whether a late-errored frame is reported    Medium    A report is never cancelled for an error     Top-level tests ``rx_errors``
       depends on gaps and backpressure, and a               found after the slot. Such frames are        and ``late_giant``
       dropped first report loses the new-flow               reported like good ones.

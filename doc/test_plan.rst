@@ -227,7 +227,34 @@ Point                          Samples                         Bins             
                                                                switch, empty                       reset_mid
 =============================  ==============================  ==================================  ==============================
 
-6. Tests Added for the Plan
+6. Pending Commands and Bit Flips
+=================================
+
+The refusal point is sampled by ``refuse`` for each access that lands in
+the first or the last cycle in which a read sees TBL_STATUS.busy or
+STATUS.switch_pending high. Every such access is refused, except a TBL_CMD
+write during a bank switch, which is accepted. The test times each command
+from the bit it reads and repeats the command for every access. An access that cannot
+follow the command on the bus that early lands in the earliest cycle the
+slave allows. The flip point is sampled by ``ecc_race`` once the logs have
+been checked after a flip that met a table write of its word (in the cycle
+at whose end the write stores the word, and in the cycle after) or frame
+reads of it. The points are listed in the following table.
+
+=================================  ==========================  ==================================  ==============================
+Point                              Samples                     Bins                                Hit by
+=================================  ==========================  ==================================  ==============================
+``cg_refuse.cx_access_cycle``      Access and cycle            TBL_CMD, TBL_INDEX and TBL_WDATA    refuse
+                                                               while busy, BANK_SWITCH, TBL_CMD
+                                                               and a bank write while a switch
+                                                               is pending, each in the first and
+                                                               the last cycle
+``cg_ecc_race.cx_meeting_flips``   Flip and what met it        Single and double flip, each        ecc_race
+                                                               against a table write and against
+                                                               frame reads
+=================================  ==========================  ==================================  ==============================
+
+7. Tests Added for the Plan
 ===========================
 
 Two top-level tests exist to reach bins that the feature tests leave open.
@@ -250,7 +277,7 @@ stage_ops        Stage 0 holds one key in every exact-match bank and way, two
                  reset while the header path is empty.
 ===============  ======================================================================
 
-7. Status
+8. Status
 =========
 
 The cover points were measured by ``make coverage`` over the 133 tests of

@@ -630,8 +630,8 @@ static decode_t decode(uint32_t addr)
 /* Access                                                                    */
 /* ========================================================================= */
 
-/* A table command is refused while one is busy or a bank switch is
- * pending, and a bank switch or bank write while a switch is pending */
+/* The indirect registers are refused while a table command is busy, and a
+ * bank switch or bank write while a switch is pending */
 static int refused_while_pending(uint32_t addr, uint32_t data, const decode_t *d)
 {
   const mi_model_t *m       = mi_model;
@@ -642,8 +642,7 @@ static int refused_while_pending(uint32_t addr, uint32_t data, const decode_t *d
   if (m->tbl_pending && command) {
     return 1;
   }
-  if (m->switch_pending && (addr == MI_REG_TBL_CMD || d->bank >= 0 ||
-                            (addr == MI_REG_BANK_SWITCH && (data & 1u)))) {
+  if (m->switch_pending && (d->bank >= 0 || (addr == MI_REG_BANK_SWITCH && (data & 1u)))) {
     return 1;
   }
   return 0;

@@ -22,6 +22,7 @@ class tb_axil_req;
   bit     [31:0] tbl_index;
   bit     [31:0] tbl_wdata    [17];
   longint        finish_cycle;
+  longint        perform_cycle;
 endclass
 
 class tb_axil;
@@ -125,19 +126,22 @@ class tb_axil;
     if (rst_n) begin
       if (awvalid && awready) begin
         aw_current.aw_done = 1'b1;
+        if (aw_current.w_done) aw_current.perform_cycle = c;
         aw_current         = null;
         awvalid            = 1'b0;
         last_progress      = c;
       end
       if (wvalid && wready) begin
         w_current.w_done = 1'b1;
+        if (w_current.aw_done) w_current.perform_cycle = c;
         w_current        = null;
         wvalid           = 1'b0;
         last_progress    = c;
       end
       if (arvalid && arready) begin
-        ar_current.aw_done = 1'b1;
-        ar_current         = null;
+        ar_current.aw_done       = 1'b1;
+        ar_current.perform_cycle = c;
+        ar_current               = null;
         arvalid            = 1'b0;
         last_progress      = c;
       end

@@ -55,6 +55,16 @@ class tb_cover;
   } drop_cause_e;
 
   typedef enum int {
+    REFUSE_BUSY_CMD,
+    REFUSE_BUSY_INDEX,
+    REFUSE_BUSY_WDATA,
+    REFUSE_PENDING_SWITCH,
+    REFUSE_PENDING_CMD,
+    REFUSE_PENDING_BANK,
+    REFUSE_OTHER
+  } refusal_e;
+
+  typedef enum int {
     SLOT_FRAME,
     SLOT_TABLE,
     SLOT_SCRUB,
@@ -98,6 +108,10 @@ class tb_cover;
   bit          stall_b;
   bit          stall_rd;
   slot_kind_e  slot_kind;
+  refusal_e    refusal;
+  bit          refusal_last;
+  bit          flip_on_write;
+  int          flip_bits;
 
   // ==========================================================================
   // Covergroups
@@ -330,6 +344,27 @@ class tb_cover;
     cp_axil_r: coverpoint stall_rd {bins stalled = {1};}
   endgroup
 
+  // Access refused in the first or the last cycle of a pending command
+  covergroup cg_refuse;
+    cp_access: coverpoint refusal {
+      bins table_cmd_busy = {REFUSE_BUSY_CMD};
+      bins table_index_busy = {REFUSE_BUSY_INDEX};
+      bins table_wdata_busy = {REFUSE_BUSY_WDATA};
+      bins switch_pending = {REFUSE_PENDING_SWITCH};
+      bins table_cmd_pending = {REFUSE_PENDING_CMD};
+      bins bank_write_pending = {REFUSE_PENDING_BANK};
+    }
+    cp_cycle: coverpoint refusal_last {bins first = {0}; bins last = {1};}
+    cx_access_cycle: cross cp_access, cp_cycle;
+  endgroup
+
+  // Bit flips meeting a table write or frame reads of their word
+  covergroup cg_ecc_race;
+    cp_meeting: coverpoint flip_on_write {bins frame_read = {0}; bins table_write = {1};}
+    cp_flips: coverpoint flip_bits {bins single = {1}; bins double = {2};}
+    cx_meeting_flips: cross cp_meeting, cp_flips;
+  endgroup
+
   // What the header path held when a reset arrived
   covergroup cg_reset;
     cp_slot: coverpoint slot_kind {
@@ -373,6 +408,8 @@ class tb_cover;
     cg_error        = new();
     cg_backpressure = new();
     cg_reset        = new();
+    cg_refuse       = new();
+    cg_ecc_race     = new();
     scrub_interval  = SCRUB_DEFAULT;
     if (mi_dpi_cov_parse_edges() != PARSE_EDGES) begin
       tb_error($sformatf("cover: default parse graph has %0d entries, the plan %0d",
@@ -567,6 +604,32 @@ class tb_cover;
       REG_RPT_DROP_OFF: if (data != 0) sample_drop(DROP_OFF);
       default: ;
     endcase
+  endfunction
+
+  // pending is 0 for a table command and 1 for a bank switch
+  function void sample_refuse(int pending, bit [15:0] addr, bit last_cycle);
+    if (pending == 0) begin
+      case (addr)
+        REG_TBL_CMD:   refusal = REFUSE_BUSY_CMD;
+        REG_TBL_INDEX: refusal = REFUSE_BUSY_INDEX;
+        REG_TBL_WDATA: refusal = REFUSE_BUSY_WDATA;
+        default:       refusal = REFUSE_OTHER;
+      endcase
+    end else begin
+      case (addr)
+        REG_BANK_SWITCH: refusal = REFUSE_PENDING_SWITCH;
+        REG_TBL_CMD:     refusal = REFUSE_PENDING_CMD;
+        default:         refusal = REFUSE_PENDING_BANK;
+      endcase
+    end
+    refusal_last = last_cycle;
+    cg_refuse.sample();
+  endfunction
+
+  function void sample_ecc_race(bit on_write, int flips);
+    flip_on_write = on_write;
+    flip_bits     = flips;
+    cg_ecc_race.sample();
   endfunction
 
   function void sample_drop(drop_cause_e cause);

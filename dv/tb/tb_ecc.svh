@@ -79,3 +79,24 @@ typedef struct {
 
 ecc_flip_t ecc_flips[$];
 int unsigned ecc_flips_done;
+
+// ============================================================================
+// Stateful word watch
+// ============================================================================
+// One stateful ALU word, sampled after every clock edge ahead of the flips.
+// The change cycle is the cycle, as the test counts it at its tick, of the
+// first edge after the arming that changed the word.
+bit          ecc_watch_on;
+bit          ecc_watch_primed;
+int          ecc_watch_stage;
+int          ecc_watch_word;
+bit  [127:0] ecc_watch_value;
+longint      ecc_watch_change;
+
+function automatic void ecc_watch_arm(int stage, int word);
+  ecc_watch_stage  = stage;
+  ecc_watch_word   = word;
+  ecc_watch_primed = 1'b0;
+  ecc_watch_change = -1;
+  ecc_watch_on     = 1'b1;
+endfunction

@@ -167,10 +167,39 @@ function automatic void ecc_apply_flips();
   end
 endfunction
 
-// Requests of the test, applied between two clock edges
+function automatic bit [127:0] ecc_peek_sal(int stage, int word);
+  case (stage)
+    0:       return 128'(`TB_ECC_SAL(0)[word]);
+    1:       return 128'(`TB_ECC_SAL(1)[word]);
+    2:       return 128'(`TB_ECC_SAL(2)[word]);
+    3:       return 128'(`TB_ECC_SAL(3)[word]);
+    4:       return 128'(`TB_ECC_SAL(4)[word]);
+    default: return 128'(`TB_ECC_SAL(5)[word]);
+  endcase
+endfunction
+
+function automatic void ecc_watch_step();
+  bit [127:0] value;
+  if (!ecc_watch_on) return;
+  value = ecc_peek_sal(ecc_watch_stage, ecc_watch_word);
+  if (ecc_watch_primed && value != ecc_watch_value && ecc_watch_change < 0) begin
+    ecc_watch_change = cycle;
+  end
+  ecc_watch_primed = 1'b1;
+endfunction
+
+function automatic void ecc_watch_rebase();
+  if (ecc_watch_on) ecc_watch_value = ecc_peek_sal(ecc_watch_stage, ecc_watch_word);
+endfunction
+
+// Requests of the test, applied between two clock edges. The watch samples
+// before the flips and takes the flipped word as its reference, so it sees
+// writes only.
 always @(posedge clk) begin
   #1;
+  ecc_watch_step();
   ecc_apply_flips();
+  ecc_watch_rebase();
 end
 
 `undef TB_ECC_EM

@@ -75,6 +75,8 @@ class tb_test;
       "stage_ops":        test_stage_ops();
       "ecc_frames":       test_ecc_frames();
       "ecc_scrub":        test_ecc_scrub();
+      "refuse":           test_refuse();
+      "ecc_race":         test_ecc_race();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1054,5 +1056,7 @@ class tb_test;
   `include "tb_test_rate.svh"
   `include "tb_test_hyst.svh"
   `include "tb_test_ecc.svh"
+  `include "tb_test_refuse.svh"
+  `include "tb_test_ecc_race.svh"
 
 endclass

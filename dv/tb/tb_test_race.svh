@@ -7,6 +7,7 @@
   // ==========================================================================
 
   localparam int RACE_MARGIN = 4;
+  localparam int RACE_REPORT_SLACK = 8;
   localparam int RACE_DRAIN = 400;
   localparam int RACE_STAGES = 6;
   localparam int TABLE_EM = 0;
@@ -19,6 +20,12 @@
   localparam int CONT_PAYLOAD1 = 19;
   localparam int CONT_PAYLOAD2 = 20;
   localparam int SOURCE_DST = 10;
+
+  // A bit flip placed among the frames like a command: TBL_WDATA words 0 to
+  // 5 carry the RAM, entry, flip count, syndrome and changed data bits, and
+  // word 6 the log count the place must give, all ones for any
+  localparam bit [15:0] RACE_INJECT = 16'hFFFC;
+  localparam int unsigned RACE_ANY_COUNT = 32'hFFFF_FFFF;
 
   tb_frame race_frames   [$];
   bit      race_feeding;
@@ -186,6 +193,12 @@
   endfunction
 
   function void race_apply(tb_axil_req command);
+    if (command.addr == RACE_INJECT) begin
+      mi_dpi_ecc_inject(int'(command.tbl_wdata[0]), command.tbl_wdata[1],
+                        int'(command.tbl_wdata[2]), command.tbl_wdata[3], command.tbl_wdata[4],
+                        command.tbl_wdata[5]);
+      return;
+    end
     if (command.addr == REG_BANK_SWITCH) begin
       void'(mi_dpi_reg_write(32'(REG_BANK_SWITCH), command.data, 32'hF));
       return;
@@ -201,11 +214,15 @@
   // the outputs not yet compared; returns the frames matched before the first
   // mismatch
   function int race_trial(int from, int place, int to, tb_axil_req command);
-    int out_pos = 0;
-    int rpt_pos = 0;
+    int     out_pos = 0;
+    int     rpt_pos = 0;
+    longint boundary = -1;
     for (int i = from; i < to; i++) begin
       tb_frame frame = race_frames[i];
       if (i == place) race_apply(command);
+      if (i == to - RACE_REPORT_SLACK && out_pos < env.mac.done.size()) begin
+        boundary = env.mac.done[out_pos].first_cycle;
+      end
       race_model(frame);
       if (!frame.exp_discarded) begin
         if (out_pos >= env.mac.done.size()) return i - from;
@@ -226,8 +243,28 @@
         rpt_pos++;
       end
     end
+
+    // A report that no frame of the trial claimed belongs to a later frame,
+    // so it cannot have left before the frames near the end of the trial.
+    // Without this, a place that gives too few reports would fit and leave
+    // its reports to the next command.
+    if (rpt_pos < env.col.done.size() && (to == race_frames.size() ||
+                                          env.col.done[rpt_pos].first_cycle < boundary)) begin
+      return to - from - 1;
+    end
     if (place == to) race_apply(command);
     return to - from;
+  endfunction
+
+  // A flip whose log count was read from the block fits only the places
+  // that give that count
+  function bit race_count_fits(tb_axil_req command);
+    int unsigned count;
+    int unsigned offset;
+    if (command.addr != RACE_INJECT || command.tbl_wdata[6] == RACE_ANY_COUNT) return 1'b1;
+    offset = command.tbl_wdata[2] == 1 ? 0 : 4;
+    void'(mi_dpi_reg_read(32'(REG_ECC_LOG) + 16 * command.tbl_wdata[0] + offset, count));
+    return count == command.tbl_wdata[6];
   endfunction
 
   // Frames from..to-1 on the model, compared by the scoreboard
@@ -283,7 +320,7 @@
         mi_dpi_restore(0);
         race_sent = saved_sent;
         matched   = race_trial(low, candidate, limit, command);
-        if (matched == limit - low) begin
+        if (matched == limit - low && race_count_fits(command)) begin
           place = candidate;
           break;
         end
