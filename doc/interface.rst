@@ -774,11 +774,11 @@ command to TBL_CMD. TBL_STATUS.busy is high until the command completes,
 when TBL_RDATA holds the entry (for a read) and TBL_STATUS gives the ECC
 result. A write to TBL_CMD, TBL_INDEX or TBL_WDATA while busy is refused
 with SLVERR and has no effect. A table command written while a parse bank
-switch is pending (section 4.5) is accepted and performed as usual. A write is refused
-when a read of TBL_STATUS.busy or STATUS.switch_pending performed in the
-same cycle would return the bit high, so a write performed in the first or
-the last cycle in which the bit reads high is refused. The tables are
-listed in the following table.
+switch is pending (section 4.5) is accepted and performed as usual. A write
+is refused when a read of TBL_STATUS.busy or STATUS.switch_pending
+performed in the same cycle would return the bit high, so a write performed
+in the first or the last cycle in which the bit reads high is refused. The
+tables are listed in the following table.
 
 ======  ============  =====================  =========================================
 Code    Table         Index                  Data words
