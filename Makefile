@@ -392,14 +392,59 @@ GATE_TESTS_mi_tmd := tmd_all_reduced
 GATE_SOURCES_mi_tmd := dv/unit/tmd/tb_tmd.vlt rtl/mi_pkg.sv $(TB_COMMON)/mi_tb_pkg.sv \
                        dv/unit/tmd/mi_tmd_tb_pkg.sv dv/unit/tmd/tb_tmd.sv
 
+# The reduced top is too large to lay out whole, so make gate takes its
+# netlist from the flow's synthesis step alone (make pnr-synth-mi_top). Its
+# RAM macros run on the project's models. The top-level testbench runs
+# top_smoke on it against the reference model built for the reduced sizes,
+# without the bit-flip paths, which name RTL instances.
+GATE_TOP_MODELS := $(MACRO_MODELS)
+GATE_TOP_TESTS  := top_smoke
+GATE_TOP_DIR    := $(BUILD)/gate_test_mi_top
+
 GATE_COMPARE_DESIGNS := $(filter mi_csr,$(PNR_DESIGNS))
 GATE_COMPARE_SEED    ?= 11
 GATE_COMPARE_CYCLES  ?= 200000
 
-.PHONY: pnr gate gate-compare-mi_csr
+.PHONY: pnr gate gate-compare-mi_csr gate-reset-mi_top gate-test-mi_top
 pnr: $(addprefix pnr-,$(PNR_DESIGNS))
 gate: $(addprefix gate-reset-,$(PNR_DESIGNS)) $(addprefix gate-test-,$(PNR_DESIGNS)) \
-      $(addprefix gate-compare-,$(GATE_COMPARE_DESIGNS))
+      $(addprefix gate-compare-,$(GATE_COMPARE_DESIGNS)) gate-reset-mi_top gate-test-mi_top
+
+# The flow's synthesis step alone, for any design of the reduced configuration
+pnr-synth-%:
+	prlimit --as=$(PNR_MEMORY) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	  DESIGN_NAME=$* WORK_HOME=$(PNR_DIR)/$* NUM_CORES=$(PNR_CORES) synth
+	@grep -m1 -i 'cells' $(PNR_DIR)/$*/reports/asap7/$*/base/synth_stat.txt
+
+gate-reset-mi_top:
+	@test -f $(call gate_netlist,mi_top) || { echo "ERROR: no netlist, run make pnr-synth-mi_top"; exit 1; }
+	@mkdir -p $(BUILD)/gate_reset_mi_top
+	iverilog -g2012 -DMI_REDUCED -DMI_GATE_MI_TOP -o $(BUILD)/gate_reset_mi_top/tb.vvp \
+	  rtl/mi_pkg.sv $(GATE_TOP_MODELS) dv/gate/tb_gate_reset.sv $(call gate_netlist,mi_top) \
+	  $(STDCELL_MODELS) 2>&1 | grep -v "sorry: ifnone" || true
+	vvp -n $(BUILD)/gate_reset_mi_top/tb.vvp | tee $(BUILD)/gate_reset_mi_top/run.log
+	grep -q '^PASS:' $(BUILD)/gate_reset_mi_top/run.log
+
+gate-test-mi_top:
+	@test -f $(call gate_netlist,mi_top) || { echo "ERROR: no netlist, run make pnr-synth-mi_top"; exit 1; }
+	@mkdir -p $(GATE_TOP_DIR)
+	sed 's/^module mi_top(/module mi_top_netlist(/' $(call gate_netlist,mi_top) > $(GATE_TOP_DIR)/netlist.v
+	$(VERILATOR) --binary $(GATE_FLAGS) $(tb_FLAGS) -CFLAGS -DMI_REDUCED \
+	  --top-module tb_top -Mdir $(GATE_TOP_DIR) -o Vtb $(GATE_TOP_DIR)/netlist.v $(GATE_CELLS) \
+	  $(GATE_TOP_MODELS) rtl/mi_pkg.sv dv/gate/gate_mi_top.sv dv/unit/common/mi_secded_ref_pkg.sv \
+	  dv/tb/tb_pkg.sv dv/tb/tb_top.sv dv/tb/tb_pcap.c dv/tb/tb_prog.c $(TB_MODEL_C)
+	@for test in $(GATE_TOP_TESTS); do \
+	  log=$(GATE_TOP_DIR)/$$test.log; \
+	  status=0; \
+	  $(GATE_TOP_DIR)/Vtb +verilator+rand+reset+2 +OUT_DIR=$(GATE_TOP_DIR) $$(awk -v name=$$test \
+	    '$$1 == name { for (i = 3; i <= NF; i++) printf "%s ", $$i }' dv/tests.txt) \
+	    > $$log 2>&1 || status=$$?; \
+	  if [ $$status -ne 0 ] || grep -qE 'ERROR|FATAL|%Error|%Fatal' $$log \
+	      || ! grep -q '^ *TEST PASSED *$$' $$log; then \
+	    echo "gate-test-mi_top: $$test FAIL, see $$log"; exit 1; \
+	  fi; \
+	  echo "gate-test-mi_top: $$test PASS"; \
+	done
 
 gate-compare-mi_csr:
 	@test -f $(call gate_netlist,mi_csr) || { echo "ERROR: no netlist, run make pnr-mi_csr"; exit 1; }

@@ -140,6 +140,105 @@ module tb_gate_reset;
   );
   assign control_known = !$isunknown(control_flags) && (maint_known === 1'b1);
 
+`elsif MI_GATE_MI_TOP
+  logic              o_s_tready;
+  logic              o_m_tvalid;
+  logic [KEEP_W-1:0] o_m_tkeep;
+  logic              o_m_tlast;
+  logic              o_m_sof;
+  logic              o_m_err;
+  logic              o_r_tvalid;
+  logic [KEEP_W-1:0] o_r_tkeep;
+  logic              o_r_tlast;
+  logic              o_r_sof;
+  logic [       1:0] o_r_collector;
+  logic              o_axil_awready;
+  logic              o_axil_wready;
+  logic              o_axil_bvalid;
+  logic [       1:0] o_axil_bresp;
+  logic              o_axil_arready;
+  logic              o_axil_rvalid;
+  logic [       1:0] o_axil_rresp;
+  logic              o_irq;
+  logic [       8:0] control_flags;
+  logic [       3:0] qualified_known;
+
+  mi_top u_dut (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_time_ns     ('0),
+      .i_s_tvalid    (1'b0),
+      .o_s_tready    (o_s_tready),
+      .i_s_tdata     ('0),
+      .i_s_tkeep     ('0),
+      .i_s_tlast     (1'b0),
+      .i_s_sof       (1'b0),
+      .i_s_ig_port   ('0),
+      .i_s_eg_port   ('0),
+      .i_s_qid       ('0),
+      .i_s_enq_depth ('0),
+      .i_s_deq_depth ('0),
+      .i_s_ig_ts     ('0),
+      .i_s_err       (1'b0),
+      .o_m_tvalid    (o_m_tvalid),
+      .i_m_tready    (1'b0),
+      .o_m_tdata     (),
+      .o_m_tkeep     (o_m_tkeep),
+      .o_m_tlast     (o_m_tlast),
+      .o_m_sof       (o_m_sof),
+      .o_m_eg_port   (),
+      .o_m_qid       (),
+      .o_m_err       (o_m_err),
+      .o_r_tvalid    (o_r_tvalid),
+      .i_r_tready    (1'b0),
+      .o_r_tdata     (),
+      .o_r_tkeep     (o_r_tkeep),
+      .o_r_tlast     (o_r_tlast),
+      .o_r_sof       (o_r_sof),
+      .o_r_collector (o_r_collector),
+      .i_axil_awvalid(1'b0),
+      .o_axil_awready(o_axil_awready),
+      .i_axil_awaddr ('0),
+      .i_axil_awprot ('0),
+      .i_axil_wvalid (1'b0),
+      .o_axil_wready (o_axil_wready),
+      .i_axil_wdata  ('0),
+      .i_axil_wstrb  ('0),
+      .o_axil_bvalid (o_axil_bvalid),
+      .i_axil_bready (1'b0),
+      .o_axil_bresp  (o_axil_bresp),
+      .i_axil_arvalid(1'b0),
+      .o_axil_arready(o_axil_arready),
+      .i_axil_araddr ('0),
+      .i_axil_arprot ('0),
+      .o_axil_rvalid (o_axil_rvalid),
+      .i_axil_rready (1'b0),
+      .o_axil_rdata  (),
+      .o_axil_rresp  (o_axil_rresp),
+      .o_irq         (o_irq)
+  );
+
+  assign control_flags = {
+    o_s_tready,
+    o_m_tvalid,
+    o_r_tvalid,
+    o_axil_awready,
+    o_axil_wready,
+    o_axil_bvalid,
+    o_axil_arready,
+    o_axil_rvalid,
+    o_irq
+  };
+
+  // Stream and response fields count only with their valid
+  assign qualified_known[0] = !o_m_tvalid || !$isunknown({o_m_tkeep, o_m_tlast, o_m_sof, o_m_err});
+  assign qualified_known[1] = !o_r_tvalid || !$isunknown(
+      {o_r_tkeep, o_r_tlast, o_r_sof, o_r_collector}
+  );
+  assign qualified_known[2] = !o_axil_bvalid || !$isunknown(o_axil_bresp);
+  assign qualified_known[3] = !o_axil_rvalid || !$isunknown(o_axil_rresp);
+  assign control_known = !$isunknown(control_flags) && (&qualified_known === 1'b1);
+
 `else
   assign control_known = 1'b0;
   initial $fatal(1, "no design selected, define MI_GATE_<design>");

@@ -254,12 +254,14 @@ void mi_drv_default_parse(const mi_drv_bus_t *bus, int bank, uint16_t shim_port,
   for (i = 0; i < MAP_RUNS; i++) {
     const map_run_t *r = &default_map[i];
 
-    for (w = 0; w < r->words; w++) {
+    for (w = 0; w < r->words && r->container + w < MI_CONTS; w++) {
       cmap[r->container + w] = cmap_word(r->instance, r->first_word + w, 0xFu);
     }
   }
-  cmap[MI_DRV_C_ETH + 3]  = cmap_word(MI_DRV_INST_ETH, 3, 0xCu);
-  cmap[MI_DRV_C_IETH + 3] = cmap_word(MI_DRV_INST_IETH, 3, 0xCu);
+  cmap[MI_DRV_C_ETH + 3] = cmap_word(MI_DRV_INST_ETH, 3, 0xCu);
+  if (MI_DRV_C_IETH + 3 < MI_CONTS) {
+    cmap[MI_DRV_C_IETH + 3] = cmap_word(MI_DRV_INST_IETH, 3, 0xCu);
+  }
   for (i = 0; i < MI_CONTS; i++) {
     bus_write(bus, base + MI_BNK_CMAP + 4u * (uint32_t)i, cmap[i]);
   }

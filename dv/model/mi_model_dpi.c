@@ -5,6 +5,7 @@
 
 #include "mi_driver.h"
 #include "mi_model.h"
+#include "mi_model_int.h"
 
 /* Verilator compiles this file as C++ */
 #ifdef __cplusplus
@@ -268,6 +269,14 @@ void mi_dpi_fw_age(unsigned long long now_ns)
 void mi_dpi_rpt_dropped(int collector, int cause, unsigned int count)
 {
   mi_model_rpt_dropped(collector, cause, count);
+}
+
+int mi_dpi_sizes_match(int stages, int containers, int operations, int em_rows, int tcm_entries,
+                       int programs, int sal_words, int flow_records)
+{
+  return stages == MI_STAGES && containers == MI_CONTS && operations == MI_OPS &&
+         em_rows == MI_EM_ROWS && tcm_entries == MI_TCM_ENTRIES && programs == MI_PROGS &&
+         sal_words == MI_SAL_REGS && flow_records == MI_FW_RECORDS;
 }
 
 int mi_dpi_irq(void)

@@ -3,6 +3,16 @@
 // ---------------------------------------------------------------------------
 
 // Model state
+import "DPI-C" function int mi_dpi_sizes_match(
+  input int stages,
+  input int containers,
+  input int operations,
+  input int em_rows,
+  input int tcm_entries,
+  input int programs,
+  input int sal_words,
+  input int flow_records
+);
 import "DPI-C" function void mi_dpi_reset();
 import "DPI-C" function int mi_dpi_reg_write(
   input int unsigned addr,

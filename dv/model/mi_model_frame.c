@@ -141,7 +141,7 @@ static uint32_t flow_watch(const mi_hv_t *hv, const mi_frame_in_t *in, const hop
     }
   }
   crc          = mi_crc32_words(MI_EM_POLY0, words, count);
-  index        = crc & 0xFFFFu;
+  index        = crc & (MI_FW_RECORDS - 1u);
   signature    = crc >> 16;
   lat_bucket   = saturate8(m->fw_lat_shift >= 32 ? 0u : hop->latency_word >> m->fw_lat_shift);
   depth_bucket = saturate8((in->sb.deq_depth & 0x1FFFFFu) >> m->fw_depth_shift);
@@ -432,33 +432,33 @@ void mi_model_frame(const mi_frame_in_t *in, mi_frame_out_t *out)
   shim = p.tel_found ? window_word(window, p.shim_off) : 0u;
   tel0 = p.tel_found ? window_word(window, p.tel_off) : 0u;
   tel1 = p.tel_found ? window_word(window, p.tel_off + 4) : 0u;
-  hv.md[MI_MD_PORTS - MI_CONTS]     = ((uint32_t)in->sb.ig_port << 16) | in->sb.eg_port;
-  hv.md[MI_MD_QID - MI_CONTS]       = in->sb.qid & 0x3Fu;
-  hv.md[MI_MD_ENQ_DEPTH - MI_CONTS] = in->sb.enq_depth & 0x1FFFFFu;
-  hv.md[MI_MD_DEQ_DEPTH - MI_CONTS] = in->sb.deq_depth & 0x1FFFFFu;
-  hv.md[MI_MD_IG_TS_HI - MI_CONTS]  = (uint32_t)((in->sb.ig_ts >> 32) & 0xFFFFu);
-  hv.md[MI_MD_IG_TS_LO - MI_CONTS]  = (uint32_t)in->sb.ig_ts;
-  hv.md[MI_MD_LENGTH - MI_CONTS]    = (uint32_t)hdr_len;
-  hv.md[MI_MD_STATUS - MI_CONTS] =
+  hv.md[MI_MD_PORTS - MI_MD_BASE]     = ((uint32_t)in->sb.ig_port << 16) | in->sb.eg_port;
+  hv.md[MI_MD_QID - MI_MD_BASE]       = in->sb.qid & 0x3Fu;
+  hv.md[MI_MD_ENQ_DEPTH - MI_MD_BASE] = in->sb.enq_depth & 0x1FFFFFu;
+  hv.md[MI_MD_DEQ_DEPTH - MI_MD_BASE] = in->sb.deq_depth & 0x1FFFFFu;
+  hv.md[MI_MD_IG_TS_HI - MI_MD_BASE]  = (uint32_t)((in->sb.ig_ts >> 32) & 0xFFFFu);
+  hv.md[MI_MD_IG_TS_LO - MI_MD_BASE]  = (uint32_t)in->sb.ig_ts;
+  hv.md[MI_MD_LENGTH - MI_MD_BASE]    = (uint32_t)hdr_len;
+  hv.md[MI_MD_STATUS - MI_MD_BASE] =
       (uint32_t)p.truncated << 3 | (uint32_t)p.parse_err << 4 | (uint32_t)p.tel_found << 5 |
       (uint32_t)(!rx.ended && p.ip_off >= 0) << 6 | (uint32_t)(!rx.ended && p.ip_off < 0) << 7 |
       ((uint32_t)p.final_state & 0xFFu) << 8 | (uint32_t)p.bank << 16;
   for (i = 0; i < MI_HDRS; i++) {
     if (p.hdr_valid[i]) {
-      hv.md[MI_MD_HDR_VALID - MI_CONTS] |= 1u << i;
-      hv.md[MI_MD_HDR_OFF0 - MI_CONTS + i / 4] |= ((uint32_t)p.hdr_off[i] & 0xFFu) << (8 * (i % 4));
+      hv.md[MI_MD_HDR_VALID - MI_MD_BASE] |= 1u << i;
+      hv.md[MI_MD_HDR_OFF0 - MI_MD_BASE + i / 4] |= ((uint32_t)p.hdr_off[i] & 0xFFu) << (8 * (i % 4));
     }
   }
-  hv.md[MI_MD_SHIM - MI_CONTS] = shim;
-  hv.md[MI_MD_TEL0 - MI_CONTS] = tel0;
-  hv.md[MI_MD_TEL1 - MI_CONTS] = tel1;
-  hv.md[MI_MD_CTRL - MI_CONTS] = 0;
+  hv.md[MI_MD_SHIM - MI_MD_BASE] = shim;
+  hv.md[MI_MD_TEL0 - MI_MD_BASE] = tel0;
+  hv.md[MI_MD_TEL1 - MI_MD_BASE] = tel1;
+  hv.md[MI_MD_CTRL - MI_MD_BASE] = 0;
 
   /* stages */
   for (s = 0; s < MI_STAGES; s++) {
     mi_stage_run_traced(s, &hv, &out->cover.stage[s]);
   }
-  ctrl = hv.md[MI_MD_CTRL - MI_CONTS];
+  ctrl = hv.md[MI_MD_CTRL - MI_MD_BASE];
 
   /* time and averages */
   {

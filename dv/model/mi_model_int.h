@@ -16,21 +16,36 @@ extern "C" {
 /* Sizes                                                                     */
 /* ========================================================================= */
 
+/* MI_REDUCED gives the sizes of the reduced build of rtl/mi_pkg.sv */
+#ifdef MI_REDUCED
+#define MI_STAGES       1
+#define MI_CONTS        16
+#define MI_EM_ROWS      16
+#define MI_TCM_ENTRIES  8
+#define MI_PROGS        8
+#define MI_OPS          4
+#define MI_SAL_REGS     64
+#define MI_FW_RECORDS   256
+#else
 #define MI_STAGES       6
 #define MI_CONTS        64
+#define MI_EM_ROWS      512
+#define MI_TCM_ENTRIES  64
+#define MI_PROGS        32
+#define MI_OPS          16
+#define MI_SAL_REGS     16384
+#define MI_FW_RECORDS   65536
+#endif
+
+/* Container numbers at and above MI_CONTS read as zero */
+#define MI_MD_BASE      64
 #define MI_HDRS         16
 #define MI_WINDOW       256
 #define MI_PARSE_STEPS  12
 #define MI_PG_ENTRIES   64
 #define MI_EM_BANKS     2
-#define MI_EM_ROWS      512
 #define MI_EM_WAYS      5
-#define MI_TCM_ENTRIES  64
-#define MI_PROGS        32
-#define MI_OPS          16
 #define MI_SAL_INSTRS   8
-#define MI_SAL_REGS     16384
-#define MI_FW_RECORDS   65536
 #define MI_FW_HASH_SELS 12
 #define MI_QUEUES       64
 #define MI_PORTS        8
@@ -369,15 +384,15 @@ typedef struct {
   int      tel_off;
   int      ip_off;
   int      ip_class;
-  uint32_t cont[MI_CONTS];
-  int      loc_valid[MI_CONTS];
-  int      loc_off[MI_CONTS];
-  int      loc_mask[MI_CONTS];
+  uint32_t cont[MI_MD_BASE];
+  int      loc_valid[MI_MD_BASE];
+  int      loc_off[MI_MD_BASE];
+  int      loc_mask[MI_MD_BASE];
 } mi_parse_t;
 
 /* Header vector: containers, metadata words 64 to 80, dirty marks */
 typedef struct {
-  uint32_t cont[MI_CONTS];
+  uint32_t cont[MI_MD_BASE];
   uint32_t md[MI_MD_WORDS];
   uint64_t dirty;
 } mi_hv_t;

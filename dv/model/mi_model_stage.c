@@ -15,8 +15,11 @@ uint32_t mi_source_word(const mi_hv_t *hv, uint32_t index)
   if (index < MI_CONTS) {
     return hv->cont[index];
   }
+  if (index < MI_MD_BASE) {
+    return 0;
+  }
   if (index <= MI_MD_CTRL) {
-    return hv->md[index - MI_CONTS];
+    return hv->md[index - MI_MD_BASE];
   }
   return 0;
 }
@@ -172,7 +175,7 @@ void mi_stage_run_traced(int stage_number, mi_hv_t *hv, mi_stage_cover_t *cover)
   uint32_t              key[4];
   uint32_t              data[4];
   uint32_t              action;
-  uint32_t              ctrl_in = in.md[MI_MD_CTRL - MI_CONTS];
+  uint32_t              ctrl_in = in.md[MI_MD_CTRL - MI_MD_BASE];
   uint32_t              ctrl    = ctrl_in;
   int                   hit;
   int                   k;
@@ -335,5 +338,5 @@ void mi_stage_run_traced(int stage_number, mi_hv_t *hv, mi_stage_cover_t *cover)
     }
   }
 
-  hv->md[MI_MD_CTRL - MI_CONTS] = ctrl;
+  hv->md[MI_MD_CTRL - MI_MD_BASE] = ctrl;
 }

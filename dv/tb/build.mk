@@ -18,3 +18,21 @@ tb_FLAGS   := --timescale 1ps/1ps +incdir+dv/tb +incdir+dv/model \
 # compiled at low optimization to keep the build within a few minutes.
 tb_FLAGS   += --output-split 5000 $(PRS_UNROLL)
 tb_OPT     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# =============================================================================
+# Reduced configuration
+# =============================================================================
+# The reduced build runs the testbench on the configuration that is laid out,
+# so make gate can run the same test on its netlist. The model is compiled
+# for the same sizes, which the testbench checks against mi_pkg at start.
+TB_REDUCED_DEFINES := +define+MI_REDUCED -CFLAGS -DMI_REDUCED
+TB_REDUCED_FLAGS   := --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) \
+                      --output-groups 0 $(WAIVERS) $(tb_FLAGS) $(TB_REDUCED_DEFINES)
+
+.PHONY: tb_reduced
+tb_reduced: $(BUILD)/tb_reduced/Vtb
+
+$(BUILD)/tb_reduced/Vtb: $(SIM_DEPS)
+	@mkdir -p $(BUILD)
+	$(VERILATOR) --binary $(TB_REDUCED_FLAGS) -MAKEFLAGS '$(tb_OPT)' --top-module $(tb_TOP) \
+	  -Mdir $(BUILD)/tb_reduced -o Vtb $(tb_SOURCES)

@@ -148,8 +148,9 @@ module tb_top;
     if (env != null) begin
       check_reset_outputs();
       env.cover_points.step(env, cycle, i_rst_n, o_m_tvalid, i_m_tready, o_r_tvalid, i_r_tready,
-                     o_axil_bvalid, i_axil_bready, i_axil_arvalid, o_axil_arready, i_axil_araddr,
-                     o_axil_rvalid, i_axil_rready, o_axil_rdata, o_axil_rresp);
+                            o_axil_bvalid, i_axil_bready, i_axil_arvalid, o_axil_arready,
+                            i_axil_araddr, o_axil_rvalid, i_axil_rready, o_axil_rdata,
+                            o_axil_rresp);
       env.drive_reset();
 
       env.tm.step(cycle, i_rst_n, o_s_tready);
@@ -211,7 +212,11 @@ module tb_top;
     end
   endfunction
 
+`ifdef MI_REDUCED
+  `include "tb_ecc_none.svh"
+`else
   `include "tb_ecc_paths.svh"
+`endif
 
   // ==========================================================================
   // Test program
@@ -227,6 +232,18 @@ module tb_top;
       seed = 1;
     end
     void'($urandom(seed));
+    if (mi_dpi_sizes_match(
+            mi_pkg::NUM_STAGES,
+            mi_pkg::NUM_CONT,
+            mi_pkg::NUM_OPS,
+            mi_pkg::EM_ROWS,
+            mi_pkg::TCM_ENTRIES,
+            mi_pkg::ACT_PROGS,
+            mi_pkg::SAL_WORDS,
+            mi_pkg::FW_RECORDS
+        ) == 0) begin
+      $fatal(1, "the reference model was built for other sizes than mi_pkg");
+    end
     env  = new();
     test = new(env, name, seed);
     env.request_reset(16);
