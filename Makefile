@@ -364,9 +364,9 @@ PNR_DIR     := $(abspath $(BUILD))/pnr
 PNR_CORES   ?= 3
 PNR_MEMORY  ?= 10000000000
 
-# make gate runs checks on the synthesized netlist that the flow wrote. The
-# Icarus testbench releases reset from unknown state and requires every
-# control output known. The unit testbench runs its listed tests on the
+# make gate runs checks on the synthesized netlist that the flow wrote, for
+# each design of GATE_DESIGNS and for the reduced top. The Icarus testbench
+# releases reset from unknown state and requires every control output known. The unit testbench runs its listed tests on the
 # netlist in place of the RTL, through a wrapper in dv/gate that delays the
 # netlist outputs past the clock edge. The mi_csr netlist is also compared
 # with the RTL cycle by cycle under random inputs, run with the assertions
@@ -379,6 +379,7 @@ GATE_CELLS     := $(foreach model,$(STDCELL_MODELS),$(if $(findstring _SEQ_,$(mo
                   dv/gate/gate_cells.sv
 GATE_FLAGS     := --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
                   --x-initial unique -j $(JOBS) +define+MI_REDUCED -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+GATE_DESIGNS   := mi_csr mi_tmd
 gate_netlist    = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 
 GATE_TB_mi_csr    := tb_csr
@@ -401,20 +402,20 @@ GATE_TOP_MODELS := $(MACRO_MODELS)
 GATE_TOP_TESTS  := top_smoke
 GATE_TOP_DIR    := $(BUILD)/gate_test_mi_top
 
-GATE_COMPARE_DESIGNS := $(filter mi_csr,$(PNR_DESIGNS))
+GATE_COMPARE_DESIGNS := $(filter mi_csr,$(GATE_DESIGNS))
 GATE_COMPARE_SEED    ?= 11
 GATE_COMPARE_CYCLES  ?= 200000
 
 .PHONY: pnr gate gate-compare-mi_csr gate-reset-mi_top gate-test-mi_top
 pnr: $(addprefix pnr-,$(PNR_DESIGNS))
-gate: $(addprefix gate-reset-,$(PNR_DESIGNS)) $(addprefix gate-test-,$(PNR_DESIGNS)) \
+gate: $(addprefix gate-reset-,$(GATE_DESIGNS)) $(addprefix gate-test-,$(GATE_DESIGNS)) \
       $(addprefix gate-compare-,$(GATE_COMPARE_DESIGNS)) gate-reset-mi_top gate-test-mi_top
 
 # The flow's synthesis step alone, for any design of the reduced configuration
 pnr-synth-%:
 	prlimit --as=$(PNR_MEMORY) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  DESIGN_NAME=$* WORK_HOME=$(PNR_DIR)/$* NUM_CORES=$(PNR_CORES) synth
-	@grep -m1 -i 'cells' $(PNR_DIR)/$*/reports/asap7/$*/base/synth_stat.txt
+	@grep -m1 ' cells$$' $(PNR_DIR)/$*/reports/asap7/$*/base/synth_stat.txt
 
 gate-reset-mi_top:
 	@test -f $(call gate_netlist,mi_top) || { echo "ERROR: no netlist, run make pnr-synth-mi_top"; exit 1; }
@@ -461,12 +462,15 @@ gate-compare-mi_csr:
 	@grep -q '^TEST PASSED$$' $(BUILD)/gate_compare_mi_csr/run.log
 
 define pnr_design
-.PHONY: pnr-$(1) gate-reset-$(1) gate-test-$(1)
+.PHONY: pnr-$(1)
 pnr-$(1):
 	prlimit --as=$(PNR_MEMORY) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  DESIGN_NAME=$(1) WORK_HOME=$(PNR_DIR)/$(1) NUM_CORES=$(PNR_CORES) finish
 	$(PYTHON) syn/pnr/check_pnr.py --work $(PNR_DIR)/$(1) --design $(1)
+endef
 
+define gate_design
+.PHONY: gate-reset-$(1) gate-test-$(1)
 gate-reset-$(1):
 	@test -f $(call gate_netlist,$(1)) || { echo "ERROR: no netlist, run make pnr-$(1)"; exit 1; }
 	@mkdir -p $(BUILD)/gate_reset_$(1)
@@ -497,6 +501,7 @@ gate-test-$(1):
 endef
 
 $(foreach design,$(PNR_DESIGNS),$(eval $(call pnr_design,$(design))))
+$(foreach design,$(GATE_DESIGNS),$(eval $(call gate_design,$(design))))
 
 # =============================================================================
 # Housekeeping
