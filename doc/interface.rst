@@ -557,9 +557,11 @@ A frame's egress time is the value of ``i_time_ns`` at the rising edge that
 ends cycle *A* + 77, where *A* is the cycle in which the beat that issues
 its header slot (section 3.2) was accepted. For a one-beat frame that
 directly follows a one-beat frame aborted by its start-of-frame beat, the
-slot and the sample are one cycle later. The hop latency is the egress time
-minus the ingress timestamp modulo 2^48, saturated to 2^32 - 1. It is
-correct across the wrap of the 48-bit timestamp.
+slot and the sample are one cycle later. Each match-action stage accounts
+for 8 of the 77 cycles, so the reduced configuration of one stage samples
+at *A* + 37. The hop latency is the egress time minus the ingress timestamp
+modulo 2^48, saturated to 2^32 - 1. It is correct across the wrap of the
+48-bit timestamp.
 
 Every frame that is not bypassed, truncated or parse-errored updates the
 average dequeue depth of its queue, in arrival order::

@@ -150,7 +150,11 @@ package tb_pkg;
   localparam int BUS_BITS = 1024;
   localparam int KEEP_WORDS = 4;
   localparam int DATA_WORDS = 32;
+`ifdef MI_REDUCED
+  localparam int SAMPLE_DELAY = 37;
+`else
   localparam int SAMPLE_DELAY = 77;
+`endif
   localparam int MAX_BEATS = 80;
   localparam int LOCAL_PORTS = 8;
   localparam int SWEEP_CYCLES = 16384;
