@@ -359,7 +359,13 @@ mutants:
 # check_pnr.py then requires every net routed, no router DRC violation and no
 # negative setup or hold slack at the WC and BC corners. It runs outside CI.
 # The flow is run under an address-space limit so that a runaway run dies.
-PNR_DESIGNS ?= mi_csr mi_tmd
+#
+# One layout routes about 60,000 cells on an 8-core machine with 24 GB, so a
+# unit past that after the flow's synthesis is laid out as the submodules of
+# PNR_PARTS_<unit>, each its own DESIGN_NAME. A unit without a parts list is
+# laid out whole.
+PNR_UNITS   := mi_csr mi_rx mi_tmd
+PNR_DESIGNS ?= $(foreach unit,$(PNR_UNITS),$(or $(PNR_PARTS_$(unit)),$(unit)))
 PNR_DIR     := $(abspath $(BUILD))/pnr
 PNR_CORES   ?= 3
 PNR_MEMORY  ?= 10000000000
