@@ -364,7 +364,7 @@ mutants:
 # unit past that after the flow's synthesis is laid out as the submodules of
 # PNR_PARTS_<unit>, each its own DESIGN_NAME. A unit without a parts list is
 # laid out whole.
-PNR_UNITS   := mi_csr mi_rx mi_tmd
+PNR_UNITS   := mi_csr mi_rx mi_tmd mi_fw
 PNR_DESIGNS ?= $(foreach unit,$(PNR_UNITS),$(or $(PNR_PARTS_$(unit)),$(unit)))
 PNR_DIR     := $(abspath $(BUILD))/pnr
 PNR_CORES   ?= 3
