@@ -359,14 +359,20 @@ mutants:
 # check_pnr.py then requires every net routed, no router DRC violation and no
 # negative setup or hold slack at the WC and BC corners. It runs outside CI.
 # The flow is run under an address-space limit so that a runaway run dies.
-PNR_DESIGNS ?= mi_csr mi_tmd
+#
+# One layout routes about 60,000 cells on an 8-core machine with 24 GB, so a
+# unit past that after the flow's synthesis is laid out as the submodules of
+# PNR_PARTS_<unit>, each its own DESIGN_NAME. A unit without a parts list is
+# laid out whole.
+PNR_UNITS   := mi_csr mi_rx mi_tmd mi_fw
+PNR_DESIGNS ?= $(foreach unit,$(PNR_UNITS),$(or $(PNR_PARTS_$(unit)),$(unit)))
 PNR_DIR     := $(abspath $(BUILD))/pnr
 PNR_CORES   ?= 3
 PNR_MEMORY  ?= 10000000000
 
-# make gate runs checks on the synthesized netlist that the flow wrote. The
-# Icarus testbench releases reset from unknown state and requires every
-# control output known. The unit testbench runs its listed tests on the
+# make gate runs checks on the synthesized netlist that the flow wrote, for
+# each design of GATE_DESIGNS and for the reduced top. The Icarus testbench
+# releases reset from unknown state and requires every control output known. The unit testbench runs its listed tests on the
 # netlist in place of the RTL, through a wrapper in dv/gate that delays the
 # netlist outputs past the clock edge. The mi_csr netlist is also compared
 # with the RTL cycle by cycle under random inputs, run with the assertions
@@ -379,6 +385,7 @@ GATE_CELLS     := $(foreach model,$(STDCELL_MODELS),$(if $(findstring _SEQ_,$(mo
                   dv/gate/gate_cells.sv
 GATE_FLAGS     := --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
                   --x-initial unique -j $(JOBS) +define+MI_REDUCED -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+GATE_DESIGNS   := mi_csr mi_tmd
 gate_netlist    = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 
 GATE_TB_mi_csr    := tb_csr
@@ -392,14 +399,59 @@ GATE_TESTS_mi_tmd := tmd_all_reduced
 GATE_SOURCES_mi_tmd := dv/unit/tmd/tb_tmd.vlt rtl/mi_pkg.sv $(TB_COMMON)/mi_tb_pkg.sv \
                        dv/unit/tmd/mi_tmd_tb_pkg.sv dv/unit/tmd/tb_tmd.sv
 
-GATE_COMPARE_DESIGNS := $(filter mi_csr,$(PNR_DESIGNS))
+# The reduced top is too large to lay out whole, so make gate takes its
+# netlist from the flow's synthesis step alone (make pnr-synth-mi_top). Its
+# RAM macros run on the project's models. The top-level testbench runs
+# top_smoke on it against the reference model built for the reduced sizes,
+# without the bit-flip paths, which name RTL instances.
+GATE_TOP_MODELS := $(MACRO_MODELS)
+GATE_TOP_TESTS  := top_smoke
+GATE_TOP_DIR    := $(BUILD)/gate_test_mi_top
+
+GATE_COMPARE_DESIGNS := $(filter mi_csr,$(GATE_DESIGNS))
 GATE_COMPARE_SEED    ?= 11
 GATE_COMPARE_CYCLES  ?= 200000
 
-.PHONY: pnr gate gate-compare-mi_csr
+.PHONY: pnr gate gate-compare-mi_csr gate-reset-mi_top gate-test-mi_top
 pnr: $(addprefix pnr-,$(PNR_DESIGNS))
-gate: $(addprefix gate-reset-,$(PNR_DESIGNS)) $(addprefix gate-test-,$(PNR_DESIGNS)) \
-      $(addprefix gate-compare-,$(GATE_COMPARE_DESIGNS))
+gate: $(addprefix gate-reset-,$(GATE_DESIGNS)) $(addprefix gate-test-,$(GATE_DESIGNS)) \
+      $(addprefix gate-compare-,$(GATE_COMPARE_DESIGNS)) gate-reset-mi_top gate-test-mi_top
+
+# The flow's synthesis step alone, for any design of the reduced configuration
+pnr-synth-%:
+	prlimit --as=$(PNR_MEMORY) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	  DESIGN_NAME=$* WORK_HOME=$(PNR_DIR)/$* NUM_CORES=$(PNR_CORES) synth
+	@grep -m1 ' cells$$' $(PNR_DIR)/$*/reports/asap7/$*/base/synth_stat.txt
+
+gate-reset-mi_top:
+	@test -f $(call gate_netlist,mi_top) || { echo "ERROR: no netlist, run make pnr-synth-mi_top"; exit 1; }
+	@mkdir -p $(BUILD)/gate_reset_mi_top
+	iverilog -g2012 -DMI_REDUCED -DMI_GATE_MI_TOP -o $(BUILD)/gate_reset_mi_top/tb.vvp \
+	  rtl/mi_pkg.sv $(GATE_TOP_MODELS) dv/gate/tb_gate_reset.sv $(call gate_netlist,mi_top) \
+	  $(STDCELL_MODELS) 2>&1 | grep -v "sorry: ifnone" || true
+	vvp -n $(BUILD)/gate_reset_mi_top/tb.vvp | tee $(BUILD)/gate_reset_mi_top/run.log
+	grep -q '^PASS:' $(BUILD)/gate_reset_mi_top/run.log
+
+gate-test-mi_top:
+	@test -f $(call gate_netlist,mi_top) || { echo "ERROR: no netlist, run make pnr-synth-mi_top"; exit 1; }
+	@mkdir -p $(GATE_TOP_DIR)
+	sed 's/^module mi_top(/module mi_top_netlist(/' $(call gate_netlist,mi_top) > $(GATE_TOP_DIR)/netlist.v
+	$(VERILATOR) --binary $(GATE_FLAGS) $(tb_FLAGS) -CFLAGS -DMI_REDUCED \
+	  --top-module tb_top -Mdir $(GATE_TOP_DIR) -o Vtb $(GATE_TOP_DIR)/netlist.v $(GATE_CELLS) \
+	  $(GATE_TOP_MODELS) rtl/mi_pkg.sv dv/gate/gate_mi_top.sv dv/unit/common/mi_secded_ref_pkg.sv \
+	  dv/tb/tb_pkg.sv dv/tb/tb_top.sv dv/tb/tb_pcap.c dv/tb/tb_prog.c $(TB_MODEL_C)
+	@for test in $(GATE_TOP_TESTS); do \
+	  log=$(GATE_TOP_DIR)/$$test.log; \
+	  status=0; \
+	  $(GATE_TOP_DIR)/Vtb +verilator+rand+reset+2 +OUT_DIR=$(GATE_TOP_DIR) $$(awk -v name=$$test \
+	    '$$1 == name { for (i = 3; i <= NF; i++) printf "%s ", $$i }' dv/tests.txt) \
+	    > $$log 2>&1 || status=$$?; \
+	  if [ $$status -ne 0 ] || grep -qE 'ERROR|FATAL|%Error|%Fatal' $$log \
+	      || ! grep -q '^ *TEST PASSED *$$' $$log; then \
+	    echo "gate-test-mi_top: $$test FAIL, see $$log"; exit 1; \
+	  fi; \
+	  echo "gate-test-mi_top: $$test PASS"; \
+	done
 
 gate-compare-mi_csr:
 	@test -f $(call gate_netlist,mi_csr) || { echo "ERROR: no netlist, run make pnr-mi_csr"; exit 1; }
@@ -416,12 +468,15 @@ gate-compare-mi_csr:
 	@grep -q '^TEST PASSED$$' $(BUILD)/gate_compare_mi_csr/run.log
 
 define pnr_design
-.PHONY: pnr-$(1) gate-reset-$(1) gate-test-$(1)
+.PHONY: pnr-$(1)
 pnr-$(1):
 	prlimit --as=$(PNR_MEMORY) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  DESIGN_NAME=$(1) WORK_HOME=$(PNR_DIR)/$(1) NUM_CORES=$(PNR_CORES) finish
 	$(PYTHON) syn/pnr/check_pnr.py --work $(PNR_DIR)/$(1) --design $(1)
+endef
 
+define gate_design
+.PHONY: gate-reset-$(1) gate-test-$(1)
 gate-reset-$(1):
 	@test -f $(call gate_netlist,$(1)) || { echo "ERROR: no netlist, run make pnr-$(1)"; exit 1; }
 	@mkdir -p $(BUILD)/gate_reset_$(1)
@@ -452,6 +507,7 @@ gate-test-$(1):
 endef
 
 $(foreach design,$(PNR_DESIGNS),$(eval $(call pnr_design,$(design))))
+$(foreach design,$(GATE_DESIGNS),$(eval $(call gate_design,$(design))))
 
 # =============================================================================
 # Housekeeping
