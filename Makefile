@@ -286,20 +286,40 @@ elab-macro: elab-rtl
 # Synthesis and timing
 # =============================================================================
 # Each unit is synthesized at full size onto ASAP7 with the RAM wrappers on
-# the platform macros, then timed at 360 MHz at the slow corner. One stage
-# stands for the six. The top is run with the units as empty boxes and its
-# total adds their figures. Outside CI.
-SYNTH_DIR     := $(BUILD)/synth
-SYNTH_UNITS   := mi_stage mi_dep mi_prs mi_fw mi_rpt mi_rx mi_tmd mi_csr mi_top
-SYNTH_BOXES   := mi_rx mi_prs mi_stage mi_tmd mi_fw mi_dep mi_rpt mi_csr
-SYNTH_MEM_KB  ?= 9437184
-OPENROAD      ?= openroad
-ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-SYNTH_GZ_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
-                 INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
-                 SIMPLE_RVT_SS_nldm_211120.lib.gz)
-SYNTH_DFF_LIB := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-SYNTH_LIBS    := $(addprefix $(SYNTH_DIR)/lib/,$(notdir $(SYNTH_GZ_LIBS:.gz=))) $(SYNTH_DFF_LIB)
+# the platform macros, then timed at 360 MHz at the slow corner. Outside CI.
+#
+# A unit too large to synthesize flat in memory is built by parts. Each part
+# is a module synthesized once as its own top, and the unit is synthesized
+# with the parts as boxes and then linked with their netlists, so a parse
+# step is mapped once for its twelve instances. A part's parameters must
+# match its instance, and the link fails on a port of another width.
+#
+# The top is synthesized with the units as boxes and timed with every unit
+# netlist linked below it, so each path across a unit boundary has its real
+# logic on both sides. The six stages differ only in the STAGE constant, so
+# one mi_stage netlist serves all of them.
+SYNTH_DIR      := $(BUILD)/synth
+SYNTH_UNITS    := mi_stage mi_dep mi_prs mi_fw mi_rpt mi_rx mi_tmd mi_csr mi_top
+SYNTH_BOXES    := mi_rx mi_prs mi_stage mi_tmd mi_fw mi_dep mi_rpt mi_csr
+SYNTH_MEM_KB   ?= 9437184
+STA_MEM_KB     ?= 10485760
+OPENROAD       ?= openroad
+ASAP7_LIB_DIR  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_GZ_LIBS  := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+                  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+                  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_DFF_LIB  := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+SYNTH_LIBS     := $(addprefix $(SYNTH_DIR)/lib/,$(notdir $(SYNTH_GZ_LIBS:.gz=))) $(SYNTH_DFF_LIB)
+
+# Parts of each unit
+SYNTH_PARTS_mi_prs      := mi_prs_step mi_prs_extract
+SYNTH_PARTS_mi_dep      := mi_dep_ins mi_dep_wb mi_dep_csum
+SYNTH_PARTS_mi_top      := $(SYNTH_BOXES)
+
+# Inserter head width is SB_HEAD_W, the egress port and queue ID bits
+SYNTH_PARAMS_mi_dep_ins := HEAD_W=22
+
+synth_parts    = $(foreach part,$(SYNTH_PARTS_$(1)),$(SYNTH_DIR)/$(part)/netlist.v)
 
 export SYNTH_FILE_LIST  := $(TOP_LIST)
 export SYNTH_CELL_LIBS  := $(SYNTH_LIBS)
@@ -310,7 +330,8 @@ export SYNTH_PERIOD_PS  := 2778
 export SYNTH_SDC        := syn/synth/constraints.sdc
 
 .PHONY: synth
-.SECONDARY: $(addprefix $(SYNTH_DIR)/,$(addsuffix /netlist.v,$(SYNTH_UNITS)))
+.SECONDARY: $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/$(unit)/netlist.v $(call synth_parts,$(unit)))
+.SECONDEXPANSION:
 synth: $(addprefix $(SYNTH_DIR)/,$(addsuffix /timing.txt,$(SYNTH_UNITS)))
 	$(PYTHON) syn/synth/report.py $(SYNTH_DIR) $(SYNTH_UNITS)
 
@@ -319,17 +340,24 @@ $(SYNTH_DIR)/lib/%.lib: $(ASAP7_LIB_DIR)/%.lib.gz
 	@mkdir -p $(@D)
 	gzip -dc $< > $@
 
-# Address space is capped so a runaway run stops instead of the machine
-$(SYNTH_DIR)/%/netlist.v: $(SIM_DEPS) $(SYNTH_LIBS) syn/synth/synth.tcl
+# Address space is capped, so a run that passes it fails instead of the machine
+$(SYNTH_DIR)/%/netlist.v: $(SIM_DEPS) $(SYNTH_LIBS) syn/synth/synth.tcl \
+    $$(if $$(filter mi_top,$$*),,$$(call synth_parts,$$*))
 	@test -n "$(MACRO_LIBS)" || { echo "ERROR: no macro Liberty files under $(FLOW_HOME)"; exit 1; }
 	@mkdir -p $(@D)
 	SYNTH_UNIT=$* SYNTH_OUT=$(@D) \
-	  SYNTH_BLACK_BOXES="$(if $(filter mi_top,$*),$(SYNTH_BOXES))" \
+	  SYNTH_BLACK_BOXES="$(SYNTH_PARTS_$*)" \
+	  SYNTH_PART_NETLISTS="$(if $(filter mi_top,$*),,$(call synth_parts,$*))" \
+	  SYNTH_PARAMS="$(SYNTH_PARAMS_$*)" \
 	  /usr/bin/time -v -o $(@D)/time.txt prlimit --as=$$(( $(SYNTH_MEM_KB) * 1024 )) \
 	  $(YOSYS) -q -l $(@D)/synth.log -c syn/synth/synth.tcl
 
-$(SYNTH_DIR)/%/timing.txt: $(SYNTH_DIR)/%/netlist.v $(SYNTH_SDC) syn/synth/sta.tcl
-	SYNTH_UNIT=$* SYNTH_OUT=$(@D) $(OPENROAD) -no_init -exit syn/synth/sta.tcl > $(@D)/sta.log
+$(SYNTH_DIR)/%/timing.txt: $(SYNTH_DIR)/%/netlist.v $(SYNTH_SDC) syn/synth/sta.tcl \
+    $$(if $$(filter mi_top,$$*),$$(call synth_parts,$$*))
+	SYNTH_UNIT=$* SYNTH_OUT=$(@D) \
+	  SYNTH_LINK_NETLISTS="$(if $(filter mi_top,$*),$(call synth_parts,$*))" \
+	  /usr/bin/time -v -o $(@D)/sta_time.txt prlimit --as=$$(( $(STA_MEM_KB) * 1024 )) \
+	  $(OPENROAD) -no_init -exit syn/synth/sta.tcl > $(@D)/sta.log
 
 # =============================================================================
 # Formal

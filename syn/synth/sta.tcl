@@ -10,6 +10,7 @@ set out_dir    $::env(SYNTH_OUT)
 set cell_libs  $::env(SYNTH_CELL_LIBS)
 set macro_libs $::env(SYNTH_MACRO_LIBS)
 set sdc_file   $::env(SYNTH_SDC)
+set link_lists [expr {[info exists ::env(SYNTH_LINK_NETLISTS)] ? $::env(SYNTH_LINK_NETLISTS) : ""}]
 set platform   $::env(FLOW_HOME)/platforms/asap7
 set path_count 200
 
@@ -25,6 +26,9 @@ foreach lib [concat $cell_libs $macro_libs] {
   read_liberty $lib
 }
 read_verilog $out_dir/netlist.v
+foreach netlist $link_lists {
+  read_verilog $netlist
+}
 link_design $unit
 read_sdc $sdc_file
 
@@ -37,6 +41,8 @@ read_sdc $sdc_file
 # the slack before repair is kept for reference. Nothing is resized for
 # timing. No placement exists, so wires carry no delay.
 report_worst_slack -max -digits 1 > $out_dir/timing_raw.txt
+report_checks -path_delay max -group_path_count $path_count -endpoint_path_count 1 \
+  -unique_paths_to_endpoint -fields {fanout} -digits 1 > $out_dir/paths_raw.txt
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 repair_design -pre_placement -buffer_gain 4.0
 report_design_area > $out_dir/area_repaired.txt

@@ -16,6 +16,8 @@ set macro_libs  $::env(SYNTH_MACRO_LIBS)
 set adder_map   $::env(SYNTH_ADDER_MAP)
 set period_ps   $::env(SYNTH_PERIOD_PS)
 set black_boxes [expr {[info exists ::env(SYNTH_BLACK_BOXES)] ? $::env(SYNTH_BLACK_BOXES) : ""}]
+set part_lists  [expr {[info exists ::env(SYNTH_PART_NETLISTS)] ? $::env(SYNTH_PART_NETLISTS) : ""}]
+set overrides   [expr {[info exists ::env(SYNTH_PARAMS)] ? $::env(SYNTH_PARAMS) : ""}]
 
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
@@ -38,14 +40,29 @@ set box_args {}
 foreach box $black_boxes {
   lappend box_args --blackboxed-module $box
 }
+foreach param $overrides {
+  lappend box_args -G $param
+}
 read_slang --ignore-assertions -D MI_ASAP7_MACROS -f $file_list --top $unit {*}$box_args
 hierarchy -check -top $unit
 
-# Units timed on their own are cut out of the top run, and their pins become
-# ports of the glue so the glue is timed like a unit
+# Boxed modules are synthesized on their own and stay as instances. slang
+# leaves every parameter and genvar of the instance on the box cell, which
+# a netlist reader would take as overrides, so they are removed.
 foreach box $black_boxes {
-  expose -evert t:$box
+  tee -q -o $out_dir/box_params.txt dump t:$box
+  set params {}
+  foreach line [split [read [set dump [open $out_dir/box_params.txt]]] "\n"] {
+    if {[regexp {^\s+parameter \\(\S+) } $line -> name]} {
+      dict set params $name 1
+    }
+  }
+  close $dump
+  foreach name [dict keys $params] {
+    setparam -unset $name t:$box
+  }
 }
+file delete $out_dir/box_params.txt
 
 # =============================================================================
 # Generic synthesis
@@ -79,6 +96,28 @@ opt_clean -purge
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 
 # =============================================================================
+# Part netlists
+# =============================================================================
+# A unit synthesized by parts links the netlists of its boxed modules here.
+# Yosys only warns when a box pin and the part port differ in width, so the
+# link fails on that warning instead.
+if {$part_lists ne ""} {
+  foreach lib $cell_libs {
+    read_liberty -lib $lib
+  }
+  foreach part $part_lists {
+    read_verilog -overwrite $part
+  }
+  tee -q -o $out_dir/link.txt hierarchy -check -top $unit
+  set link [open $out_dir/link.txt]
+  set resized [regexp -all {Resizing cell port} [read $link]]
+  close $link
+  if {$resized > 0} {
+    error "part ports differ in width from the box pins in $out_dir/link.txt"
+  }
+}
+
+# =============================================================================
 # Reports and netlist
 # =============================================================================
 set stat_args $lib_args
@@ -86,4 +125,9 @@ foreach lib $macro_libs {
   lappend stat_args -liberty $lib
 }
 write_verilog -noattr -noexpr -nohex -nodec $out_dir/netlist.v
+
+# Parts are counted once per instance
+if {$part_lists ne ""} {
+  flatten
+}
 tee -q -o $out_dir/stat.txt stat {*}$stat_args
