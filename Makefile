@@ -314,6 +314,7 @@ SYNTH_LIBS     := $(addprefix $(SYNTH_DIR)/lib/,$(notdir $(SYNTH_GZ_LIBS:.gz=)))
 # Parts of each unit
 SYNTH_PARTS_mi_prs      := mi_prs_step mi_prs_extract
 SYNTH_PARTS_mi_dep      := mi_dep_ins mi_dep_wb mi_dep_csum
+SYNTH_PARTS_mi_dep_csum := mi_dep_csum_tree
 SYNTH_PARTS_mi_top      := $(SYNTH_BOXES)
 
 # Inserter head width is SB_HEAD_W, the egress port and queue ID bits
