@@ -330,8 +330,13 @@ export SYNTH_ADDER_MAP  := $(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 export SYNTH_PERIOD_PS  := 2778
 export SYNTH_SDC        := syn/synth/constraints.sdc
 
+# Every netlist is named here, so make does not take a part of a part for an
+# intermediate file, which the one pattern rule could not build twice in a chain
+SYNTH_NAMED    := $(foreach unit,$(SYNTH_UNITS),$(unit) $(SYNTH_PARTS_$(unit)) \
+                  $(foreach part,$(SYNTH_PARTS_$(unit)),$(SYNTH_PARTS_$(part))))
+
 .PHONY: synth
-.SECONDARY: $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/$(unit)/netlist.v $(call synth_parts,$(unit)))
+.SECONDARY: $(foreach unit,$(sort $(SYNTH_NAMED)),$(SYNTH_DIR)/$(unit)/netlist.v)
 .SECONDEXPANSION:
 synth: $(addprefix $(SYNTH_DIR)/,$(addsuffix /timing.txt,$(SYNTH_UNITS)))
 	$(PYTHON) syn/synth/report.py $(SYNTH_DIR) $(SYNTH_UNITS)
