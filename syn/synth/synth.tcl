@@ -67,10 +67,27 @@ file delete $out_dir/box_params.txt
 # =============================================================================
 # Generic synthesis
 # =============================================================================
-# SAT-based sharing is skipped because it ran past 15 minutes on mi_dep
-synth -top $unit -flatten -run :fine -noshare -extra-map $adder_map
+# These are the coarse steps of synth without its check passes. A check
+# treats every pin of a box as feeding every output, which took hours on
+# the parse steps. make elab checks the design for loops instead. SAT-based
+# sharing is skipped because it ran past 15 minutes on mi_dep.
+proc
+flatten
+opt_expr
+opt_clean
+opt -nodffe -nosdff
+fsm
+opt
+wreduce
+peepopt
+opt_clean
+alumacc
+opt
+memory -nomap
+opt_clean
+
 # Generic abc is skipped because the Liberty mapping below replaces it
-synth -top $unit -run fine: -noabc -extra-map $adder_map
+synth -top $unit -run fine:check -noabc -extra-map $adder_map
 chformal -remove
 delete t:\$print
 opt -purge
