@@ -71,7 +71,7 @@ file delete $out_dir/box_params.txt
 # treats every pin of a box as feeding every output, which took hours on
 # the parse steps. make elab checks the design for loops instead. SAT-based
 # sharing is skipped because it ran past 15 minutes on mi_dep.
-proc
+yosys proc
 flatten
 opt_expr
 opt_clean
