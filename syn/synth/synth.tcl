@@ -145,6 +145,6 @@ write_verilog -noattr -noexpr -nohex -nodec $out_dir/netlist.v
 
 # Parts are counted once per instance
 if {$part_lists ne ""} {
-  flatten
+  flatten -noscopeinfo
 }
 tee -q -o $out_dir/stat.txt stat {*}$stat_args
