@@ -26,7 +26,7 @@ STAT_OTHER = re.compile(r"^(\d+\. Printing statistics\.|=== .+ ===|\s+\+-+Local 
 SLACK_LINE = re.compile(r"^worst slack max (-?[\d.]+)$")
 TNS_LINE = re.compile(r"^tns max (-?[\d.]+)$")
 POINT_LINE = re.compile(r"^(Startpoint|Endpoint): (\S+)")
-PATH_OTHER = re.compile(r"^(Path Group: \S+|Path Type: max|Fanout\s+Delay\s+Time\s+Description|-+)$")
+PATH_OTHER = re.compile(r"^(Path Group: \S+|Path Type: max|\s+\([a-z -]+ clocked by \S+\)|Fanout\s+Delay\s+Time\s+Description|-+)$")
 STEP_LINE = re.compile(r"^\s+(?:(\d+)\s+)?(?:-?[\d.]+\s+)?-?[\d.]+ [\^v] (\S+) \((\S+)\)$")
 ARRIVAL_LINE = re.compile(r"^\s+-?[\d.]+\s+data arrival time$")
 SUM_LINE = re.compile(r"^\s+(?:-?[\d.]+\s+){1,2}[a-z].*$")
