@@ -432,6 +432,13 @@ module mi_stage
     o_ecc[RAM_TCM_RES] = tcm_ecc;
     o_ecc[RAM_ACT]     = act_ecc;
     o_ecc[RAM_SAL]     = sal_ecc;
+
+    // A table write replaces the word without using it, so its read logs
+    // nothing
+    if (route_r[CYC_EXEC].sal && (slot_r[CYC_EXEC].body.maint.req.op == MOP_WRITE)) begin
+      o_ecc[RAM_SAL].corrected   = 1'b0;
+      o_ecc[RAM_SAL].uncorrected = 1'b0;
+    end
   end
 
   // ===========================================================================
