@@ -406,7 +406,8 @@ PNR_MEMORY  ?= 10000000000
 
 # make gate runs checks on the synthesized netlist that the flow wrote, for
 # each design of GATE_DESIGNS and for the reduced top. The Icarus testbench
-# releases reset from unknown state and requires every control output known. The unit testbench runs its listed tests on the
+# releases reset from unknown state and requires every control output known.
+# The unit testbench runs its listed tests on the
 # netlist in place of the RTL, through a wrapper in dv/gate that delays the
 # netlist outputs past the clock edge. The mi_csr netlist is also compared
 # with the RTL cycle by cycle under random inputs, run with the assertions

@@ -19,12 +19,12 @@ MI_FILE_LIST = $(shell cd $(MI_ROOT) && awk '/^-f /{system("grep -v ^// " $$2); 
 
 export VERILOG_FILES   = $(addprefix $(MI_ROOT)/,$(MI_FILE_LIST))
 export VERILOG_DEFINES = -D MI_REDUCED -D MI_ASAP7_MACROS
+export SDC_FILE        = $(MI_ROOT)/syn/pnr/constraint.sdc
 
 # A submodule laid out alone takes the parameters of its one instance where
 # they differ from its defaults
 MI_PARAMS_mi_dep_ins      = HEAD_W 22
 export VERILOG_TOP_PARAMS = $(MI_PARAMS_$(DESIGN_NAME))
-export SDC_FILE        = $(MI_ROOT)/syn/pnr/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
