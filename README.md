@@ -68,7 +68,14 @@ compiles the files that hold a coroutine at `-O0` and the rest of a unit
 build at `-O1`. The top-level build is compiled at `-O1`, with the code that
 runs once at `-O0`. Builds that contain the parser are verilated with
 `--unroll-stmts 1000000`, so that the loop over the two parse-graph banks in
-each step is unrolled.
+each step is unrolled. The top-level and full-size deparser builds are
+verilated with `-fno-dfg`, because Verilator's DFG passes took most of their
+verilation time (220 of 353 CPU seconds for the top level), which every
+top-level mutant row repeats. The tests write the same coverage data
+without them. `make tb_reduced` builds the top-level testbench on the
+reduced configuration with the reference model compiled for the same
+sizes, which the testbench checks against the RTL package at start. It
+runs outside `make test`.
 
 Every test build carries Verilator line and user coverage, so `make test`
 also leaves one coverage file per test in `build/coverage`. `make coverage`
@@ -144,11 +151,14 @@ The following features are in the RTL and run at the top level.
 
 ## Results
 
-This is release 1.0. Every feature of the specification is in the RTL
-and runs at the top level, and every target measured by simulation is met.
-The release misses the following, each listed under Known issues: the
-layout passes for mi_csr only, the synthesis of mi_dep and mi_prs did not
-finish, CI takes longer than its aim, and top_race_hyst fails undiagnosed.
+This is a release candidate. It is not release 1.0, because `make pnr`
+does not yet pass for every unit and `make synth` has not timed the whole
+top. Every feature of the specification is in the RTL and runs at the top
+level, and every target measured by simulation is met. Known issues lists
+what remains: the layouts of every unit but mi_csr, the gate-level check of
+the reduced top, the buffered timing of mi_prs and mi_dep with the linked
+timing of the whole top, and one failing top-level test if it stays listed
+in `dv/known_failures.txt`.
 
 The following table gives each target of the specification, the figure
 measured and the make target that measured it. Simulation figures are from
@@ -160,6 +170,7 @@ stages.
 | Latency, first beat in to first beat out, isolated frames | at most 96 cycles | 92 to 93 cycles | make test (top_latency) |
 | Latency spread across three programs | at most 2 cycles | 0 cycles | make test (top_latency_programs) |
 | Throughput with 12-word insertion, 60 to 300 bytes | at least 200 Gb/s | 311.3 Gb/s | make test (top_sweep) |
+| Throughput with 12-word insertion, 60 to 300 bytes sent 30 times, scrub at its reset interval and a table write every 1,000 frames | at least 200 Gb/s | 311.3 Gb/s, 7,230 frames, none lost | make test (top_sweep_maint) |
 | Throughput with 12-word insertion, 2,000 frames of random length from 60 to 9,216 bytes | at least 200 Gb/s | 365.2 Gb/s, no frame lost | make test (top_throughput_random) |
 | Throughput, stream paced to the output rate | at least 200 Gb/s | 241.9 Gb/s, latency 92 cycles | make test (top_latency) |
 | Overdriven stream (measured apart) | none | latency up to 131 cycles | make test (top_latency) |
@@ -171,9 +182,9 @@ stages.
 | Test plan cover points | every point hit | 210 of 210 hit | make coverage |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
-| Timing at 360 MHz, slow corner, full size | no negative slack | +378.4 ps worst over the timed units before placement, mi_dep and mi_prs not finished | make synth |
-| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr passes (setup +1,307.1 ps, hold +33.2 ps, no DRC), mi_tmd not finished | make pnr |
-| Gate-level netlist | one test passes, known outputs after reset from X | passes for mi_csr and mi_tmd | make gate |
+| Timing at 360 MHz, slow corner, full size | no negative slack | no unit negative: +378.4 ps worst after buffering over the units timed after buffering, +401.1 ps worst before buffering over every unit; mi_prs and mi_dep not timed after buffering, whole top not timed | make synth (per unit) |
+| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr passes (setup +1,307.1 ps, hold +33.2 ps, no DRC); the other units not laid out | make pnr |
+| Gate-level netlist | one top-level test passes, known outputs after reset from X | passes for mi_csr and mi_tmd; reduced top not run, no netlist | make gate |
 
 ## Synthesis
 
@@ -184,9 +195,25 @@ figure is before placement and without wire load. The worst slack is given
 after buffering of high fan-out nets for slew and capacitance only, and
 also before that buffering. The one timing exception is a false path from
 `i_rst_n`, because the reset is not buffered before placement. Unit ports
-are timed with zero external delay. One stage stands for the six. The top
-is synthesized with the units as black boxes, whose pins become ports of
-the glue, and the glue is timed like a unit.
+are timed with zero external delay. One stage stands for the six, which
+differ only in the STAGE constant (the register page base and the stage
+number that a maintenance slot is compared with). Every Yosys and OpenROAD
+run is held under a memory cap (`SYNTH_MEM_KB`, `STA_MEM_KB`), and a run
+that passes it fails its make rule.
+
+mi_prs and mi_dep do not fit a flattened run, so they are built by parts.
+Each part (`SYNTH_PARTS_<unit>`) is synthesized once as its own top, the
+unit is synthesized with its parts as boxes, and the two are linked in
+Yosys, which fails on a port of another width. A parse step is mapped once
+for its twelve instances and a checksum tree once for its sixteen. The
+parts of mi_prs are mi_prs_step and mi_prs_extract, and those of mi_dep are
+mi_dep_ins, mi_dep_wb and mi_dep_csum, which holds mi_dep_csum_tree. The
+written netlist keeps the hierarchy and OpenROAD times it linked.
+
+The top is synthesized with the units as boxes, and its timing run links
+every unit netlist below the glue, so that each path across a unit boundary
+is timed with its real logic on both sides. That run has not yet been made
+(known issues).
 
 The stateful ALU (256 tiles) and flow-record (640 tiles) arrays take their
 RAM ports one cycle ahead and register them per group of eight tile rows,
@@ -196,72 +223,102 @@ because the stateful ALU drops one of its fetch registers and the flow
 record decodes the word in its select cycle. Before this change the two
 address nets had -5,694.7 ps and -18,001.6 ps of slack before buffering.
 mi_sal synthesized alone (`make build/synth/mi_sal/timing.txt`) now has
-+889.8 ps before buffering.
++889.8 ps before buffering. In the same way each exact-match bank computes
+its row in the key cycle and registers the RAM request once per way, so no
+address net reaches more than one way's 18 tiles. The bank 0 address net
+had -1,503.7 ps before buffering and now has +2,479.8 ps.
 
-The following table gives the results of `make synth` per unit, with the
-Yosys run time and peak memory. mi_rx, mi_tmd, mi_csr and mi_rpt were run
+The following table gives the results per unit, read from the reports by
+`syn/synth/report.py`, each from its own make target (`make
+build/synth/<unit>/timing.txt`). mi_rx, mi_tmd, mi_csr and mi_rpt were run
 on the RTL just before the RAM port change, which leaves their RAM wrappers
-on direct ports. mi_stage was run before one term was added to the write
-condition of the stateful ALU, which keeps a scrub from rewriting an
-uncorrectable word.
+on direct ports. mi_stage was run just before a table write of a stateful
+ALU word stopped logging ECC errors, a gate on the error event only.
+mi_prs and mi_dep were run on their current RTL, and their timing runs were
+stopped before the buffered report. `make synth` has not been run to its
+end in one invocation.
 
-| Unit | Cells | Flops | RAM macros | Area (um2) | Worst setup slack (ps) | Before buffering (ps) | Yosys time | Peak memory (MB) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mi_rx | 24,149 | 7,071 | none | 4,110.7 | +878.9 | +1,012.1 | 0:32 | 190 |
-| mi_prs | not finished | | | | | | stopped after 14:12 | 2,060 |
-| mi_stage | 428,559 | 54,448 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 194,471.4 | +743.5 | -1,503.7 | 31:16 | 1,484 |
-| mi_tmd | 45,204 | 17,375 | none | 9,064.9 | +1,139.5 | +1,214.6 | 0:47 | 227 |
-| mi_fw | 134,271 | 12,686 | 640 fakeregfile_128x64 | 193,371.5 | +378.4 | +649.9 | 9:45 | 604 |
-| mi_dep | not finished | | | | | | killed after 23:20 | 5,516 |
-| mi_rpt | 134,025 | 23,277 | 12 fakeram7_64x256 | 37,148.7 | +1,104.5 | +1,260.2 | 6:37 | 528 |
-| mi_csr | 34,747 | 6,628 | none | 5,170.5 | +1,518.2 | +1,668.4 | 1:19 | 284 |
-| mi_top glue (units as black boxes) | 261,977 | 47,033 | 37 fakeram7_128x64, 38 fakeram7_64x256 | 107,486.8 | not timed | not timed | 8:34 | 1,221 |
-| Top total without mi_dep and mi_prs | 3,205,727 | 440,758 | 3,415 | 1,523,181.5 | +378.4 over the units, glue not timed | -1,503.7 over the units | | |
+| Unit | Cells | Flops | RAM macros | Area (um2) | Worst setup slack (ps) | Before buffering (ps) | Worst path before buffering | Yosys time | Peak memory (MB) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| mi_rx | 24,149 | 7,071 | none | 4,110.7 | +878.9 | +1,012.1 | not recorded | 0:32 | 190 |
+| mi_prs, by parts | 973,222 | 90,102 | none | 120,006.0 | not finished | +1,433.8 | step 0 key to step 0 context, 27 cells | 54:13 over 3 runs | 3,914 |
+| mi_stage | 422,680 | 54,579 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 194,194.6 | +747.2 | +966.5 | action program RAM through its decoder to the stateful ALU | 39:22 | 1,484 |
+| mi_tmd | 45,204 | 17,375 | none | 9,064.9 | +1,139.5 | +1,214.6 | not recorded | 0:47 | 227 |
+| mi_fw | 134,271 | 12,686 | 640 fakeregfile_128x64 | 193,371.5 | +378.4 | +649.9 | not recorded | 9:45 | 604 |
+| mi_dep, by parts | 1,461,641 | 86,413 | 46 fakeram7_64x256 | 234,971.3 | not finished | +401.1 | fetched beat to the window FIFO staging register, 49 cells | 95:20 over 5 runs | 8,140 |
+| mi_rpt | 134,025 | 23,277 | 12 fakeram7_64x256 | 37,148.7 | +1,104.5 | +1,260.2 | not recorded | 6:37 | 528 |
+| mi_csr | 34,747 | 6,628 | none | 5,170.5 | +1,518.2 | +1,668.4 | not recorded | 1:19 | 284 |
+| mi_top glue (units as boxes) | not run | | | | | | | | |
+| Top total without the glue | 5,343,339 | 571,026 | 3,386 | 1,769,011.2 | +378.4 over the units timed after buffering | +401.1 over the units | | | |
 
-The top total is the glue plus mi_rx, six times mi_stage, mi_tmd, mi_fw,
-mi_rpt and mi_csr, and its slack is the worst of the timed units. mi_dep and mi_prs
-are missing from it (known issues). The figures were read from the reports
-by `syn/synth/report.py`. `make synth` itself was not run to its end,
-because it would start the two unfinished units again.
+The top total is mi_rx, mi_prs, six times mi_stage, mi_tmd, mi_fw, mi_dep,
+mi_rpt and mi_csr, without the glue, whose synthesis on the earlier RTL
+gave 261,977 cells, 47,033 flops and 75 RAM macros.
 
 ## Place and route
 
-`make pnr` lays out each design of `PNR_DESIGNS` unit by unit with the
-stock OpenROAD flow on ASAP7, from `syn/pnr/config.mk` and
-`syn/pnr/constraint.sdc`, in the reduced configuration (`MI_REDUCED`: one
-stage, 16 containers, 4 operations, small tables) with the RAM wrappers on
-the platform's macros. The reduced top keeps the 1,024-bit data path and is
-far past 40,000 cells, so units are laid out alone, starting with mi_csr and
-mi_tmd. `syn/pnr/check_pnr.py` passes only with every net routed, no
+`make pnr` lays out each design of `PNR_DESIGNS` with the stock OpenROAD
+flow on ASAP7, from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, in
+the reduced configuration (`MI_REDUCED`: one stage, 16 containers, 4
+operations, small tables) with the RAM wrappers on the platform's macros.
+The reduced top keeps the 1,024-bit data path and is far past 40,000 cells,
+so the units are laid out alone. One layout routes about 60,000 cells on
+this machine (8 cores, 24 GB), so a unit past that after the flow's
+synthesis (`make pnr-synth-<unit>`) is laid out as the submodules of
+`PNR_PARTS_<unit>`, each its own design from the same configuration and
+SDC. Hold is repaired to a margin of 20 ps (`HOLD_SLACK_MARGIN`), so that
+routed parasitics do not turn a zero margin after clock tree synthesis
+negative. `syn/pnr/check_pnr.py` passes only with every net routed, no
 router DRC violation, and no negative setup or hold slack at the WC and BC
 corners, and fails on a missing report or an unparsed line.
 
+The reduced units gave the following cell counts after the flow's
+synthesis. mi_rx, mi_tmd and mi_fw are under the limit and are laid out
+whole. The other four units are not yet in `PNR_UNITS` (known issues).
+
+| Unit | Cells after synthesis | Laid out as | Make target |
+| --- | --- | --- | --- |
+| mi_csr | 17,783 | whole | make pnr-synth-mi_csr |
+| mi_rx | 22,634 | whole | make pnr-synth-mi_rx |
+| mi_tmd | 40,763 | whole | make pnr-synth-mi_tmd |
+| mi_fw | 57,520 | whole | make pnr-synth-mi_fw |
+| mi_prs, mi_stage, mi_dep, mi_rpt | not measured | not yet chosen | |
+
 Every port but the clock has its own minimum and maximum delay at 360 MHz,
-taken from the clock arrival at one register of the unit, because the
-partner flop of a port sits on the same clock tree. Inputs arrive at most
-556 ps (a fifth of the period) and at least 30 ps after that edge, and
-outputs must be stable 556 ps before the next edge and hold for 0 ps.
+taken from the clock arrival at one register of the unit. The partner flop
+of a port is a register of a neighbouring unit on the one balanced clock
+tree of mi_top, so it sees the same insertion delay within the skew of that
+tree. Inputs arrive at most 556 ps (a fifth of the period) and at least
+30 ps after that edge, and outputs must be stable 556 ps before the next
+edge and hold for 0 ps. In the mi_csr layout the reference register's
+clock arrives at 228.5 ps at the slow corner, within the 203.3 to 235.1 ps
+of its 2,942 registers (147.2 ps, within a skew of 25.2 ps, at the fast
+corner). The skew of the top-level tree is not known until the top is laid
+out, so this model is not yet checked against the top (known issues).
 
 `make gate` takes the flow's synthesized netlist from unknown state through
 reset in Icarus and requires every control output known. It then runs the
 unit testbench on the netlist in Verilator and, for mi_csr, compares the
-netlist with the RTL cycle by cycle under random inputs. The Verilator runs
-take their flops from `dv/gate/gate_cells.sv`, because Verilator compiles
-the table primitive of the platform's flops into a level-sensitive blocking
+netlist with the RTL cycle by cycle under random inputs. For the reduced
+top it does the same reset check and runs top_smoke on the netlist against
+the reference model built for the reduced sizes (`make tb_reduced` builds
+the same testbench on the reduced RTL). The Verilator runs take their flops
+from `dv/gate/gate_cells.sv`, because Verilator compiles the table
+primitive of the platform's flops into a level-sensitive blocking
 assignment, with which one flop could take the new value of another at the
 same edge.
 
-The second layout attempts of `make pnr` (pnr-mi_csr, pnr-mi_tmd) reached
-the state of the following table. Slack is the worst path over the WC and BC
-corners after detailed routing, with the corner that sets it. Run time is
-summed over the flow steps, on a machine shared with other builds. The
-mi_csr run was resumed at detailed routing from the global route of its
-own earlier run on the same RTL, configuration and SDC.
+The layouts of `make pnr` gave the following results. Slack is the worst
+path over the WC and BC corners after detailed routing, with the corner
+that sets it. Run time is summed over the flow steps, on a machine shared
+with other builds (load 15 to 37). mi_csr was laid out from the start on
+its current RTL with 4 cores. The mi_tmd row is from its earlier attempt,
+before the hold margin.
 
 | Design | Cells | Area (um2) | Worst setup slack (ps) | Worst hold slack (ps) | Router DRC | Unrouted nets | Run time | Peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mi_csr, reduced | 17,783 synthesized, 18,548 placed | 2,600 | +1,307.1 (WC) | +33.2 (BC) | 0 | 0 | 202.9 min | 5.7 GB | Pass |
-| mi_tmd, reduced | 40,384 placed | 6,831 | +909.7 (WC) after global routing | +4.7 (WC) after global routing | not measured | not measured | 108 min to global routing, then detailed routing from 00:25 UTC | 10.9 GB (detailed routing) | Not finished, in the first detailed-routing iteration |
+| mi_csr, reduced | 17,783 synthesized, 18,548 placed | 2,600 | +1,307.1 (WC) | +33.2 (BC) | 0 | 0 | 114.6 min (117 min wall) | 6.0 GB | Pass |
+| mi_tmd, reduced | 40,384 placed | 6,831 | +909.7 (WC) after global routing | +4.7 (WC) after global routing | not measured | not measured | 108 min to global routing | 10.9 GB (detailed routing) | Not finished, stopped in its first detailed-routing iteration |
 
 The gate-level checks gave the following results.
 
@@ -271,6 +328,7 @@ The gate-level checks gave the following results.
 | mi_csr | csr_directed_reduced | Passes | make gate (gate-test-mi_csr) |
 | mi_csr | Outputs against the RTL over 200,000 cycles of random inputs (seed 11), with 38,336 register-bus requests and 514 maintenance slots | Equal in every cycle | make gate (gate-compare-mi_csr) |
 | mi_tmd | tmd_all_reduced | Passes | make gate (gate-test-mi_tmd) |
+| mi_top, reduced | Reset from unknown state, top_smoke | Not run, no netlist (the flow's synthesis of the reduced top was stopped after 100 minutes at 4.0 GB in Yosys's coarse optimization) | make gate (gate-reset-mi_top, gate-test-mi_top) |
 
 ## Formal
 
@@ -293,26 +351,25 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| Error injection at the top level | top_ecc_frames and top_ecc_scrub corrupt table words only while no frame or table command is in flight, so an error that lands during a table write is tested in the unit testbenches only. The walk reaches the flow records after about two million cycles, so their scrub under back-to-back frames is also tested in the unit testbench only. The double-bit flow record of top_ecc_frames is met by indirect access only, because no later frame of seed 51 reaches it. |
-| make synth, mi_dep | Not finished. The kernel killed its Yosys run for lack of machine memory after 23:20 at 5.5 GB, at the end of the coarse passes, while other jobs shared the machine. It has no figures. |
-| make synth, mi_prs | Not finished. Its Yosys run was stopped after 14:12 at 2.1 GB, just past flattening, to leave the remaining time to mi_stage, whose RTL had changed. It has no figures. |
-| make synth, top total | The top total leaves out mi_dep and mi_prs, so it is short by their cells, flops, area and slack. |
-| make synth, mi_stage before buffering | Before buffering the stage misses by -1,503.7 ps on one net of fan-out 91, from the slot register (slot_r) into exact-match bank 0 (its row register and macro inputs). Buffering closes it with +743.5 ps, and the RTL was not changed for it. Placement has not been run to confirm. |
-| make synth, flow-record read | The flow record now decodes and compares the RAM word in one cycle, after the row select across 128 tile rows, with +378.4 ps before placement. Wire delay across the 640 tiles will take part of that margin. |
-| make synth, glue timing | The glue was synthesized, but its OpenROAD timing run was stopped after 18:35 at 1.3 GB without having reached its first report, as in the first attempt. A stack sample showed it seeding the input-delay arrivals of its 33,982 input port bits (the box pins become ports). The glue and the top total have no slack of their own. |
+| make pnr, six units | Only mi_csr has been laid out on its current RTL, and it passes. mi_rx, mi_tmd and mi_fw are in `PNR_UNITS` but were not laid out, because one layout of about 20,000 cells takes about two hours on this machine and only one runs at a time. The earlier mi_tmd attempt stopped in detailed routing. |
+| make pnr, four units without a plan | The reduced cell counts of mi_prs, mi_stage, mi_dep and mi_rpt are not measured, because the flow's synthesis of each was stopped unfinished on a loaded machine, so these units are not in `PNR_UNITS` and have no submodule list. The flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1` with `SYNTH_MINIMUM_KEEP_SIZE`) is the way to their submodule counts, because `SYNTH_KEEP_MODULES` cannot name the modules that the slang front end creates. |
+| make gate, reduced top | The flow's synthesis of the reduced mi_top was stopped after 100 minutes at 4.0 GB, still in Yosys's coarse optimization, so gate-reset-mi_top and gate-test-mi_top fail for lack of a netlist. The same top_smoke passes on the reduced RTL (`make tb_reduced`). |
+| make synth, mi_prs and mi_dep after buffering | Both synthesized by parts for the first time, with +1,433.8 ps and +401.1 ps before buffering. Their OpenROAD runs were stopped before the buffered report. OpenSTA is slow to seed the input delays of very wide ports (mi_prs_step has 22,780 port bits). |
+| make synth, whole top | The linked timing of mi_top (`make build/synth/mi_top/timing.txt`) has not been run. It needs the glue netlist and every unit netlist from the current RTL. Until then no path across a unit boundary is timed, and the 556 ps port budget of the layouts is not confirmed. |
+| make synth, figures of older RTL | mi_rx, mi_tmd, mi_csr and mi_rpt were synthesized before the RAM port change, and mi_stage before its stateful ALU stopped logging errors on a table write. `make synth` has not run to its end in one invocation. |
+| make synth, part link memory | mi_dep's unit run peaks at 8.1 GB of its 9 GB cap, most of it in reading the part netlists to link them. |
+| make synth, flow-record read | The flow record decodes and compares the RAM word in one cycle, after the row select across 128 tile rows, with +378.4 ps before placement. Its timing after global placement has not been run, and wire delay across the 640 tiles will take part of that margin. |
 | make synth, figures before placement | Every figure of the synthesis table is before placement and without wire load. |
-| make pnr, mi_tmd not finished | The second attempt of mi_tmd (40,384 placed cells) was still in its first detailed-routing iteration when this release was cut, with +909.7 ps setup and +4.7 ps hold after global routing. mi_csr passes. The other units were not laid out, and the reduced top's cell count is unknown. |
-| mi_tmd hold margin | Clock tree synthesis repairs hold to zero margin (+0.06 ps for mi_tmd), so the +4.7 ps after global routing can turn negative with routed parasitics. |
-| Port delay model | Port delays are taken from the clock arrival at the first register that the flow lists, so they assume that every partner flop at the top level sees that arrival. With ideal port clocks instead, mi_csr missed hold at clock tree synthesis (-74.7 ps after 3,914 buffers). The 556 ps budget on each side of a unit boundary is not yet confirmed by a top-level layout. |
+| Port delay model | Port delays are taken from one register's clock arrival. In the mi_csr layout that register is within the 31.8 ps skew of the unit's own tree. The skew of the top-level tree is not known, so hold across unit boundaries under this model is not proven. With ideal port clocks instead, mi_csr missed hold at clock tree synthesis (-74.7 ps after 3,914 buffers). |
+| Walk tests outside make test | top_fw_ageing and top_fw_scrub_frames pass at full size but take about 22 CPU minutes each, because the walk reaches the flow records only after 2,073,600 cycles at the shortest SCRUB_INTERVAL. They are run by name and are not counted by make coverage. On the reduced build (`make tb_reduced`) the walk is 240 slots, but both tests fail there today: the reduced build has no bit-flip paths into its RAMs, the flow-watch program is written to stage 5, and one record index of the frame generator lies beyond the 256 reduced records. |
+| Refusal of a table command during a bank switch | The specification accepts a table command written while a parse bank switch is pending, because the two change different state, and top_refuse checks that. Only BANK_SWITCH and bank writes are refused during a switch. |
+| Error injection at the top level | top_ecc_race flips a stateful word in and after the cycle in which a table write stores it, and an exact-match entry under back-to-back frames. An error during a table write is tested at the top level for the stateful array only, and in the unit testbenches for the other tables. |
+| Sweep with maintenance | top_sweep_maint sends its table writes to stages that no frame uses, so it tests throughput with maintenance slots, not ordering. The output is the bottleneck, so the input cycles that maintenance takes do not show in its figure. |
 | Proof scope | The credit proof covers mi_rx and the three FIFOs of mi_top with a 40-cycle delay line in place of the header path, in the reduced configuration only, and takes that path as fixed-length and drop-free. The flow-record proof covers mi_fw_rec at 8 records of 11 bits on an error-free array. The hash, buckets and output register of mi_fw are covered by simulation only. |
-| top_fw_ageing | Written but not in `dv/tests.txt` and not run to completion. It waits for one whole scrub walk, about 2.3 million cycles or an hour of simulation, so ageing by the walk across the report-time wrap is tested in the unit testbench only. |
-| Refusals while a command is pending | The reference model completes table commands and bank switches at once, so the SLVERR refusals while TBL_STATUS.busy or STATUS.switch_pending is high are not checked at the top level. |
-| top_race_hyst fails | Hysteresis entry writes racing frames (`make test`, top_race_hyst). The first write, which disables the entry, is placed among the frames. For each later write no place among the frames of its command window gives the reports the design sent, although the design reports alternating crossings as the entries ask. Not diagnosed. |
 | Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em, mi_sal, mi_fw and mi_rpt check against references written by the same engineer as the unit. The top-level tests and the deparser and stage tests use the C reference model. |
-| Coverage exclusions | Three lines that choose the sweep or the encoded write data in mi_tcm, mi_act and mi_em_bank are excluded, because the coverage build reports a false combinational loop through them. Moving each into its own assignment would remove the exclusions. |
 | Long scrub slots | A three-cycle scrub slot holds the input ready low for two cycles. |
 | Waived mutant | Row 15 of the mutant table survives its tests and is waived as equivalent, with the bounded proof named in the table. |
 | Model frame size | The reference model takes frames of at most 10,240 bytes. |
 | Receive slot width | mi_rx still carries the maintenance request beside the header window in its own slot. |
-| CI time | The preflight `.ci/run` took 43.4 minutes on 8 cores against the 30-minute aim, on a machine that also ran a layout. The critical path is the top-level testbench build (about 23 minutes under that load) and its longest tests, and the elaboration pass (15.9 CPU minutes for one Yosys check of the flattened design). |
-| CI on two cores | The run takes 189.9 CPU minutes, so on two cores it needs at least 95 minutes, and more where memory keeps checks apart. It has not been run on a two-core machine, so whether it stays inside the 120-minute limit is not measured. |
+| Hysteresis placement check | top_race_hyst finds where each table write fell among the frames from the reports, with a margin of eight frames on the output timing, so the placement it finds is not exact. |
+| ECC log of absent stages, reduced build | A read of the ECC_LOG registers of a stage that the reduced configuration lacks gets SLVERR from the design and zero with OKAY from the model. The specification does not say which is right. The full-size tests never read them. |
