@@ -888,11 +888,13 @@ uncorrectable error is written back invalid (all zero), so it is reported
 once and its flow is next seen as new. An error is logged when the word read is
 used, so a read that a newer write in flight supersedes logs nothing.
 
-A table command that writes a word stores it whole with new check bits. An
-error that strikes the word in the cycle at whose end the write stores it,
-or earlier, is replaced and never reported. An error that strikes in a
-later cycle stays in the word, and the next read of the word reports it. The
-syndrome in ECC_INFO is the low 10 bits of the code word's syndrome.
+A table command that writes a word stores it whole with new check bits and
+uses nothing of the old word, so the write itself logs no error. An error
+that strikes the word in the cycle at whose end the write stores it, or
+earlier, is replaced, and only a frame or scrub that read the word before
+the write can have reported it. An error that strikes in a later cycle
+stays in the word, and the next read of the word reports it. The syndrome
+in ECC_INFO is the low 10 bits of the code word's syndrome.
 
 12. Reset
 =========
