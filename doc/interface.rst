@@ -888,8 +888,10 @@ uncorrectable error is written back invalid (all zero), so it is reported
 once and its flow is next seen as new. An error is logged when the word read is
 used, so a read that a newer write in flight supersedes logs nothing.
 
-A table command that writes a word stores it whole with new check bits and
-uses nothing of the old word, so the write itself logs no error. An error
+A table command that writes a word stores it whole with new check bits.
+Except on the flow records, it uses nothing of the old word, so the write
+itself logs no error. A flow-record write merges the record into its word
+of four, so it reads the word and logs what it finds there. An error
 that strikes the word in the cycle at whose end the write stores it, or
 earlier, is replaced, and only a frame or scrub that read the word before
 the write can have reported it. An error that strikes in a later cycle
