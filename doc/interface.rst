@@ -893,8 +893,8 @@ Except on the flow records, it uses nothing of the old word, so the write
 itself logs no error. A flow-record write merges the record into its word
 of four, so it reads the word and logs what it finds there. An error
 that strikes the word in the cycle at whose end the write stores it, or
-earlier, is replaced, and only a frame or scrub that read the word before
-the write can have reported it. An error that strikes in a later cycle
+earlier, is replaced, and only a read of the word before the write stores
+it (for a flow record, the write's own read) can have reported it. An error that strikes in a later cycle
 stays in the word, and the next read of the word reports it. The syndrome
 in ECC_INFO is the low 10 bits of the code word's syndrome.
 
