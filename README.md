@@ -320,7 +320,9 @@ before the hold margin.
 | mi_csr, reduced | 17,783 synthesized, 18,548 placed | 2,600 | +1,307.1 (WC) | +33.2 (BC) | 0 | 0 | 114.6 min (117 min wall) | 6.0 GB | Pass |
 | mi_tmd, reduced | 40,384 placed | 6,831 | +909.7 (WC) after global routing | +4.7 (WC) after global routing | not measured | not measured | 108 min to global routing | 10.9 GB (detailed routing) | Not finished, stopped in its first detailed-routing iteration |
 
-The gate-level checks gave the following results.
+The gate-level checks gave the following results. The mi_csr checks ran on
+the netlist of the layout above, and the mi_tmd checks on the netlist of
+its earlier attempt, whose RTL has not changed since.
 
 | Netlist | Check | Result | Make target |
 | --- | --- | --- | --- |
