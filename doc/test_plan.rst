@@ -331,15 +331,13 @@ fw_scrub_frames   804   One-beat frames run back to back on eight flows of flow-
 8. Status
 =========
 
-The cover points were measured by ``make coverage`` over the 133 tests of
-``make test`` that passed (``race_hyst``, a known failure, leaves no
-coverage data), and all 210 bins are hit. The "Hit by" column names the
-tests of an earlier measurement over 17 top-level tests (``axil``,
-``backpressure``, ``bitmap``, ``fw_reasons``, ``hops``, ``insert_128_129``,
-``jumbo``, ``mtu``, ``parse_paths``, ``parser``, ``report_stall``,
-``reset_mid``, ``reset_mid_report``, ``rx_errors``, ``smoke``, ``stage_ops``
-and ``sweep``), and for the three bins that those left unhit, the test
-whose coverage file of the full run holds the hit. The two bins of
-``cg_maintenance`` were added after that measurement. The coverage file of
-``sweep_maint`` alone holds both, with 7 table commands and 4 scrub
-intervals.
+The cover points were measured by ``make coverage`` over the 138 tests of
+``make test``, which all passed, and all 240 bins are hit. The "Hit by"
+column names the tests of an earlier measurement over 17 top-level tests
+(``axil``, ``backpressure``, ``bitmap``, ``fw_reasons``, ``hops``,
+``insert_128_129``, ``jumbo``, ``mtu``, ``parse_paths``, ``parser``,
+``report_stall``, ``reset_mid``, ``reset_mid_report``, ``rx_errors``,
+``smoke``, ``stage_ops`` and ``sweep``), and for the three bins that those
+left unhit, the test whose coverage file of the full run holds the hit. The
+bins of ``cg_maintenance``, ``cg_refuse`` and ``cg_ecc_race`` were added
+after that measurement, and the column names the one test that samples each.

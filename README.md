@@ -178,8 +178,8 @@ stages.
 | Report rate above the limit, 100,000 frames each raising a report | within 1% | 15,007 reports against 15,007.9 earned at the setting, -0.006% | make test (top_report_rate) |
 | Report port held not ready, against the same frames with it ready | main path unchanged | identical throughput (331.7 Gb/s) and per-frame latency, 2,512 reports dropped and counted as FIFO full | make test (top_report_stall) |
 | Reports below the limit | match the model, none missed or duplicated | every reason and edge, 84 reports byte for byte and in sequence | make test (top_fw_reasons, top_reports) |
-| Line and branch coverage under rtl/ | at least 90% each | 94.37% of lines (1,073 of 1,137), 94.79% of branches (2,586 of 2,728), over the 133 tests that passed | make coverage |
-| Test plan cover points | every point hit | 210 of 210 hit | make coverage |
+| Line and branch coverage under rtl/ | at least 90% each | 94.40% of lines (1,079 of 1,143), 94.87% of branches (2,624 of 2,766), over the 138 tests of make test, no exclusion for a false loop | make coverage |
+| Test plan cover points | every point hit | 240 of 240 hit | make coverage |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
 | Timing at 360 MHz, slow corner, full size | no negative slack | no unit negative: +378.4 ps worst after buffering over the units timed after buffering, +401.1 ps worst before buffering over every unit; mi_prs and mi_dep not timed after buffering, whole top not timed | make synth (per unit) |
