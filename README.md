@@ -112,23 +112,29 @@ until the test run has built its testbench, so that its copy compiles from
 the cache. Each check has its own log in `build/ci`. The run prints each
 check's result, minutes and CPU minutes, and ends with `N passed, N failed`.
 
-The following figures are from one `.ci/run` on a clean clone, on an
-8-core machine with 24 GB that also ran a layout and a synthesis, so its
-load stayed between 7 and 33. Wall times on an idle machine are shorter,
-and the CPU times carry over to another machine. `.ci/run` reserves memory
-for each check from the peak figures measured one check at a time
-(elaboration 6 GB, the top-level testbench build 1.6 GB to verilate and
-about 1 GB a compile job).
+The following figures are from two `.ci/run` on clean clones. The 8-core
+run is of the current tree, on a machine that also ran a timing run on
+four of its cores. The 2-core run was held to cores 0 and 1 with
+`taskset -c 0,1`, so that `nproc` gave 2, while other builds used the
+other six cores and the machine used swap. It took 78.3 minutes with the
+installs. It ran on the tree before the top-level and deparser builds
+dropped Verilator's DFG passes, before five mutant rows put first the test
+that killed them, and before top_sweep_maint, top_refuse and top_ecc_race
+were added. CPU times on a loaded machine run higher than on an idle one,
+so the two columns of CPU minutes differ by more than the changes.
+`.ci/run` reserves memory for each check from the peak figures measured
+one check at a time (elaboration 6 GB, the top-level testbench build
+2.1 GB to verilate and about 1 GB a compile job).
 
-| Check | Make target | Minutes | CPU minutes |
-| --- | --- | --- | --- |
-| Lint, four linters at once | lint | 4.6 | 2.6 |
-| Tests, the 135 of `dv/tests.txt` | test | 27.7 | 119.4 |
-| Coverage check | coverage-report | 0.1 | 0.1 |
-| Elaboration, both builds | elab | 31.2 | 15.9 |
-| Proofs | formal | 18.0 | 16.1 |
-| Mutants, 30 rows | mutants | 15.7 | 35.8 |
-| Whole run | .ci/run | 43.4 | 189.9 |
+| Check | Make target | Minutes, 8 cores | CPU minutes, 8 cores | Minutes, 2 cores | CPU minutes, 2 cores |
+| --- | --- | --- | --- | --- | --- |
+| Lint, four linters at once | lint | 2.1 | 2.2 | 8.6 | 2.0 |
+| Tests, the 138 of `dv/tests.txt` (134 in the 2-core run) | test | 20.3 | 117.5 | 74.0 | 92.7 |
+| Coverage check | coverage-report | 0.1 | 0.1 | 0.1 | 0.0 |
+| Elaboration, both builds | elab | 14.5 | 13.6 | 56.6 | 12.9 |
+| Proofs | formal | 8.6 | 13.3 | 50.0 | 11.9 |
+| Mutants, 30 rows | mutants | 9.7 | 24.0 | 78.1 | 32.0 |
+| Whole run | .ci/run | 30.1 | 170.7 | 78.1 | 151.6 |
 
 `make synth` and `make pnr` run outside CI (sections below).
 
@@ -375,3 +381,5 @@ Each line gives an open item and its reason.
 | Receive slot width | mi_rx still carries the maintenance request beside the header window in its own slot. |
 | Hysteresis placement check | top_race_hyst finds where each table write fell among the frames from the reports, with a margin of eight frames on the output timing, so the placement it finds is not exact. |
 | ECC log of absent stages, reduced build | A read of the ECC_LOG registers of a stage that the reduced configuration lacks gets SLVERR from the design and zero with OKAY from the model. The specification does not say which is right. The full-size tests never read them. |
+| CI time on 8 cores | The run of the current tree took 30.1 minutes on 8 cores against the 30-minute aim, beside a timing run. The critical path is the top-level testbench build and its longest tests. |
+| CI on two cores | The two-core run (78.1 minutes, 151.6 CPU minutes) is of the tree before the last three tests were added. The current tree has not been run on two cores. Most of the elaboration time is the Yosys check of the flattened design. |
