@@ -157,13 +157,14 @@ The following features are in the RTL and run at the top level.
 
 ## Results
 
-This is a release candidate, because `make pnr` does not yet pass for
-every unit and `make synth` has not timed the whole top. Every feature of the specification is in the RTL and runs at the top
-level, and every target measured by simulation is met. Known issues lists
-what remains: the layouts of every unit but mi_csr, the gate-level check of
-the reduced top, the buffered timing of mi_prs and mi_dep with the linked
-timing of the whole top, and the two walk tests that run outside `make
-test`. No test of `dv/tests.txt` is a known failure.
+This is a release candidate, because `make pnr` does not yet pass for every
+unit and `make synth` has not timed the whole top. Every feature of the
+specification is in the RTL and runs at the top level, and every target
+measured by simulation is met. Known issues lists what remains: the layouts
+of every unit but mi_csr, the gate-level check of the reduced top, the
+buffered timing of mi_prs and mi_dep with the linked timing of the whole
+top, and the two walk tests that run outside `make test`. No test of
+`dv/tests.txt` is a known failure.
 
 The following table gives each target of the specification, the figure
 measured and the make target that measured it. Simulation figures are from
