@@ -162,9 +162,8 @@ unit and `make synth` has not timed the whole top. Every feature of the
 specification is in the RTL and runs at the top level, and every target
 measured by simulation is met. Known issues lists what remains: the layouts
 of every unit but mi_csr, the gate-level check of the reduced top, the
-buffered timing of mi_prs and mi_dep with the linked timing of the whole
-top, and the two walk tests that run outside `make test`. No test of
-`dv/tests.txt` is a known failure.
+linked timing of the whole top, and the two walk tests that run outside
+`make test`. No test of `dv/tests.txt` is a known failure.
 
 The following table gives each target of the specification, the figure
 measured and the make target that measured it. Simulation figures are from
@@ -188,7 +187,7 @@ stages.
 | Test plan cover points | every point hit | 240 of 240 hit | make coverage |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
-| Timing at 360 MHz, slow corner, full size | no negative slack | no unit negative: +378.4 ps worst after buffering over the units timed after buffering, +401.1 ps worst before buffering over every unit; mi_prs and mi_dep not timed after buffering, whole top not timed | make synth (per unit) |
+| Timing at 360 MHz, slow corner, full size | no negative slack | every unit positive, +187.0 ps worst after buffering (mi_dep) and +401.1 ps worst before buffering; whole top not timed | make synth (per unit) |
 | Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr passes (setup +1,307.1 ps, hold +33.2 ps, no DRC); the other units not laid out | make pnr |
 | Gate-level netlist | one top-level test passes, known outputs after reset from X | passes for mi_csr and mi_tmd; reduced top not run, no netlist | make gate |
 
@@ -240,22 +239,25 @@ build/synth/<unit>/timing.txt`). mi_rx, mi_tmd, mi_csr and mi_rpt were run
 on the RTL just before the RAM port change, which leaves their RAM wrappers
 on direct ports. mi_stage was run just before a table write of a stateful
 ALU word stopped logging ECC errors, a gate on the error event only.
-mi_prs and mi_dep were run on their current RTL, and their timing runs were
-stopped before the buffered report. `make synth` has not been run to its
-end in one invocation.
+mi_prs and mi_dep were run on their current RTL. Their timing runs took
+18:31 (4.7 GB) and 27:52 (6.9 GB), most of it in buffering (158,597 and
+231,121 buffers). After buffering the worst path of mi_dep still starts at
+the fetched beat register (64 cells), and its next paths start there too,
+so that cone is the one to watch after placement. `make synth` has not been
+run to its end in one invocation.
 
 | Unit | Cells | Flops | RAM macros | Area (um2) | Worst setup slack (ps) | Before buffering (ps) | Worst path before buffering | Yosys time | Peak memory (MB) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | mi_rx | 24,149 | 7,071 | none | 4,110.7 | +878.9 | +1,012.1 | not recorded | 0:32 | 190 |
-| mi_prs, by parts | 973,222 | 90,102 | none | 120,006.0 | not finished | +1,433.8 | step 0 key to step 0 context, 27 cells | 54:13 over 3 runs | 3,914 |
+| mi_prs, by parts | 973,222 | 90,102 | none | 120,006.0 | +1,396.9 | +1,433.8 | step 0 key to step 0 context, 27 cells | 54:13 over 3 runs | 3,914 |
 | mi_stage | 422,680 | 54,579 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 194,194.6 | +747.2 | +966.5 | action program RAM through its decoder to the stateful ALU | 39:22 | 1,484 |
 | mi_tmd | 45,204 | 17,375 | none | 9,064.9 | +1,139.5 | +1,214.6 | not recorded | 0:47 | 227 |
 | mi_fw | 134,271 | 12,686 | 640 fakeregfile_128x64 | 193,371.5 | +378.4 | +649.9 | not recorded | 9:45 | 604 |
-| mi_dep, by parts | 1,461,641 | 86,413 | 46 fakeram7_64x256 | 234,971.3 | not finished | +401.1 | fetched beat to the window FIFO staging register, 49 cells | 95:20 over 5 runs | 8,140 |
+| mi_dep, by parts | 1,461,641 | 86,413 | 46 fakeram7_64x256 | 234,971.3 | +187.0 | +401.1 | fetched beat to the window FIFO staging register, 49 cells | 95:20 over 5 runs | 8,140 |
 | mi_rpt | 134,025 | 23,277 | 12 fakeram7_64x256 | 37,148.7 | +1,104.5 | +1,260.2 | not recorded | 6:37 | 528 |
 | mi_csr | 34,747 | 6,628 | none | 5,170.5 | +1,518.2 | +1,668.4 | not recorded | 1:19 | 284 |
 | mi_top glue (units as boxes) | not run | | | | | | | | |
-| Top total without the glue | 5,343,339 | 571,026 | 3,386 | 1,769,011.2 | +378.4 over the units timed after buffering | +401.1 over the units | | | |
+| Top total without the glue | 5,343,339 | 571,026 | 3,386 | 1,769,011.2 | +187.0 over the units | +401.1 over the units | | | |
 
 The top total is mi_rx, mi_prs, six times mi_stage, mi_tmd, mi_fw, mi_dep,
 mi_rpt and mi_csr, without the glue, whose synthesis on the earlier RTL
@@ -362,7 +364,7 @@ Each line gives an open item and its reason.
 | make pnr, six units | Only mi_csr has been laid out on its current RTL, and it passes. mi_rx, mi_tmd and mi_fw are in `PNR_UNITS` but were not laid out, because one layout of about 20,000 cells takes about two hours on this machine and only one runs at a time. The earlier mi_tmd attempt stopped in detailed routing. |
 | make pnr, four units without a plan | The reduced cell counts of mi_prs, mi_stage, mi_dep and mi_rpt are not measured, because the flow's synthesis of each was stopped unfinished on a loaded machine, so these units are not in `PNR_UNITS` and have no submodule list. The flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1` with `SYNTH_MINIMUM_KEEP_SIZE`) is the way to their submodule counts, because `SYNTH_KEEP_MODULES` cannot name the modules that the slang front end creates. |
 | make gate, reduced top | The flow's synthesis of the reduced mi_top was stopped after 100 minutes at 4.0 GB, still in Yosys's coarse optimization, so gate-reset-mi_top and gate-test-mi_top fail for lack of a netlist. The same top_smoke passes on the reduced RTL (`make tb_reduced`). |
-| make synth, mi_prs and mi_dep after buffering | Both synthesized by parts for the first time, with +1,433.8 ps and +401.1 ps before buffering. Their OpenROAD runs were stopped before the buffered report. OpenSTA is slow to seed the input delays of very wide ports (mi_prs_step has 22,780 port bits). |
+| make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
 | make synth, whole top | The linked timing of mi_top (`make build/synth/mi_top/timing.txt`) has not been run. It needs the glue netlist and every unit netlist from the current RTL. Until then no path across a unit boundary is timed, and the 556 ps port budget of the layouts is not confirmed. |
 | make synth, figures of older RTL | mi_rx, mi_tmd, mi_csr and mi_rpt were synthesized before the RAM port change, and mi_stage before its stateful ALU stopped logging errors on a table write. `make synth` has not run to its end in one invocation. |
 | make synth, part link memory | mi_dep's unit run peaks at 8.1 GB of its 9 GB cap, most of it in reading the part netlists to link them. |
