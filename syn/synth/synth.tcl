@@ -70,8 +70,8 @@ file delete $out_dir/box_params.txt
 # These are the coarse steps of synth without its check passes. A check
 # treats every pin of a box as feeding every output, and on mi_prs it had
 # not finished after 16 minutes. make elab checks the design for loops
-# instead. SAT-based
-# sharing is skipped because it ran past 15 minutes on mi_dep.
+# instead. SAT-based sharing is skipped because it ran past 15 minutes on
+# mi_dep.
 yosys proc
 flatten
 opt_expr
