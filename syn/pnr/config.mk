@@ -53,7 +53,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # =============================================================================
 # Floorplan and placement
 # =============================================================================
-export CORE_UTILIZATION ?= 40
+# A unit whose ports outnumber the pin positions on the edge of a 40% die
+# gets a larger die (mi_rx: 5,928 pins need a 569 um perimeter)
+MI_UTILIZATION_mi_rx = 20
+
+export CORE_UTILIZATION ?= $(or $(MI_UTILIZATION_$(DESIGN_NAME)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
