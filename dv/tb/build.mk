@@ -31,14 +31,15 @@ tb_FLAGS   += -fno-dfg
 # The reduced build runs the testbench on the configuration that is laid out,
 # so make gate can run the same test on its netlist. The model is compiled
 # for the same sizes, which the testbench checks against mi_pkg at start.
-TB_REDUCED_DEFINES := +define+MI_REDUCED -CFLAGS -DMI_REDUCED
-TB_REDUCED_FLAGS   := --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) \
-                      --output-groups 0 $(WAIVERS) $(tb_FLAGS) $(TB_REDUCED_DEFINES)
+# TB_RAM_PATHS_REDUCED gives the testbench the bit-flip paths of the reduced
+# RTL, which the netlist of make gate does not have.
+TB_REDUCED_DEFINES := +define+MI_REDUCED +define+TB_RAM_PATHS_REDUCED -CFLAGS -DMI_REDUCED
 
-.PHONY: tb_reduced
-tb_reduced: $(BUILD)/tb_reduced/Vtb
+SIM_BUILDS         += tb_reduced
+tb_reduced_TOP     := $(tb_TOP)
+tb_reduced_SOURCES := $(tb_SOURCES)
+tb_reduced_FLAGS   := $(tb_FLAGS) $(TB_REDUCED_DEFINES)
 
-$(BUILD)/tb_reduced/Vtb: $(SIM_DEPS)
-	@mkdir -p $(BUILD)
-	$(VERILATOR) --binary $(TB_REDUCED_FLAGS) -MAKEFLAGS '$(tb_OPT)' --top-module $(tb_TOP) \
-	  -Mdir $(BUILD)/tb_reduced -o Vtb $(tb_SOURCES)
+# The levels of the full-size build. At -O0 the build took 168 CPU seconds
+# less, but the three reduced tests took 205 CPU seconds more.
+tb_reduced_OPT     := $(tb_OPT)

@@ -1,8 +1,8 @@
 // ============================================================================
 // tb_ecc_none.svh : bit flips refused where no RAM array is visible
 // ============================================================================
-// Included in tb_top in place of tb_ecc_paths.svh for the reduced and netlist
-// builds, whose table RAMs are not at the paths of the full-size RTL.
+// Included in tb_top in place of tb_ecc_paths.svh for the netlist build of
+// make gate, whose table RAMs are not at the paths of the RTL.
 
 function automatic void ecc_apply_flips();
   while (ecc_flips.size() > 0) begin

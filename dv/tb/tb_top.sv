@@ -212,10 +212,12 @@ module tb_top;
     end
   endfunction
 
-`ifdef MI_REDUCED
-  `include "tb_ecc_none.svh"
-`else
+`ifndef MI_REDUCED
   `include "tb_ecc_paths.svh"
+`elsif TB_RAM_PATHS_REDUCED
+  `include "tb_ecc_reduced.svh"
+`else
+  `include "tb_ecc_none.svh"
 `endif
 
   // ==========================================================================

@@ -1,0 +1,93 @@
+// ============================================================================
+// tb_ecc_reduced.svh : bit flips in the reduced build's table RAMs
+// ============================================================================
+// Included in tb_top in place of tb_ecc_paths.svh for the reduced RTL, which
+// has stage 0 alone. RAMs of the absent stages are refused.
+
+`define TB_ECC_EM(B, W) u_dut.g_stage[0].u_stage.u_em.g_bank[B].u_bank.g_way[W].u_ram.g_flop.mem
+`define TB_ECC_TCM u_dut.g_stage[0].u_stage.u_tcm.u_ram.g_flop.mem
+`define TB_ECC_ACT u_dut.g_stage[0].u_stage.u_act.u_ram.g_flop.mem
+`define TB_ECC_SAL u_dut.g_stage[0].u_stage.u_sal.u_ram.g_flop.mem
+`define TB_ECC_FLOW u_dut.u_fw.u_rec.u_ram.g_flop.mem
+
+function automatic bit ecc_flip_bit(int ram, int way, int word, int index);
+  case (ram)
+     0: begin
+      case (way)
+        0: `TB_ECC_EM(0, 0)[word][index] = ~`TB_ECC_EM(0, 0)[word][index];
+        1: `TB_ECC_EM(0, 1)[word][index] = ~`TB_ECC_EM(0, 1)[word][index];
+        2: `TB_ECC_EM(0, 2)[word][index] = ~`TB_ECC_EM(0, 2)[word][index];
+        3: `TB_ECC_EM(0, 3)[word][index] = ~`TB_ECC_EM(0, 3)[word][index];
+        4: `TB_ECC_EM(0, 4)[word][index] = ~`TB_ECC_EM(0, 4)[word][index];
+        default: return 1'b0;
+      endcase
+    end
+     1: begin
+      case (way)
+        0: `TB_ECC_EM(1, 0)[word][index] = ~`TB_ECC_EM(1, 0)[word][index];
+        1: `TB_ECC_EM(1, 1)[word][index] = ~`TB_ECC_EM(1, 1)[word][index];
+        2: `TB_ECC_EM(1, 2)[word][index] = ~`TB_ECC_EM(1, 2)[word][index];
+        3: `TB_ECC_EM(1, 3)[word][index] = ~`TB_ECC_EM(1, 3)[word][index];
+        4: `TB_ECC_EM(1, 4)[word][index] = ~`TB_ECC_EM(1, 4)[word][index];
+        default: return 1'b0;
+      endcase
+    end
+     2: `TB_ECC_TCM[word][index] = ~`TB_ECC_TCM[word][index];
+     3: `TB_ECC_ACT[word][index] = ~`TB_ECC_ACT[word][index];
+     4: `TB_ECC_SAL[word][index] = ~`TB_ECC_SAL[word][index];
+    30: `TB_ECC_FLOW[word][index] = ~`TB_ECC_FLOW[word][index];
+    default: return 1'b0;
+  endcase
+  return 1'b1;
+endfunction
+
+function automatic void ecc_apply_flips();
+  while (ecc_flips.size() > 0) begin
+    ecc_flip_t flip = ecc_flips.pop_front();
+    if (!ecc_flip_bit(flip.ram, flip.way, flip.word, flip.bit_a) ||
+        (flip.bit_b >= 0 && !ecc_flip_bit(flip.ram, flip.way, flip.word, flip.bit_b))) begin
+      tb_error($sformatf("no RAM %0d way %0d in this build", flip.ram, flip.way));
+    end
+    ecc_flips_done++;
+  end
+endfunction
+
+// ============================================================================
+// Stateful word watch
+// ============================================================================
+function automatic bit [127:0] ecc_peek_sal(int stage, int word);
+  if (stage != 0) begin
+    tb_error($sformatf("no stage %0d in this build", stage));
+    return '0;
+  end
+  return 128'(`TB_ECC_SAL[word]);
+endfunction
+
+function automatic void ecc_watch_step();
+  bit [127:0] value;
+  if (!ecc_watch_on) return;
+  value = ecc_peek_sal(ecc_watch_stage, ecc_watch_word);
+  if (ecc_watch_primed && value != ecc_watch_value && ecc_watch_change < 0) begin
+    ecc_watch_change = cycle;
+  end
+  ecc_watch_primed = 1'b1;
+endfunction
+
+function automatic void ecc_watch_rebase();
+  if (ecc_watch_on) ecc_watch_value = ecc_peek_sal(ecc_watch_stage, ecc_watch_word);
+endfunction
+
+// Sampled before the flips, as in tb_ecc_paths.svh, so the watch sees writes
+// only
+always @(posedge clk) begin
+  #1;
+  ecc_watch_step();
+  ecc_apply_flips();
+  ecc_watch_rebase();
+end
+
+`undef TB_ECC_EM
+`undef TB_ECC_TCM
+`undef TB_ECC_ACT
+`undef TB_ECC_SAL
+`undef TB_ECC_FLOW
