@@ -597,6 +597,8 @@ def csum_form(f):
 
 MASK30 = (1 << 30) - 1
 MASK48 = (1 << 48) - 1
+# Flow records of the build under test, set from --records
+FW_RECORDS = 65536
 REASON_LATENCY, REASON_DEPTH, REASON_NEW, REASON_EVICT = 0x01, 0x02, 0x04, 0x08
 REASON_REFRESH, REASON_UP, REASON_DOWN = 0x10, 0x20, 0x40
 FW_SOURCE = "10.0.0.1"
@@ -653,14 +655,14 @@ class Watch:
             int(depth_metric) << 2 | int(enable) << 3
 
     def index_of(self, words):
-        return crc32_words(words) & 0xFFFF
+        return crc32_words(words) & (FW_RECORDS - 1)
 
     def reasons(self, words, latency, depth, egress, qid, enabled):
         regs = self.regs
         if not enabled or not regs["ctrl"] & 1:
             return 0
         crc = crc32_words(words)
-        index, signature = crc & 0xFFFF, crc >> 16
+        index, signature = crc & (FW_RECORDS - 1), crc >> 16
         latency_word = min(latency, 0xFFFFFFFF)
         lat_bucket = min(latency_word >> regs["fw_lat_shift"], 255)
         depth_bucket = min(depth >> regs["fw_depth_shift"], 255)
@@ -703,7 +705,7 @@ class Watch:
 
     def record_of(self, packet, vlans=0):
         crc = crc32_words(flow_words(bytes(packet), vlans))
-        return crc & 0xFFFF, crc >> 16
+        return crc & (FW_RECORDS - 1), crc >> 16
 
     def write_record(self, meta, index, valid, due, signature, lat, depth, time):
         """A flow record written through the table registers before the frame."""
@@ -1181,11 +1183,17 @@ TESTS.update({"parse_paths": parse_paths, "stage_ops": stage_ops})
 
 
 def main():
+    global FW_RECORDS
     parser_args = argparse.ArgumentParser(description=__doc__)
     parser_args.add_argument("--test", required=True, choices=sorted(TESTS))
     parser_args.add_argument("--seed", type=int, default=1)
     parser_args.add_argument("--out", required=True)
+    parser_args.add_argument("--records", type=int, default=FW_RECORDS,
+                             help="flow records of the build, a power of two")
     args = parser_args.parse_args()
+    if args.records < 256 or args.records & (args.records - 1):
+        parser_args.error("--records must be a power of two of at least 256")
+    FW_RECORDS = args.records
     os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
     frames = Frames(args.seed)
     TESTS[args.test](frames)

@@ -227,8 +227,8 @@ class tb_test;
   function int generate_frames(string kind);
     string command;
     int    status;
-    command = $sformatf("python3 %s/gen_frames.py --test %s --seed %0d --out %s.pcap", scripts,
-                        kind, seed, base);
+    command = $sformatf("python3 %s/gen_frames.py --test %s --seed %0d --records %0d --out %s.pcap",
+                        scripts, kind, seed, mi_pkg::FW_RECORDS, base);
     $fflush();
     status = $system(command);
     if (status != 0) begin

@@ -93,11 +93,13 @@
     aged_first = int'(tb_meta(-1, "aged_first", 0));
     aged_words = int'(tb_meta(-1, "aged_words", 0));
     window_at  = tb_meta(-1, "window_at", 0);
-    walk_start();
 
-    // New flows, then the walk with time in the ageing window
+    // New flows, then the walk with time in the ageing window. The walk is
+    // enabled only now, because the reduced walk is short enough to reach
+    // the records before the flows are in.
     run_script(0, aged_first, 1'b0);
     set_time_now(longint'(window_at));
+    walk_start();
     walk_to_flow_records(reached);
     idle_cycles((aged_words + 1) * WALK_SPACING + WALK_TAIL);
     mi_dpi_fw_age(window_at);

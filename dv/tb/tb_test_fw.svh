@@ -6,7 +6,7 @@
   tb_frame script_frames[$];
 
   // --------------------------------------------------------------------------
-  // Program: stage 5 alone picks the collector from the ingress port
+  // Program: the last stage alone picks the collector from the ingress port
   // --------------------------------------------------------------------------
   // Ingress port bits 1:0 name the collector, and bit 2 leaves the flow watch
   // off for the frame.
@@ -18,37 +18,38 @@
     int unsigned tcm_sel  [ 4];
     int unsigned tcm_mask [ 4];
     int unsigned value    [ 4];
+    int          last = mi_pkg::NUM_STAGES - 1;
     tb_prog_clear();
-    for (int stage = 0; stage < 6; stage++) begin
-      tb_prog_stage_enable(stage, int'(stage == 5));
+    for (int stage = 0; stage < mi_pkg::NUM_STAGES; stage++) begin
+      tb_prog_stage_enable(stage, int'(stage == last));
     end
     em_sel   = '{127, 127, 127, 127};
     em_mask  = '{0, 0, 0, 0};
     tcm_sel  = '{64, 127, 127, 127};
     tcm_mask = '{0, 0, 0, 32'h0007_0000};
-    tb_prog_stage_keys(5, em_sel, em_mask, tcm_sel, tcm_mask);
+    tb_prog_stage_keys(last, em_sel, em_mask, tcm_sel, tcm_mask);
 
     foreach (ops[k]) ops[k] = 0;
     ops[0] = tb_prog_op(9, 0, tb_prog_opnd(1, 0), tb_prog_opnd(1, 1), 0);
-    tb_prog_program(5, 4, ops, 0, 0);
+    tb_prog_program(last, 4, ops, 0, 0);
     ops[0] = 0;
-    tb_prog_program(5, 5, ops, 0, 0);
+    tb_prog_program(last, 5, ops, 0, 0);
 
     // Flow watch off
     value    = '{0, 0, 0, 32'h0004_0000};
     tcm_mask = '{0, 0, 0, 32'h0004_0000};
     data     = '{0, 0, 0, 0};
-    tb_prog_tcam(5, 0, value, tcm_mask, 1, 5, data);
+    tb_prog_tcam(last, 0, value, tcm_mask, 1, 5, data);
 
     // Flow watch on, to the collector of the port
     tcm_mask = '{0, 0, 0, 32'h0007_0000};
     for (int collector = 0; collector < 4; collector++) begin
       value = '{0, 0, 0, 32'(collector) << 16};
       data  = '{32'hF00, 32'h800 | (32'(collector) << 8), 0, 0};
-      tb_prog_tcam(5, 1 + collector, value, tcm_mask, 1, 4, data);
+      tb_prog_tcam(last, 1 + collector, value, tcm_mask, 1, 4, data);
     end
     data = '{32'hF00, 32'h900, 0, 0};
-    tb_prog_stage_default(5, 4, data);
+    tb_prog_stage_default(last, 4, data);
     send_program();
   endtask
 
