@@ -958,6 +958,12 @@ have both been accepted). Counters are 32 bits, wrap, and are cleared by
 COUNTER_CLEAR, which also clears the ECC_CORR and ECC_UNCORR counts but not
 ECC_ADDR or ECC_INFO.
 
+A build with fewer stages than six (the reduced configuration has one) has
+the registers of its own stages only. The stage counters (section 14.7),
+the ECC_LOG registers of the stage's RAMs (section 14.8) and the register
+page (section 14.9) of an absent stage are outside the map. RAM 30 keeps
+its number, and the ECC_UNCORR bits of absent RAMs read as zero.
+
 An event in cycle *c* is seen by a register read issued two or more cycles
 later. When an event and a write of one to its IRQ_STATUS bit meet in one
 cycle, the bit stays set, and an event in the cycle of a COUNTER_CLEAR

@@ -605,10 +605,13 @@ static decode_t decode(uint32_t addr)
     }
   }
 
-  /* ECC logs */
+  /* ECC logs, where the RAMs of absent stages are outside the map */
   if (addr >= MI_REG_ECC_LOG && addr < MI_REG_ECC_LOG + 16u * MI_RAMS) {
     uint32_t ram = (addr - MI_REG_ECC_LOG) / 16u;
 
+    if (ram >= (uint32_t)MI_RAM_EM(MI_STAGES, 0) && ram != MI_RAM_FLOW) {
+      return special(ACC_NONE);
+    }
     switch ((addr - MI_REG_ECC_LOG) % 16u) {
       case 0x0: return ro(m->ecc_corr[ram]);
       case 0x4: return ro(m->ecc_uncorr[ram]);

@@ -79,6 +79,7 @@ class tb_test;
       "ecc_scrub":        test_ecc_scrub();
       "refuse":           test_refuse();
       "ecc_race":         test_ecc_race();
+      "stage_map":        test_stage_map();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1059,6 +1060,7 @@ class tb_test;
   `include "tb_test_hyst.svh"
   `include "tb_test_ecc.svh"
   `include "tb_test_ageing.svh"
+  `include "tb_test_map.svh"
   `include "tb_test_refuse.svh"
   `include "tb_test_ecc_race.svh"
 
