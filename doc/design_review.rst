@@ -29,9 +29,10 @@ No.   Failing case                                Severity  Fix                 
       array reads entry X, a frame updates X                one-cycle identity updates at the frames'    ``sal_b2b``, ``fw_ecc``,
       first, and the scrub writes back the old              own read and write points, through the       top-level tests ``ecc_scrub``
       value or adds a second write in a cycle               same forwarding. Three-cycle scrubs only     (stateful arrays) and
-                                                            on lookup-only tables.                       ``fw_scrub_frames`` (flow
-                                                                                                         records, run by name outside
-                                                                                                         make test)
+                                                            on lookup-only tables.                       ``fw_scrub_frames_reduced``
+                                                                                                         (flow records, reduced build,
+                                                                                                         and ``fw_scrub_frames`` at
+                                                                                                         full size, run by name)
 2     A giant frame with a shim is processed as   High      Errors found after the slot only flag the    Top-level tests ``rx_errors``
       good and flagged only at its last beat,               last output beat. The header-path length     and ``late_giant``
       and a 1,500-byte frame has no length on               is the received length within the window,
@@ -59,9 +60,10 @@ No.   Failing case                                Severity  Fix                 
 10    A 2^32 ns threshold is never crossed by a   Medium    33-bit thresholds against latency            Unit tests ``fw_directed``,
       latency saturated at 2^32 - 1, and an idle            saturated at 2^32. The scrub walk marks      ``fw_random``, top-level tests
       flow misses its refresh at the time wrap              old records refresh-due.                     ``fw_reasons`` (thresholds)
-                                                                                                         and ``fw_ageing`` (ageing by
-                                                                                                         the walk, run by name outside
-                                                                                                         make test)
+                                                                                                         and ``fw_ageing_reduced``
+                                                                                                         (ageing by the walk, reduced
+                                                                                                         build, and ``fw_ageing`` at
+                                                                                                         full size, run by name)
 11    A reset sweep of 65,536 cycles would take   Medium    All RAMs are swept together in 16,384        Top-level test ``reset_mid``
       much of a CI run                                      cycles, flow records four to a word.         (measures the sweep)
 12    Layout at reduced table depths barely       Medium    Sizes are package parameters, and a          make pnr, unit by unit at the

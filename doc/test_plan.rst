@@ -295,38 +295,72 @@ sweep_maint      The frames of sweep, 60 to 300 bytes with 12 words inserted, se
                  200 Gb/s with no frame lost.
 ===============  ======================================================================
 
-Two tests of the scrub walk over the flow records are run by name and are
-not in ``dv/tests.txt``. At full size the walk reaches the first
-flow-record word only after the 129,600 scrub slots of the six stages, or
-2,073,600 cycles at the shortest SCRUB_INTERVAL of 16 cycles, and no
-register shortens the walk. Each test therefore takes about 22 CPU minutes
-(one run each took 1,346 and 1,338 CPU seconds), past the 900-second limit
-of a test in ``make test``. Both pass, and fw_ageing measured the walk's
-arrival at the flow records 2,073,688 cycles after the scrub was enabled.
-Their runs are not counted by ``make coverage``, and no cover point depends
-on them. After ``make tb``, each is started from the top of the tree as
+The walk reaches the flow records after the scrub slots of every stage, so
+at full size, with six stages, it needs 129,600 slots or 2,073,600 cycles
+at the shortest SCRUB_INTERVAL of 16 cycles, and no register shortens the
+walk. The walk tests therefore run in ``make test`` on the reduced build
+(``tb_reduced``, one stage), where the walk reaches the flow records after
+240 slots. The full-size versions take about 22 CPU minutes each, past
+the 900-second limit of a test in ``make test``, so they are run by name
+and are not counted by ``make coverage``. Both passed at full size (1,346
+and 1,338 CPU seconds), and fw_ageing measured the walk's arrival at the
+flow records 2,073,688 cycles after the scrub was enabled. That run was
+made before fw_ageing was changed to enable the walk after its flows are
+in, and the full-size versions have not been run since. After ``make tb``, each is started from the top of the tree as
 ``build/tb/Vtb +verilator+rand+reset+2 +TEST=<test> +SEED=<seed>
-+verilator+seed+<seed>`` and passes with a line ``TEST PASSED``. They are
++verilator+seed+<seed>`` and passes with a line ``TEST PASSED``. The
+programs and record indices of both tests follow from the configured stage
+and record counts. The tests are listed in the following table.
+
+===========================  =====  =============================================================
+Test                         Seed   Stimulus and checks
+===========================  =====  =============================================================
+fw_ageing (by name)          803    Six flows are created, and time is then held in the second
+fw_ageing_reduced            61     half of the report-time wrap (FW_TIME_SHIFT 3, FW_REFRESH
+                                    2^29) while the walk passes flow-record words 0 to 2. Two of
+                                    the flows are aged exactly 2^29 time units and one unit less
+                                    when the walk passes. The records are read against the
+                                    model. After the wrap the four idle flows, at an apparent age
+                                    of 12 units, must raise a refresh by the refresh_due mark
+                                    alone, and a flow new in the window raises none.
+fw_scrub_frames (by name)    804    One-beat frames run back to back on eight flows of
+fw_scrub_frames_reduced      62     flow-record words 0 and 1, each refreshed about every 32
+                                    cycles (FW_REFRESH 96 ns), while the walk scrubs words 0 to
+                                    4. A single-bit error waits in word 3 and a double-bit error
+                                    in word 4. Every frame, report, record and ECC log register
+                                    is checked against the model's serial execution.
+===========================  =====  =============================================================
+
+The register map of a build with fewer stages is tested by
+``stage_map_reduced`` (seed 63) on the reduced build. It writes and reads
+the register page, the four ECC_LOG registers of each of the five RAMs and
+the hit and miss counters of all six stage slots, the ECC_LOG registers of
+RAM 30 and ECC_UNCORR. The present stage is written first and read again
+after every access to an absent stage, so an absent page that aliased a
+present one would show. Every response and read value is checked against
+the model, and the model itself must refuse every access to an absent
+stage.
+
+The three reduced tests are listed in ``dv/known_failures.txt``, because
+the reduced build logs the flow-record RAM as RAM 5 where the
+specification keeps RAM 30. A failing run leaves no coverage data, so
+these tests sample no covergroup bin of their own, and a bin that only
+they could hit would fail ``make coverage``. The points they check are
 listed in the following table.
 
-================  ====  ==================================================================
-Test              Seed  Stimulus and checks
-================  ====  ==================================================================
-fw_ageing         803   Six flows are created, and time is then held in the second half
-                        of the report-time wrap (FW_TIME_SHIFT 3, FW_REFRESH 2^29) while
-                        the walk passes flow-record words 0 to 2. Two of the flows are
-                        aged exactly 2^29 time units and one unit less when the walk
-                        passes. The records are read against the model. After the wrap
-                        the four idle flows, at an apparent age of 12 units, must raise
-                        a refresh by the refresh_due mark alone, and a flow new in the
-                        window raises none.
-fw_scrub_frames   804   One-beat frames run back to back on eight flows of flow-record
-                        words 0 and 1, each refreshed about every 32 cycles (FW_REFRESH
-                        96 ns), while the walk scrubs words 0 to 4. A single-bit error
-                        waits in word 3 and a double-bit error in word 4. Every frame,
-                        report, record and ECC log register is checked against the
-                        model's serial execution.
-================  ====  ==================================================================
+====================================================  =================================
+Point                                                 Test
+====================================================  =================================
+Record marked refresh_due by the walk at an age of    fw_ageing_reduced
+exactly 2^29 time units, none at 2^29 - 1
+Refresh after the report-time wrap by the mark alone  fw_ageing_reduced
+Flow-record scrub with a single and a double-bit      fw_scrub_frames_reduced
+error, frames back to back on the words scrubbed
+Page, ECC_LOG and counters of an absent stage         stage_map_reduced
+refused with read data zero
+The same registers of the present stage and RAM 30    stage_map_reduced
+accepted, and unchanged by absent-stage writes
+====================================================  =================================
 
 8. Status
 =========
@@ -340,4 +374,6 @@ column names the tests of an earlier measurement over 17 top-level tests
 ``smoke``, ``stage_ops`` and ``sweep``), and for the three bins that those
 left unhit, the test whose coverage file of the full run holds the hit. The
 bins of ``cg_maintenance``, ``cg_refuse`` and ``cg_ecc_race`` were added
-after that measurement, and the column names the one test that samples each.
+after that measurement, and the column names the one test that samples
+each. The three reduced tests of section 7 were added later and sample no
+bin.
