@@ -308,6 +308,12 @@ the returning slot (``i_maint_done``, ``i_maint_result``),
 unit's events), the stage pulses, ``i_ecc`` (``NUM_RAMS`` events),
 ``o_ctrl`` (``global_ctrl_t``) and ``o_irq``.
 
+The error log and the ECC_UNCORR bits hold one entry per RAM of the build,
+with the flow records at entry ``RAM_FW``. The register decode passes the
+stage RAM numbers through and shows entry ``RAM_FW`` as RAM 30
+(``RAM_REG_FW`` in mi_csr_pkg), so a build with fewer stages keeps the
+register numbers of the full size and has no flops for its absent RAMs.
+
 7. Memories
 ===========
 

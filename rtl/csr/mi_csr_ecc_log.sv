@@ -59,17 +59,25 @@ module mi_csr_ecc_log
   // Register access
   // ===========================================================================
   logic    [          4:0] ram;
+  logic                    stage_ram;
+  logic                    flow_ram;
   logic    [RAM_SEL_W-1:0] ram_sel;
   logic    [          1:0] field;
   rb_rsp_t                 rsp_nxt;
   rb_rsp_t                 rsp_r;
 
+  // Register RAM number to log entry
   always_comb begin
-    ram     = i_rb_req.addr[8:4];
-    ram_sel = RAM_SEL_W'(ram);
+    ram       = i_rb_req.addr[8:4];
+    stage_ram = {27'd0, ram} < 32'(RAM_FW);
+    flow_ram  = ram == 5'(RAM_REG_FW);
+    ram_sel   = flow_ram ? RAM_SEL_W'(RAM_FW) : RAM_SEL_W'(ram);
+  end
+
+  always_comb begin
     field   = i_rb_req.addr[3:2];
     rsp_nxt = '0;
-    if (i_rb_req.valid && (i_rb_req.addr[15:9] == PAGE_ECC) && ({27'd0, ram} < 32'(NUM_RAMS))) begin
+    if (i_rb_req.valid && (i_rb_req.addr[15:9] == PAGE_ECC) && (stage_ram || flow_ram)) begin
       rsp_nxt.ack = 1'b1;
       if (!i_rb_req.write) begin
         unique case (field)
@@ -105,6 +113,16 @@ module mi_csr_ecc_log
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  if (NUM_STAGES > MAP_STAGES) begin : g_stage_count
+    $error("NUM_STAGES %0d is past the %0d stage slots of the map", NUM_STAGES, MAP_STAGES);
+  end
+
+  a_log_select_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rsp_nxt.ack |-> int'(ram_sel) < NUM_RAMS);
+  a_flow_log_selected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rsp_nxt.ack && flow_ram |-> int'(ram_sel) == RAM_FW);
   a_counts_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n

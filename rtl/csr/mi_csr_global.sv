@@ -52,6 +52,7 @@ module mi_csr_global
   logic         [           IRQ_W-1:0] irq_set;
   logic         [           IRQ_W-1:0] irq_clear;
   logic         [        NUM_RAMS-1:0] ecc_uncorr_clear;
+  logic         [        RAM_REGS-1:0] ecc_uncorr_word;
   logic         [                31:0] status_word;
   logic                                select;
   logic         [                 7:0] offset;
@@ -79,6 +80,14 @@ module mi_csr_global
     status_word[STATUS_ACTIVE_BANK]    = i_active_bank;
     status_word[STATUS_SWITCH_PENDING] = switch_pending_r;
     status_word[STATUS_TABLE_BUSY]     = i_table_busy;
+  end
+
+  // The flow-record bit moves from entry RAM_FW to bit 30, and the bits of
+  // absent stages read as zero.
+  always_comb begin
+    ecc_uncorr_word             = '0;
+    ecc_uncorr_word[RAM_FW-1:0] = ecc_uncorr_r[RAM_FW-1:0];
+    ecc_uncorr_word[RAM_REG_FW] = ecc_uncorr_r[RAM_FW];
   end
 
   // ===========================================================================
@@ -151,9 +160,10 @@ module mi_csr_global
           end
         end
         GLB_ECC_UNCORR: begin
-          rsp_nxt.rdata[NUM_RAMS-1:0] = ecc_uncorr_r;
+          rsp_nxt.rdata[RAM_REGS-1:0] = ecc_uncorr_word;
           if (write) begin
-            ecc_uncorr_clear = wdata[NUM_RAMS-1:0];
+            ecc_uncorr_clear[RAM_FW-1:0] = wdata[RAM_FW-1:0];
+            ecc_uncorr_clear[RAM_FW]     = wdata[RAM_REG_FW];
           end
         end
         default: begin
@@ -218,6 +228,9 @@ module mi_csr_global
   a_bank_done_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_bank_done |-> switch_pending_r && !bank_request_r);
+  a_flow_uncorr_bit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ecc_uncorrected[RAM_FW] |=> ecc_uncorr_word[RAM_REG_FW]);
   a_one_bank_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_request_r |-> switch_pending_r);
   a_irq_follows_status :

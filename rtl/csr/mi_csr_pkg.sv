@@ -116,6 +116,12 @@ package mi_csr_pkg;
   localparam int STAGE_TCM_HIT = 2;
   localparam int STAGE_TCM_MISS = 3;
 
+  // Registers number the RAMs as the six-stage build does, so the flow records
+  // are RAM 30 in every build. Inside the block they stay at entry RAM_FW.
+  localparam int MAP_STAGES = 6;
+  localparam int RAM_REG_FW = RAMS_PER_STAGE * MAP_STAGES;
+  localparam int RAM_REGS = RAM_REG_FW + 1;
+
   localparam int ECC_ADDR_W = 16;
   localparam int ECC_SYNDROME_W = 10;
   localparam int ECC_INFO_UNCORR = 16;

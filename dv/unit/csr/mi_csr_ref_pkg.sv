@@ -44,6 +44,22 @@ package mi_csr_ref_pkg;
   localparam int FRAME_COUNTERS = 18;
   localparam int IRQ_BITS = 6;
 
+  // Error log numbers seen at the registers. Stage s owns RAMs 5s to 5s + 4
+  // and the flow records are RAM 30 in every build. At the i_ecc port the
+  // flow records are the last entry.
+  localparam int LOG_RAMS = 31;
+  localparam int LOG_RAM_FLOW = 30;
+  localparam int LOG_STAGE_RAMS = 5 * NUM_STAGES;
+  localparam int PORT_FLOW = NUM_RAMS - 1;
+
+  function automatic int log_number(input int port);
+    return (port == PORT_FLOW) ? LOG_RAM_FLOW : port;
+  endfunction
+
+  function automatic bit log_present(input int number);
+    return number < LOG_STAGE_RAMS || number == LOG_RAM_FLOW;
+  endfunction
+
   // ===========================================================================
   // Unit timing seen at the ports
   // ===========================================================================
@@ -123,16 +139,16 @@ package mi_csr_ref_pkg;
     bit          [IRQ_BITS-1:0] irq_status;
     bit          [IRQ_BITS-1:0] irq_enable;
     bit          [        15:0] scrub_interval;
-    bit          [NUM_RAMS-1:0] ecc_uncorr;
+    bit          [LOG_RAMS-1:0] ecc_uncorr;
     bit                         switch_pending;
     bit                         irq;
     bit                         clear_next;
     int unsigned                counter            [FRAME_COUNTERS + 4 * NUM_STAGES];
-    int unsigned                ecc_corr_count     [                       NUM_RAMS];
-    int unsigned                ecc_uncorr_count   [                       NUM_RAMS];
-    bit          [        15:0] ecc_addr           [                       NUM_RAMS];
-    bit          [         9:0] ecc_syndrome       [                       NUM_RAMS];
-    bit                         ecc_last_uncorr    [                       NUM_RAMS];
+    int unsigned                ecc_corr_count     [                       LOG_RAMS];
+    int unsigned                ecc_uncorr_count   [                       LOG_RAMS];
+    bit          [        15:0] ecc_addr           [                       LOG_RAMS];
+    bit          [         9:0] ecc_syndrome       [                       LOG_RAMS];
+    bit                         ecc_last_uncorr    [                       LOG_RAMS];
 
     bit          [        16:0] tbl_index;
     logic        [        31:0] tbl_wdata          [                      TBL_WORDS];
@@ -175,7 +191,7 @@ package mi_csr_ref_pkg;
       irq                = 0;
       clear_next         = 0;
       foreach (counter[i]) counter[i] = 0;
-      for (int r = 0; r < NUM_RAMS; r++) begin
+      for (int r = 0; r < LOG_RAMS; r++) begin
         ecc_corr_count[r]   = 0;
         ecc_uncorr_count[r] = 0;
         ecc_addr[r]         = '0;
@@ -210,6 +226,7 @@ package mi_csr_ref_pkg;
     function ref_rsp_t read_word(input int unsigned addr, input bit active_bank);
       ref_rsp_t    rsp;
       int unsigned offset;
+      int          ram;
       rsp = '{ack: 1, err: 0, rdata: '0};
       case (addr)
         R_ID: rsp.rdata = ID_VALUE;
@@ -242,16 +259,18 @@ package mi_csr_ref_pkg;
           end else if (addr >= R_STAGE_COUNTERS && addr < R_STAGE_COUNTERS + 16 * NUM_STAGES) begin
             offset = addr - R_STAGE_COUNTERS;
             rsp = '{ack: 1, err: 0, rdata: counter[FRAME_COUNTERS+4*(offset/16)+(offset%16)/4]};
-          end else if (addr >= R_ECC_LOG && addr < R_ECC_LOG + 16 * NUM_RAMS) begin
-            offset  = addr - R_ECC_LOG;
-            rsp.ack = 1;
-            case ((offset % 16) / 4)
-              0: rsp.rdata = ecc_corr_count[offset/16];
-              1: rsp.rdata = ecc_uncorr_count[offset/16];
-              2: rsp.rdata = 32'(ecc_addr[offset/16]);
-              default:
-              rsp.rdata = {15'd0, ecc_last_uncorr[offset/16], 6'd0, ecc_syndrome[offset/16]};
-            endcase
+          end else if (addr >= R_ECC_LOG && addr < R_ECC_LOG + 16 * LOG_RAMS) begin
+            offset = addr - R_ECC_LOG;
+            ram    = int'(offset / 16);
+            if (log_present(ram)) begin
+              rsp.ack = 1;
+              case ((offset % 16) / 4)
+                0: rsp.rdata = ecc_corr_count[ram];
+                1: rsp.rdata = ecc_uncorr_count[ram];
+                2: rsp.rdata = 32'(ecc_addr[ram]);
+                default: rsp.rdata = {15'd0, ecc_last_uncorr[ram], 6'd0, ecc_syndrome[ram]};
+              endcase
+            end
           end
         end
       endcase
@@ -272,8 +291,8 @@ package mi_csr_ref_pkg;
       ref_rsp_t                      rsp;
       bit       [      IRQ_BITS-1:0] irq_clear;
       bit       [      IRQ_BITS-1:0] irq_set;
-      bit       [      NUM_RAMS-1:0] ecc_clear;
-      bit       [      NUM_RAMS-1:0] uncorr_set;
+      bit       [      LOG_RAMS-1:0] ecc_clear;
+      bit       [      LOG_RAMS-1:0] uncorr_set;
       bit                            clear_now;
       bit                            clear_after;
       bit                            bank_request;
@@ -283,6 +302,7 @@ package mi_csr_ref_pkg;
       int                            op;
       int                            table_code;
       int                            stage;
+      int                            ram;
       maint_t                        request;
 
       rsp          = '{ack: 0, err: 0, rdata: '0};
@@ -323,7 +343,7 @@ package mi_csr_ref_pkg;
                 end
               end
             end
-            R_ECC_UNCORR:     ecc_clear = wdata[NUM_RAMS-1:0];
+            R_ECC_UNCORR:     ecc_clear = wdata[LOG_RAMS-1:0];
             R_TBL_CMD: begin
               if (tbl_busy) begin
                 rsp.err = 1;
@@ -417,7 +437,7 @@ package mi_csr_ref_pkg;
       for (int r = 0; r < NUM_RAMS; r++) begin
         irq_set[0] |= ecc_prev[r].corrected;
         irq_set[1] |= ecc_prev[r].uncorrected;
-        uncorr_set[r] = ecc_prev[r].uncorrected;
+        uncorr_set[log_number(r)] = ecc_prev[r].uncorrected;
       end
       irq_set[2] = events_prev.parse_err;
       irq_set[3] = events_prev.truncated;
@@ -445,17 +465,18 @@ package mi_csr_ref_pkg;
         end
       end
       for (int r = 0; r < NUM_RAMS; r++) begin
+        ram = log_number(r);
         if (clear_now) begin
-          ecc_corr_count[r]   = 0;
-          ecc_uncorr_count[r] = 0;
+          ecc_corr_count[ram]   = 0;
+          ecc_uncorr_count[ram] = 0;
         end else begin
-          ecc_corr_count[r] += 32'(ecc_prev[r].corrected);
-          ecc_uncorr_count[r] += 32'(ecc_prev[r].uncorrected);
+          ecc_corr_count[ram] += 32'(ecc_prev[r].corrected);
+          ecc_uncorr_count[ram] += 32'(ecc_prev[r].uncorrected);
         end
         if (ecc_prev[r].corrected || ecc_prev[r].uncorrected) begin
-          ecc_addr[r]        = ecc_prev[r].addr;
-          ecc_syndrome[r]    = ecc_prev[r].syndrome;
-          ecc_last_uncorr[r] = ecc_prev[r].uncorrected;
+          ecc_addr[ram]        = ecc_prev[r].addr;
+          ecc_syndrome[ram]    = ecc_prev[r].syndrome;
+          ecc_last_uncorr[ram] = ecc_prev[r].uncorrected;
         end
       end
 

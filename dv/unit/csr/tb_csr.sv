@@ -712,9 +712,23 @@ module tb_csr;
       3: return R_TBL_RDATA + 4 * rng.below(TBL_WORDS);
       4: return R_COUNTERS + 4 * rng.below(FRAME_COUNTERS);
       5: return R_STAGE_COUNTERS + 4 * rng.below(4 * NUM_STAGES);
-      6: return R_ECC_LOG + 4 * rng.below(4 * NUM_RAMS);
+      6: return random_log_addr(1'b1);
       default: return U_RUNT + 4 * rng.below(2);
     endcase
+  endfunction
+
+  // A word of the error log page. Mapped words belong to the RAMs of present
+  // stages and RAM 30, and unmapped ones to absent stages and RAM 31.
+  function automatic int unsigned random_log_addr(input bit mapped);
+    int unsigned word;
+    if (mapped) begin
+      word = rng.below(4 * (LOG_STAGE_RAMS + 1));
+      if (word >= 4 * LOG_STAGE_RAMS) word += 4 * (LOG_RAM_FLOW - LOG_STAGE_RAMS);
+    end else begin
+      word = 4 * LOG_STAGE_RAMS + rng.below(4 * (LOG_RAM_FLOW - LOG_STAGE_RAMS) + 4);
+      if (word >= 4 * LOG_RAM_FLOW) word += 4;
+    end
+    return R_ECC_LOG + 4 * word;
   endfunction
 
   function automatic int unsigned random_unmapped_addr();
@@ -727,7 +741,7 @@ module tb_csr;
       3: return 'h03E4 + 4 * rng.below(7);
       4: return 'h0848 + 4 * rng.below(14);
       5: return R_STAGE_COUNTERS + 16 * NUM_STAGES + 4 * rng.below(128 - 4 * NUM_STAGES);
-      default: return R_ECC_LOG + 16 * NUM_RAMS + 4 * rng.below(128 - 4 * NUM_RAMS);
+      default: return random_log_addr(1'b0);
     endcase
   endfunction
 
