@@ -341,12 +341,8 @@ present one would show. Every response and read value is checked against
 the model, and the model itself must refuse every access to an absent
 stage.
 
-The three reduced tests are listed in ``dv/known_failures.txt``, because
-the reduced build logs the flow-record RAM as RAM 5 where the
-specification keeps RAM 30. A failing run leaves no coverage data, so
-these tests sample no covergroup bin of their own, and a bin that only
-they could hit would fail ``make coverage``. The points they check are
-listed in the following table.
+The points that the three reduced tests check are listed in the following
+table.
 
 ====================================================  =================================
 Point                                                 Test

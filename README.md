@@ -319,8 +319,9 @@ same edge.
 The layouts of `make pnr` gave the following results. Slack is the worst
 path over the WC and BC corners after detailed routing, with the corner
 that sets it. Run time is summed over the flow steps, on a machine shared
-with other builds (load 15 to 37). mi_csr was laid out from the start on
-its current RTL with 4 cores. The mi_tmd row is from its earlier attempt,
+with other builds (load 15 to 37). mi_csr was laid out from the start with
+4 cores, on its RTL before the RAM 30 map of the reduced build (known
+issues). The mi_tmd row is from its earlier attempt,
 before the hold margin.
 
 | Design | Cells | Area (um2) | Worst setup slack (ps) | Worst hold slack (ps) | Router DRC | Unrouted nets | Run time | Peak memory | Result |
@@ -329,8 +330,9 @@ before the hold margin.
 | mi_tmd, reduced | 40,384 placed | 6,831 | +909.7 (WC) after global routing | +4.7 (WC) after global routing | not measured | not measured | 108 min to global routing | 10.9 GB (detailed routing) | Not finished, stopped in its first detailed-routing iteration |
 
 The gate-level checks gave the following results. The mi_csr checks ran on
-the netlist of the layout above, and the mi_tmd checks on the netlist of
-its earlier attempt, whose RTL has not changed since.
+the netlist of the layout above, before the RAM 30 map, and the mi_tmd
+checks on the netlist of its earlier attempt, whose RTL has not changed
+since.
 
 | Netlist | Check | Result | Make target |
 | --- | --- | --- | --- |
@@ -361,7 +363,7 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| make pnr, six units | Only mi_csr has been laid out on its current RTL, and it passes. mi_rx, mi_tmd and mi_fw are in `PNR_UNITS` but were not laid out, because one layout of about 20,000 cells takes about two hours on this machine and only one runs at a time. The earlier mi_tmd attempt stopped in detailed routing. |
+| make pnr, six units | Only mi_csr has been laid out, and it passes. mi_rx, mi_tmd and mi_fw are in `PNR_UNITS` but were not laid out, because one layout of about 20,000 cells takes about two hours on this machine and only one runs at a time. The earlier mi_tmd attempt stopped in detailed routing. |
 | make pnr, four units without a plan | The reduced cell counts of mi_prs, mi_stage, mi_dep and mi_rpt are not measured, because the flow's synthesis of each was stopped unfinished on a loaded machine, so these units are not in `PNR_UNITS` and have no submodule list. The flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1` with `SYNTH_MINIMUM_KEEP_SIZE`) is the way to their submodule counts, because `SYNTH_KEEP_MODULES` cannot name the modules that the slang front end creates. |
 | make gate, reduced top | The flow's synthesis of the reduced mi_top was stopped after 100 minutes at 4.0 GB, still in Yosys's coarse optimization, so gate-reset-mi_top and gate-test-mi_top fail for lack of a netlist. The same top_smoke passes on the reduced RTL (`make tb_reduced`). |
 | make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
@@ -371,7 +373,7 @@ Each line gives an open item and its reason.
 | make synth, flow-record read | The flow record decodes and compares the RAM word in one cycle, after the row select across 128 tile rows, with +378.4 ps before placement. Its timing after global placement has not been run, and wire delay across the 640 tiles will take part of that margin. |
 | make synth, figures before placement | Every figure of the synthesis table is before placement and without wire load. |
 | Port delay model | Port delays are taken from one register's clock arrival. In the mi_csr layout that register is within the 31.8 ps skew of the unit's own tree. The skew of the top-level tree is not known, so hold across unit boundaries under this model is not proven. With ideal port clocks instead, mi_csr missed hold at clock tree synthesis (-74.7 ps after 3,914 buffers). |
-| Walk tests outside make test | top_fw_ageing and top_fw_scrub_frames pass at full size but take about 22 CPU minutes each, because the walk reaches the flow records only after 2,073,600 cycles at the shortest SCRUB_INTERVAL. They are run by name and are not counted by make coverage. On the reduced build (`make tb_reduced`) the walk is 240 slots, but both tests fail there today: the reduced build has no bit-flip paths into its RAMs, the flow-watch program is written to stage 5, and one record index of the frame generator lies beyond the 256 reduced records. |
+| Walk tests outside make test | top_fw_ageing and top_fw_scrub_frames pass at full size but take about 22 CPU minutes each, because the walk reaches the flow records only after 2,073,600 cycles at the shortest SCRUB_INTERVAL. They are run by name and are not counted by make coverage. On the reduced build (`make tb_reduced`) the walk is 240 slots, and top_fw_ageing_reduced and top_fw_scrub_frames_reduced run in make test. |
 | Refusal of a table command during a bank switch | The specification accepts a table command written while a parse bank switch is pending, because the two change different state, and top_refuse checks that. Only BANK_SWITCH and bank writes are refused during a switch. |
 | Error injection at the top level | top_ecc_race flips a stateful word in and after the cycle in which a table write stores it, and an exact-match entry under back-to-back frames. An error during a table write is tested at the top level for the stateful array only, and in the unit testbenches for the other tables. |
 | Sweep with maintenance | top_sweep_maint sends its table writes to stages that no frame uses, so it tests throughput with maintenance slots, not ordering. The output is the bottleneck, so the input cycles that maintenance takes do not show in its figure. |
@@ -382,6 +384,6 @@ Each line gives an open item and its reason.
 | Model frame size | The reference model takes frames of at most 10,240 bytes. |
 | Receive slot width | mi_rx still carries the maintenance request beside the header window in its own slot. |
 | Hysteresis placement check | top_race_hyst finds where each table write fell among the frames from the reports, with a margin of eight frames on the output timing, so the placement it finds is not exact. |
-| ECC log of absent stages, reduced build | A read of the ECC_LOG registers of a stage that the reduced configuration lacks gets SLVERR from the design and zero with OKAY from the model. The specification does not say which is right. The full-size tests never read them. |
+| mi_csr netlist before the RAM 30 map | The mi_csr layout and its gate-level checks are of the RTL before the reduced build kept the flow records at RAM 30. The reduced mi_csr now decodes the ECC_LOG page and the ECC_UNCORR bits differently, so gate-test-mi_csr (csr_directed_reduced) and gate-compare-mi_csr will not match the RTL on that netlist (csr_directed_reduced fails on the earlier RTL). They have not been run since, and mi_csr must be laid out again. At full size the register numbers are unchanged. |
 | CI time on 8 cores | The run of the current tree took 30.1 minutes on 8 cores against the 30-minute aim, beside a timing run. The critical path is the top-level testbench build and its longest tests. |
 | CI on two cores | The two-core run (78.1 minutes, 151.6 CPU minutes) is of the tree before the last three tests were added. The current tree has not been run on two cores. Most of the elaboration time is the Yosys check of the flattened design. |
