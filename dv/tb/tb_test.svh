@@ -91,6 +91,10 @@ class tb_test;
     repeat (cycles) @(tick);
   endtask
 
+  task wait_until_cycle(longint target);
+    while (cycle < target && !stop_request) @(tick);
+  endtask
+
   task wait_reset_done();
     while ((env.in_reset || env.reset_left > 0 || !env.rst_n_next) && !stop_request) begin
       @(tick);

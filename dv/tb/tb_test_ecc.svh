@@ -355,5 +355,5 @@
       reg_read(REG_ID, value);
       wait_cycles(100);
     end
-    while (cycle < target && !stop_request) @(tick);
+    wait_until_cycle(target);
   endtask

@@ -62,7 +62,7 @@
     while (!command.aw_done || !command.w_done) @(tick);
     if (flips > 0) begin
       flip = ecc_race_flip(ram, ECC_RACE_WORD, flips, syndrome, raw);
-      while (cycle < command.perform_cycle + longint'(strike) && !stop_request) @(tick);
+      wait_until_cycle(command.perform_cycle + longint'(strike));
       ecc_flips.push_back(flip);
       @(tick);
     end

@@ -63,10 +63,6 @@
     mi_dpi_command_done(int'(kind));
   endtask
 
-  task refuse_wait_until(longint target);
-    while (cycle < target && !stop_request) @(tick);
-  endtask
-
   // --------------------------------------------------------------------------
   // Calibration
   // --------------------------------------------------------------------------
@@ -96,8 +92,8 @@
     @(tick);
     pushed  = cycle;
     command = refuse_push_command(kind);
-    refuse_wait_until(pushed + longint'(refuse_write_lead) + longint'(offset) -
-                      longint'(refuse_read_lead));
+    wait_until_cycle(pushed + longint'(refuse_write_lead) + longint'(offset) -
+                     longint'(refuse_read_lead));
     probe = env.axil.read(refuse_status_addr(kind), 1'b0);
     wait_req(probe);
     wait_req(command);
@@ -176,7 +172,7 @@
       @(tick);
       pushed  = cycle;
       command = refuse_push_command(kind);
-      refuse_wait_until(pushed + longint'(refuse_write_lead) + longint'(target) - longint'(lead));
+      wait_until_cycle(pushed + longint'(refuse_write_lead) + longint'(target) - longint'(lead));
       access_pushed = cycle;
       access        = env.axil.write(addr, data);
       wait_req(access);

@@ -149,7 +149,7 @@
     check_issue("register write after reset", first_write, env.reset_end);
     check_issue("register read after reset", first_read, env.reset_end);
 
-    while (cycle < env.reset_end + sweep_expected - 1 && !stop_request) @(tick);
+    wait_until_cycle(env.reset_end + sweep_expected - 1);
     sweep_write = env.axil.write(REG_MTU, 32'(9216 - round));
     sweep_read  = env.axil.read(REG_NODE_ID);
     wait_until_sweep_end();
