@@ -146,10 +146,13 @@ static uint32_t flow_watch(const mi_hv_t *hv, const mi_frame_in_t *in, const hop
   lat_bucket   = saturate8(m->fw_lat_shift >= 32 ? 0u : hop->latency_word >> m->fw_lat_shift);
   depth_bucket = saturate8((in->sb.deq_depth & 0x1FFFFFu) >> m->fw_depth_shift);
   now          = (uint32_t)(in->egress_time >> m->fw_time_shift) & MASK30;
-  record       = m->flow[index];
+  /* Every tracked frame writes its word back, so a corrected error is
+   * gone after the first frame even when the record is unchanged */
+  record = m->flow[index];
   if (mi_ecc_read(MI_RAM_FLOW, index, index >> 2, 0) == 2) {
     record = 0;
   }
+  mi_ecc_clear(MI_RAM_FLOW, index);
 
   if (((record >> 63) & 1u) == 0) {
     reasons |= REASON_NEW;
@@ -176,7 +179,6 @@ static uint32_t flow_watch(const mi_hv_t *hv, const mi_frame_in_t *in, const hop
   if (reasons != 0) {
     m->flow[index] = ((uint64_t)1 << 63) | ((uint64_t)signature << 46) |
                      ((uint64_t)lat_bucket << 38) | ((uint64_t)depth_bucket << 30) | now;
-    mi_ecc_clear(MI_RAM_FLOW, index);
   }
 
   /* hysteresis of the queue */

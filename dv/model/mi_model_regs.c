@@ -142,13 +142,16 @@ static uint32_t table_ecc(int write, int table, int stage, uint32_t index)
   }
   if (write) {
     /* A flow record is merged into its word of four, so the write reads
-     * the word and logs what it finds there first */
+     * the word and logs what it finds there first. Another record that
+     * could not be corrected is stored invalid, as the scrub stores it. */
     if (table == 5) {
       uint32_t first = loc & ~3u;
       uint32_t k;
 
       for (k = first; k < first + 4u; k++) {
-        (void)mi_ecc_read(ram, k, addr, 0);
+        if (mi_ecc_read(ram, k, addr, 0) == 2 && k != loc) {
+          mi_model->flow[k] = 0;
+        }
         mi_ecc_clear(ram, k);
       }
       return 0;
