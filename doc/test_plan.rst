@@ -252,7 +252,15 @@ follow the command on the bus that early lands in the earliest cycle the
 slave allows. The flip point is sampled by ``ecc_race`` once the logs have
 been checked after a flip that met a table write of its word (in the cycle
 at whose end the write stores the word, and in the cycle after) or frame
-reads of it. The points are listed in the following table.
+reads of it. ``ecc_race`` writes a stateful ALU word. ``ecc_race_tables``
+does the same for an exact-match way, a ternary result, an action program
+and a flow record, each of which the race frames read after every write,
+and samples the table point once both flips of a count have been checked.
+It then places a flip in another record of the flow-record word, and in
+the record itself, before a write of that record, which must log it. After
+each step the ECC log, ECC_UNCORR, IRQ_STATUS and ``o_irq`` are compared
+with the model, and IRQ_STATUS and ECC_UNCORR are cleared. The points are
+listed in the following table.
 
 =================================  ==========================  ==================================  ==============================
 Point                              Samples                     Bins                                Hit by
@@ -265,6 +273,12 @@ Point                              Samples                     Bins             
 ``cg_ecc_race.cx_meeting_flips``   Flip and what met it        Single and double flip, each        ecc_race
                                                                against a table write and against
                                                                frame reads
+``cg_ecc_table.cx_table_flips``    Table and flip met by a     Exact-match way, ternary result,    ecc_race_tables
+                                   table write                 action program and flow record,
+                                                               each with a single and a double
+                                                               flip
+``cg_ecc_flow_word.cp_flips``      Flip in another record of   Single, double                      ecc_race_tables
+                                   a flow-record write's word
 =================================  ==========================  ==================================  ==============================
 
 7. Tests Added for the Plan
@@ -339,5 +353,9 @@ column names the tests of an earlier measurement over 17 top-level tests
 ``report_stall``, ``reset_mid``, ``reset_mid_report``, ``rx_errors``,
 ``smoke``, ``stage_ops`` and ``sweep``), and for the three bins that those
 left unhit, the test whose coverage file of the full run holds the hit. The
-bins of ``cg_maintenance``, ``cg_refuse`` and ``cg_ecc_race`` were added
-after that measurement, and the column names the one test that samples each.
+bins of ``cg_maintenance``, ``cg_refuse``, ``cg_ecc_race``,
+``cg_ecc_table`` and ``cg_ecc_flow_word`` were added after that
+measurement, and the column names the one test that samples each. The 16
+bins of the last two are not in the count above. They were measured from
+the coverage file of one run of ``ecc_race_tables``, which hits all of
+them.

@@ -118,6 +118,7 @@ class tb_cover;
   bit          refusal_last;
   bit          flip_on_write;
   int          flip_bits;
+  int          flip_table;
 
   // ==========================================================================
   // Covergroups
@@ -371,6 +372,23 @@ class tb_cover;
     cx_meeting_flips: cross cp_meeting, cp_flips;
   endgroup
 
+  // Bit flips meeting a table write of their word, by table
+  covergroup cg_ecc_table;
+    cp_table: coverpoint flip_table {
+      bins exact_match = {0};
+      bins ternary_result = {2};
+      bins action_program = {3};
+      bins flow_record = {5};
+    }
+    cp_flips: coverpoint flip_bits {bins single = {1}; bins double = {2};}
+    cx_table_flips: cross cp_table, cp_flips;
+  endgroup
+
+  // Errors in another record of the word a flow-record write merges into
+  covergroup cg_ecc_flow_word;
+    cp_flips: coverpoint flip_bits {bins single = {1}; bins double = {2};}
+  endgroup
+
   // What the header path held when a reset arrived
   covergroup cg_reset;
     cp_slot: coverpoint slot_kind {
@@ -408,27 +426,29 @@ class tb_cover;
   int          scrub_traffic;
 
   function new();
-    cg_insertion    = new();
-    cg_words        = new();
-    cg_telemetry    = new();
-    cg_length       = new();
-    cg_growth       = new();
-    cg_parse_edge   = new();
-    cg_parse_end    = new();
-    cg_lookup       = new();
-    cg_operation    = new();
-    cg_predicate    = new();
-    cg_sal          = new();
-    cg_forward      = new();
-    cg_reason       = new();
-    cg_drop         = new();
-    cg_error        = new();
-    cg_backpressure = new();
-    cg_reset        = new();
-    cg_maintenance  = new();
-    cg_refuse       = new();
-    cg_ecc_race     = new();
-    scrub_interval  = SCRUB_DEFAULT;
+    cg_insertion     = new();
+    cg_words         = new();
+    cg_telemetry     = new();
+    cg_length        = new();
+    cg_growth        = new();
+    cg_parse_edge    = new();
+    cg_parse_end     = new();
+    cg_lookup        = new();
+    cg_operation     = new();
+    cg_predicate     = new();
+    cg_sal           = new();
+    cg_forward       = new();
+    cg_reason        = new();
+    cg_drop          = new();
+    cg_error         = new();
+    cg_backpressure  = new();
+    cg_reset         = new();
+    cg_maintenance   = new();
+    cg_refuse        = new();
+    cg_ecc_race      = new();
+    cg_ecc_table     = new();
+    cg_ecc_flow_word = new();
+    scrub_interval   = SCRUB_DEFAULT;
     if (mi_dpi_cov_parse_edges() != PARSE_EDGES) begin
       tb_error($sformatf("cover: default parse graph has %0d entries, the plan %0d",
                          mi_dpi_cov_parse_edges(), PARSE_EDGES));
@@ -651,6 +671,13 @@ class tb_cover;
     cg_ecc_race.sample();
   endfunction
 
+  function void sample_ecc_race_table(int table_code, bit on_write, int flips);
+    flip_table = table_code;
+    flip_bits  = flips;
+    if (on_write) cg_ecc_table.sample();
+    else cg_ecc_flow_word.sample();
+  endfunction
+
   function void sample_drop(drop_cause_e cause);
     drop_cause = cause;
     cg_drop.sample();
@@ -744,7 +771,7 @@ class tb_cover;
     table_open     = 1'b0;
     switch_open    = 1'b0;
     scrub_enabled  = 1'b0;
-    scrub_interval = SCRUB_DEFAULT;
+    scrub_interval   = SCRUB_DEFAULT;
     scrub_traffic  = 0;
   endfunction
 

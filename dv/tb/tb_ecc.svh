@@ -81,20 +81,24 @@ ecc_flip_t ecc_flips[$];
 int unsigned ecc_flips_done;
 
 // ============================================================================
-// Stateful word watch
+// RAM word watch
 // ============================================================================
-// One stateful ALU word, sampled after every clock edge ahead of the flips.
-// The change cycle is the cycle, as the test counts it at its tick, of the
-// first edge after the arming that changed the word.
-bit          ecc_watch_on;
-bit          ecc_watch_primed;
-int          ecc_watch_stage;
-int          ecc_watch_word;
-bit  [127:0] ecc_watch_value;
-longint      ecc_watch_change;
+// One table RAM word, named as a flip names it, sampled after every clock
+// edge ahead of the flips. The change cycle is the cycle, as the test counts
+// it at its tick, of the first edge after the arming that changed the word.
+localparam int ECC_WATCH_WIDTH = 1024;
 
-function automatic void ecc_watch_arm(int stage, int word);
-  ecc_watch_stage  = stage;
+bit                         ecc_watch_on;
+bit                         ecc_watch_primed;
+int                         ecc_watch_ram;
+int                         ecc_watch_way;
+int                         ecc_watch_word;
+bit [ECC_WATCH_WIDTH-1:0]   ecc_watch_value;
+longint                     ecc_watch_change;
+
+function automatic void ecc_watch_arm(int ram, int way, int word);
+  ecc_watch_ram    = ram;
+  ecc_watch_way    = way;
   ecc_watch_word   = word;
   ecc_watch_primed = 1'b0;
   ecc_watch_change = -1;

@@ -167,21 +167,41 @@ function automatic void ecc_apply_flips();
   end
 endfunction
 
-function automatic bit [127:0] ecc_peek_sal(int stage, int word);
-  case (stage)
-    0:       return 128'(`TB_ECC_SAL(0)[word]);
-    1:       return 128'(`TB_ECC_SAL(1)[word]);
-    2:       return 128'(`TB_ECC_SAL(2)[word]);
-    3:       return 128'(`TB_ECC_SAL(3)[word]);
-    4:       return 128'(`TB_ECC_SAL(4)[word]);
-    default: return 128'(`TB_ECC_SAL(5)[word]);
+`define TB_ECC_PEEK_EM(S, B) \
+  case (way) \
+    0:       return ECC_WATCH_WIDTH'(`TB_ECC_EM(S, B, 0)[word]); \
+    1:       return ECC_WATCH_WIDTH'(`TB_ECC_EM(S, B, 1)[word]); \
+    2:       return ECC_WATCH_WIDTH'(`TB_ECC_EM(S, B, 2)[word]); \
+    3:       return ECC_WATCH_WIDTH'(`TB_ECC_EM(S, B, 3)[word]); \
+    default: return ECC_WATCH_WIDTH'(`TB_ECC_EM(S, B, 4)[word]); \
+  endcase
+
+`define TB_ECC_PEEK_STAGE(S) \
+  5 * S:     `TB_ECC_PEEK_EM(S, 0) \
+  5 * S + 1: `TB_ECC_PEEK_EM(S, 1) \
+  5 * S + 2: return ECC_WATCH_WIDTH'(`TB_ECC_TCM(S)[word]); \
+  5 * S + 3: return ECC_WATCH_WIDTH'(`TB_ECC_ACT(S)[word]); \
+  5 * S + 4: return ECC_WATCH_WIDTH'(`TB_ECC_SAL(S)[word]);
+
+function automatic bit [ECC_WATCH_WIDTH-1:0] ecc_peek(int ram, int way, int word);
+  case (ram)
+    `TB_ECC_PEEK_STAGE(0)
+    `TB_ECC_PEEK_STAGE(1)
+    `TB_ECC_PEEK_STAGE(2)
+    `TB_ECC_PEEK_STAGE(3)
+    `TB_ECC_PEEK_STAGE(4)
+    `TB_ECC_PEEK_STAGE(5)
+    default: return ECC_WATCH_WIDTH'(`TB_ECC_FLOW[word]);
   endcase
 endfunction
 
+`undef TB_ECC_PEEK_STAGE
+`undef TB_ECC_PEEK_EM
+
 function automatic void ecc_watch_step();
-  bit [127:0] value;
+  bit [ECC_WATCH_WIDTH-1:0] value;
   if (!ecc_watch_on) return;
-  value = ecc_peek_sal(ecc_watch_stage, ecc_watch_word);
+  value = ecc_peek(ecc_watch_ram, ecc_watch_way, ecc_watch_word);
   if (ecc_watch_primed && value != ecc_watch_value && ecc_watch_change < 0) begin
     ecc_watch_change = cycle;
   end
@@ -189,7 +209,7 @@ function automatic void ecc_watch_step();
 endfunction
 
 function automatic void ecc_watch_rebase();
-  if (ecc_watch_on) ecc_watch_value = ecc_peek_sal(ecc_watch_stage, ecc_watch_word);
+  if (ecc_watch_on) ecc_watch_value = ecc_peek(ecc_watch_ram, ecc_watch_way, ecc_watch_word);
 endfunction
 
 // Requests of the test, applied between two clock edges. The watch samples

@@ -79,6 +79,7 @@ class tb_test;
       "ecc_scrub":        test_ecc_scrub();
       "refuse":           test_refuse();
       "ecc_race":         test_ecc_race();
+      "ecc_race_tables":  test_ecc_race_tables();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask

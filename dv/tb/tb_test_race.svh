@@ -579,33 +579,8 @@
     int unsigned hash;
     int unsigned record;
     int unsigned signature;
-    int unsigned ops[16];
     race_setup();
-    for (int collector = 0; collector < 4; collector++) begin
-      bit [15:0] base_addr = REG_RPT_BASE + 16'(collector) * REG_RPT_STRIDE;
-      for (int word = 0; word < 11; word++) begin
-        reg_write(base_addr + 16'(4 * word), 32'(tb_meta(
-                  -1, $sformatf("template%0d_%0d", collector, word), 0)));
-      end
-      reg_write(base_addr + REG_RPT_RATE, 32'hFFFF_FFFF);
-      reg_write(base_addr + REG_RPT_BURST, 32'hFF);
-    end
-    reg_write(REG_FW_HASH_SEL, 32'h8000_0000 | SOURCE_DST);
-    reg_write(REG_FW_TIME_SHIFT, 32'd4);
-
-    // The last stage turns on the flow watch towards collector 2
-    tb_prog_clear();
-    foreach (ops[k]) ops[k] = 0;
-    ops[0] = tb_prog_op(9, 0, tb_prog_opnd(1, 0), tb_prog_opnd(1, 1), 0);
-    tb_prog_program(5, 4, ops, 0, 0);
-    tb_prog_stage_enable(5, 1);
-    begin
-      int unsigned data[4];
-      data = '{32'hF00, 32'hA00, 0, 0};
-      tb_prog_stage_default(5, 4, data);
-    end
-    send_program();
-    reg_write(REG_CTRL, 32'h3);
+    race_flow_setup();
 
     words     = '{race_key_word(), 0, 0, 0};
     hash      = tb_prog_flow_hash(words, 1);
@@ -628,6 +603,34 @@
 
     read_table(TABLE_FLOW, 0, int'(record), 2);
     race_finish();
+  endtask
+
+  // Reports at full rate to every collector, and the last stage turns on
+  // the flow watch towards collector 2, hashing the destination address
+  task race_flow_setup();
+    int unsigned ops[16];
+    int unsigned data[4];
+    for (int collector = 0; collector < 4; collector++) begin
+      bit [15:0] base_addr = REG_RPT_BASE + 16'(collector) * REG_RPT_STRIDE;
+      for (int word = 0; word < 11; word++) begin
+        reg_write(base_addr + 16'(4 * word), 32'(tb_meta(
+                  -1, $sformatf("template%0d_%0d", collector, word), 0)));
+      end
+      reg_write(base_addr + REG_RPT_RATE, 32'hFFFF_FFFF);
+      reg_write(base_addr + REG_RPT_BURST, 32'hFF);
+    end
+    reg_write(REG_FW_HASH_SEL, 32'h8000_0000 | SOURCE_DST);
+    reg_write(REG_FW_TIME_SHIFT, 32'd4);
+
+    tb_prog_clear();
+    foreach (ops[k]) ops[k] = 0;
+    ops[0] = tb_prog_op(9, 0, tb_prog_opnd(1, 0), tb_prog_opnd(1, 1), 0);
+    tb_prog_program(5, 4, ops, 0, 0);
+    tb_prog_stage_enable(5, 1);
+    data = '{32'hF00, 32'hA00, 0, 0};
+    tb_prog_stage_default(5, 4, data);
+    send_program();
+    reg_write(REG_CTRL, 32'h3);
   endtask
 
   // ==========================================================================
