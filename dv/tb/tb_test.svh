@@ -79,6 +79,7 @@ class tb_test;
       "ecc_scrub":        test_ecc_scrub();
       "refuse":           test_refuse();
       "ecc_race":         test_ecc_race();
+      "ecc_race_tables":  test_ecc_race_tables();
       "stage_map":        test_stage_map();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
@@ -90,6 +91,10 @@ class tb_test;
 
   task wait_cycles(int cycles);
     repeat (cycles) @(tick);
+  endtask
+
+  task wait_until_cycle(longint target);
+    while (cycle < target && !stop_request) @(tick);
   endtask
 
   task wait_reset_done();
