@@ -891,7 +891,10 @@ used, so a read that a newer write in flight supersedes logs nothing.
 A table command that writes a word stores it whole with new check bits.
 Except on the flow records, it uses nothing of the old word, so the write
 itself logs no error. A flow-record write merges the record into its word
-of four, so it reads the word and logs what it finds there. An error
+of four, so it reads the word and logs what it finds there. A
+flow-watched frame and a flow-record write both write the whole word back,
+and the write stores any other record of the word that has an
+uncorrectable error as invalid (all zero). An error
 that strikes the word in the cycle at whose end the write stores it, or
 earlier, is replaced, and only a read of the word before the write stores
 it (for a flow record, the write's own read) can have reported it. An error that strikes in a later cycle
