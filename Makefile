@@ -243,6 +243,14 @@ coverage-report:
 # slang then elaborates the whole macro build against black-box stubs written
 # from the Liberty files, so every macro instance of the design has its pins
 # checked.
+#
+# The check pass takes about 330 of the 400 CPU seconds of make elab-rtl, most
+# of them in mi_prs_bank. Its loop check gives a cell one edge per bit and
+# copies the whole port for each edge, so the cost grows with the square of
+# the cell width. The field writes at a variable index into the 19,688-bit
+# parser bank become $demux and $bwmux cells of that width.
+# read_slang --keep-hierarchy does not reduce the work, because it writes one
+# module per instance, not one per parameter set.
 ELAB_DIR          := $(BUILD)/elab
 MACRO_LIBS        := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib \
                      $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_*.lib))
