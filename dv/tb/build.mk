@@ -14,9 +14,14 @@ tb_SOURCES := dv/tb/tb_waivers.vlt -f rtl/mi_top.f \
 tb_FLAGS   := --timescale 1ps/1ps +incdir+dv/tb +incdir+dv/model \
               -CFLAGS -I$(CURDIR)/dv/model
 
-# The generated C++ of the full design is large, so it is split finely and
-# compiled at low optimization to keep the build within a few minutes.
-tb_FLAGS   += --output-split 5000 $(PRS_UNROLL)
+# The generated C++ of the full design is compiled at low optimization to
+# keep the build within a few minutes. Every file first loads the 105 MB
+# precompiled header, about 0.6 CPU seconds, so files are cut at 20,000
+# statements (490 files) rather than 5,000 (899 files). Four of the smaller
+# files compiled as one took 17% less CPU time at -O1 and 60% less at -O0.
+# Functions are still cut at 5,000 statements, so the model code and its
+# run time stay the same.
+tb_FLAGS   += --output-split 20000 --output-split-cfuncs 5000 $(PRS_UNROLL)
 tb_OPT     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # The DFG passes of Verilator are skipped, because they took 220 of the 353 CPU
