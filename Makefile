@@ -294,12 +294,13 @@ elab-macro: elab-rtl
 # step is mapped once for its twelve instances. A part's parameters must
 # match its instance, and the link fails on a port of another width.
 #
-# The top is synthesized with the units as boxes and timed with every unit
-# netlist linked below it, so each path across a unit boundary has its real
-# logic on both sides. The six stages differ only in the STAGE constant, so
-# one mi_stage netlist serves all of them.
+# The top is synthesized with the units as boxes. A flat link of every unit
+# netlist would not fit in memory, so each unit run writes a timing model of
+# its boundary after repair, and the top run times the glue with those
+# models in place of the units. The six stages differ only in the STAGE
+# constant, so one mi_stage model serves all of them.
 SYNTH_DIR      := $(BUILD)/synth
-SYNTH_UNITS    := mi_stage mi_dep mi_prs mi_fw mi_rpt mi_rx mi_tmd mi_csr mi_top
+SYNTH_UNITS    := mi_dep mi_prs mi_stage mi_top mi_fw mi_rpt mi_tmd mi_csr mi_rx
 SYNTH_BOXES    := mi_rx mi_prs mi_stage mi_tmd mi_fw mi_dep mi_rpt mi_csr
 SYNTH_MEM_KB   ?= 9437184
 STA_MEM_KB     ?= 10485760
@@ -311,6 +312,11 @@ SYNTH_GZ_LIBS  := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_21112
 SYNTH_DFF_LIB  := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 SYNTH_LIBS     := $(addprefix $(SYNTH_DIR)/lib/,$(notdir $(SYNTH_GZ_LIBS:.gz=))) $(SYNTH_DFF_LIB)
 
+# Synthesis reads only these, so a test or Makefile edit leaves the netlists
+SYNTH_RTL      := $(shell find rtl -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \))
+SYNTH_DEPS     := $(SYNTH_RTL) $(SYNTH_LIBS) $(MACRO_LIBS) $(FLOW_HOME)/platforms/common/lcu_kogge_stone.v \
+                  syn/synth/synth.tcl
+
 # Parts of each unit
 SYNTH_PARTS_mi_prs      := mi_prs_step mi_prs_extract
 SYNTH_PARTS_mi_dep      := mi_dep_ins mi_dep_wb mi_dep_csum
@@ -321,6 +327,76 @@ SYNTH_PARTS_mi_top      := $(SYNTH_BOXES)
 SYNTH_PARAMS_mi_dep_ins := HEAD_W=22
 
 synth_parts    = $(foreach part,$(SYNTH_PARTS_$(1)),$(SYNTH_DIR)/$(part)/netlist.v)
+
+# =============================================================================
+# Memory and cores
+# =============================================================================
+# Before it starts, every Yosys or OpenROAD run reserves one of SYNTH_CORES
+# and its own memory cap out of SYNTH_BUDGET_KB, in slots of 512 MB. A slot
+# is a file lock that the kernel frees when its run ends, also when the run
+# is killed. The caps of the runs at once thus stay within the budget
+# whatever make -j allows, and make -j only bounds the runs waiting. A run
+# takes all of its slots or none, under one gate lock. The caps are set from
+# the peaks of earlier runs with room to spare, and a run without its own
+# cap gets SYNTH_MEM_KB or STA_MEM_KB.
+SYNTH_CORES     ?= 3
+SYNTH_BUDGET_KB ?= 11534336
+SYNTH_SLOT_KB   := 524288
+
+SYNTH_MEM_KB_mi_dep           := 9437184
+SYNTH_MEM_KB_mi_dep_ins       := 7340032
+SYNTH_MEM_KB_mi_dep_wb        := 5242880
+SYNTH_MEM_KB_mi_dep_csum      := 5242880
+SYNTH_MEM_KB_mi_dep_csum_tree := 2097152
+SYNTH_MEM_KB_mi_prs           := 5767168
+SYNTH_MEM_KB_mi_prs_step      := 3145728
+SYNTH_MEM_KB_mi_prs_extract   := 3145728
+SYNTH_MEM_KB_mi_stage         := 3145728
+SYNTH_MEM_KB_mi_top           := 3145728
+SYNTH_MEM_KB_mi_fw            := 1572864
+SYNTH_MEM_KB_mi_rpt           := 1572864
+SYNTH_MEM_KB_mi_tmd           := 1048576
+SYNTH_MEM_KB_mi_csr           := 1048576
+SYNTH_MEM_KB_mi_rx            := 1048576
+
+STA_MEM_KB_mi_dep   := 9437184
+STA_MEM_KB_mi_prs   := 6815744
+STA_MEM_KB_mi_stage := 4194304
+STA_MEM_KB_mi_top   := 4194304
+STA_MEM_KB_mi_fw    := 2097152
+STA_MEM_KB_mi_rpt   := 2097152
+STA_MEM_KB_mi_tmd   := 1572864
+STA_MEM_KB_mi_csr   := 1572864
+STA_MEM_KB_mi_rx    := 1572864
+
+synth_cap      = $(or $(SYNTH_MEM_KB_$(1)),$(SYNTH_MEM_KB))
+sta_cap        = $(or $(STA_MEM_KB_$(1)),$(STA_MEM_KB))
+
+# Reserve a core and $(1) KB, then run the command that follows under that
+# cap, with its time and peak memory in $(2)
+synth_reserve  = mkdir -p $(SYNTH_DIR)/slots; \
+  need=$$(( ($(1) + $(SYNTH_SLOT_KB) - 1) / $(SYNTH_SLOT_KB) )); \
+  total=$$(( $(SYNTH_BUDGET_KB) / $(SYNTH_SLOT_KB) )); \
+  test $$need -le $$total || { echo "ERROR: cap of $(1) KB is over SYNTH_BUDGET_KB"; exit 1; }; \
+  take() { \
+    local name=$$1 count=$$2 limit=$$3 got=0 slot lock; \
+    for slot in $$(seq $$limit); do \
+      test $$got -lt $$count || break; \
+      exec {lock}>$(SYNTH_DIR)/slots/$$name$$slot; \
+      if flock -n $$lock; then got=$$(( got + 1 )); held+=($$lock); else exec {lock}>&-; fi; \
+    done; \
+    test $$got -eq $$count; \
+  }; \
+  while :; do \
+    exec {gate}>$(SYNTH_DIR)/slots/gate; \
+    flock $$gate; \
+    held=(); \
+    if take core 1 $(SYNTH_CORES) && take memory $$need $$total; then exec {gate}>&-; break; fi; \
+    for lock in "$${held[@]}"; do exec {lock}>&-; done; \
+    exec {gate}>&-; \
+    sleep 10; \
+  done; \
+  /usr/bin/time -v -o $(2) prlimit --as=$$(( $(1) * 1024 ))
 
 export SYNTH_FILE_LIST  := $(TOP_LIST)
 export SYNTH_CELL_LIBS  := $(SYNTH_LIBS)
@@ -346,23 +422,26 @@ $(SYNTH_DIR)/lib/%.lib: $(ASAP7_LIB_DIR)/%.lib.gz
 	@mkdir -p $(@D)
 	gzip -dc $< > $@
 
-# Address space is capped, so a run that passes it fails instead of the machine
-$(SYNTH_DIR)/%/netlist.v: $(SIM_DEPS) $(SYNTH_LIBS) syn/synth/synth.tcl \
-    $$(if $$(filter mi_top,$$*),,$$(call synth_parts,$$*))
+# The top links the glue with the unit netlists in OpenROAD only, not here
+$(SYNTH_DIR)/%/netlist.v: $(SYNTH_DEPS) $$(if $$(filter mi_top,$$*),,$$(call synth_parts,$$*))
 	@test -n "$(MACRO_LIBS)" || { echo "ERROR: no macro Liberty files under $(FLOW_HOME)"; exit 1; }
 	@mkdir -p $(@D)
 	SYNTH_UNIT=$* SYNTH_OUT=$(@D) \
 	  SYNTH_BLACK_BOXES="$(SYNTH_PARTS_$*)" \
 	  SYNTH_PART_NETLISTS="$(if $(filter mi_top,$*),,$(call synth_parts,$*))" \
-	  SYNTH_PARAMS="$(SYNTH_PARAMS_$*)" \
-	  /usr/bin/time -v -o $(@D)/time.txt prlimit --as=$$(( $(SYNTH_MEM_KB) * 1024 )) \
+	  SYNTH_PARAMS="$(SYNTH_PARAMS_$*)"; \
+	  export SYNTH_UNIT SYNTH_OUT SYNTH_BLACK_BOXES SYNTH_PART_NETLISTS SYNTH_PARAMS; \
+	  $(call synth_reserve,$(call synth_cap,$*),$(@D)/time.txt) \
 	  $(YOSYS) -q -l $(@D)/synth.log -c syn/synth/synth.tcl
 
+# Each unit run writes a timing model of its boundary, which the top run
+# links in place of the unit
 $(SYNTH_DIR)/%/timing.txt: $(SYNTH_DIR)/%/netlist.v $(SYNTH_SDC) syn/synth/sta.tcl \
-    $$(if $$(filter mi_top,$$*),$$(call synth_parts,$$*))
+    $$(if $$(filter mi_top,$$*),syn/synth/boundary.tcl $$(foreach box,$$(SYNTH_BOXES),$$(SYNTH_DIR)/$$(box)/timing.txt))
 	SYNTH_UNIT=$* SYNTH_OUT=$(@D) \
-	  SYNTH_LINK_NETLISTS="$(if $(filter mi_top,$*),$(call synth_parts,$*))" \
-	  /usr/bin/time -v -o $(@D)/sta_time.txt prlimit --as=$$(( $(STA_MEM_KB) * 1024 )) \
+	  SYNTH_MODELS="$(if $(filter mi_top,$*),$(foreach box,$(SYNTH_BOXES),$(SYNTH_DIR)/$(box)/model.lib))"; \
+	  export SYNTH_UNIT SYNTH_OUT SYNTH_MODELS; \
+	  $(call synth_reserve,$(call sta_cap,$*),$(@D)/sta_time.txt) \
 	  $(OPENROAD) -no_init -exit syn/synth/sta.tcl > $(@D)/sta.log
 
 # =============================================================================

@@ -10,7 +10,7 @@ set out_dir    $::env(SYNTH_OUT)
 set cell_libs  $::env(SYNTH_CELL_LIBS)
 set macro_libs $::env(SYNTH_MACRO_LIBS)
 set sdc_file   $::env(SYNTH_SDC)
-set link_lists [expr {[info exists ::env(SYNTH_LINK_NETLISTS)] ? $::env(SYNTH_LINK_NETLISTS) : ""}]
+set models     [expr {[info exists ::env(SYNTH_MODELS)] ? $::env(SYNTH_MODELS) : ""}]
 set platform   $::env(FLOW_HOME)/platforms/asap7
 set path_count 200
 
@@ -22,13 +22,10 @@ read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
 foreach lib $macro_libs {
   read_lef $platform/lef/[file rootname [file tail $lib]].lef
 }
-foreach lib [concat $cell_libs $macro_libs] {
+foreach lib [concat $cell_libs $macro_libs $models] {
   read_liberty $lib
 }
 read_verilog $out_dir/netlist.v
-foreach netlist $link_lists {
-  read_verilog $netlist
-}
 link_design $unit
 read_sdc $sdc_file
 
@@ -50,9 +47,23 @@ report_design_area > $out_dir/area_repaired.txt
 # =============================================================================
 # Reports
 # =============================================================================
-report_worst_slack -max -digits 1 > $out_dir/timing.txt
-report_tns -max -digits 1 >> $out_dir/timing.txt
+report_worst_slack -max -digits 1 > $out_dir/timing_part.txt
+report_tns -max -digits 1 >> $out_dir/timing_part.txt
 
 report_checks -path_delay max -group_path_count $path_count -endpoint_path_count 1 \
   -unique_paths_to_endpoint -fields {fanout} -digits 1 > $out_dir/paths.txt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/drv.txt
+
+# =============================================================================
+# Unit boundaries
+# =============================================================================
+# A unit writes a model of its repaired boundary, and the top, timed with
+# those models in place of the units, reports the paths that cross them
+if {$models eq ""} {
+  write_timing_model -library_name ${unit}_model -cell_name $unit $out_dir/model.lib
+} else {
+  source [file join [file dirname [info script]] boundary.tcl]
+}
+
+# The make target is written last, so a run that stops early is run again
+file rename -force $out_dir/timing_part.txt $out_dir/timing.txt
