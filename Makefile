@@ -329,32 +329,31 @@ SYNTH_PARAMS_mi_dep_ins := HEAD_W=22
 synth_parts    = $(foreach part,$(SYNTH_PARTS_$(1)),$(SYNTH_DIR)/$(part)/netlist.v)
 
 # =============================================================================
-# Memory and cores
+# Memory caps
 # =============================================================================
-# Before it starts, every Yosys or OpenROAD run reserves one of SYNTH_CORES
-# and its own memory cap out of SYNTH_BUDGET_KB, in slots of 512 MB. A slot
-# is a file lock that the kernel frees when its run ends, also when the run
-# is killed. The caps of the runs at once thus stay within the budget
-# whatever make -j allows, and make -j only bounds the runs waiting. A run
-# takes all of its slots or none, under one gate lock. The caps are set from
-# the peaks of earlier runs with room to spare, and a run without its own
-# cap gets SYNTH_MEM_KB or STA_MEM_KB.
-SYNTH_CORES     ?= 3
+# make -j counts runs, not memory. Before it starts, every Yosys or OpenROAD
+# run therefore reserves its own cap out of SYNTH_BUDGET_KB, in slots of
+# 512 MB, so the caps of the runs at once stay within the budget. A slot is
+# a file lock that the kernel frees when its run ends, also when the run is
+# killed. A run holds the queue lock while it waits, so runs are served in
+# the order make starts them and a large one is never passed over. The caps
+# are set from the peaks of earlier runs with room to spare, and a run
+# without its own cap gets SYNTH_MEM_KB or STA_MEM_KB.
 SYNTH_BUDGET_KB ?= 11534336
 SYNTH_SLOT_KB   := 524288
 
 SYNTH_MEM_KB_mi_dep           := 9437184
-SYNTH_MEM_KB_mi_dep_ins       := 7340032
-SYNTH_MEM_KB_mi_dep_wb        := 5242880
-SYNTH_MEM_KB_mi_dep_csum      := 5242880
-SYNTH_MEM_KB_mi_dep_csum_tree := 2097152
+SYNTH_MEM_KB_mi_dep_ins       := 1048576
+SYNTH_MEM_KB_mi_dep_wb        := 4194304
+SYNTH_MEM_KB_mi_dep_csum      := 4194304
+SYNTH_MEM_KB_mi_dep_csum_tree := 524288
 SYNTH_MEM_KB_mi_prs           := 5767168
-SYNTH_MEM_KB_mi_prs_step      := 3145728
-SYNTH_MEM_KB_mi_prs_extract   := 3145728
+SYNTH_MEM_KB_mi_prs_step      := 2097152
+SYNTH_MEM_KB_mi_prs_extract   := 2097152
 SYNTH_MEM_KB_mi_stage         := 3145728
 SYNTH_MEM_KB_mi_top           := 3145728
 SYNTH_MEM_KB_mi_fw            := 1572864
-SYNTH_MEM_KB_mi_rpt           := 1572864
+SYNTH_MEM_KB_mi_rpt           := 1048576
 SYNTH_MEM_KB_mi_tmd           := 1048576
 SYNTH_MEM_KB_mi_csr           := 1048576
 SYNTH_MEM_KB_mi_rx            := 1048576
@@ -365,37 +364,31 @@ STA_MEM_KB_mi_stage := 4194304
 STA_MEM_KB_mi_top   := 4194304
 STA_MEM_KB_mi_fw    := 2097152
 STA_MEM_KB_mi_rpt   := 2097152
-STA_MEM_KB_mi_tmd   := 1572864
-STA_MEM_KB_mi_csr   := 1572864
-STA_MEM_KB_mi_rx    := 1572864
+STA_MEM_KB_mi_tmd   := 1048576
+STA_MEM_KB_mi_csr   := 1048576
+STA_MEM_KB_mi_rx    := 1048576
 
 synth_cap      = $(or $(SYNTH_MEM_KB_$(1)),$(SYNTH_MEM_KB))
 sta_cap        = $(or $(STA_MEM_KB_$(1)),$(STA_MEM_KB))
 
-# Reserve a core and $(1) KB, then run the command that follows under that
-# cap, with its time and peak memory in $(2)
+# Reserve $(1) KB, then run the command that follows under that cap, with
+# its time and peak memory in $(2)
 synth_reserve  = mkdir -p $(SYNTH_DIR)/slots; \
   need=$$(( ($(1) + $(SYNTH_SLOT_KB) - 1) / $(SYNTH_SLOT_KB) )); \
   total=$$(( $(SYNTH_BUDGET_KB) / $(SYNTH_SLOT_KB) )); \
   test $$need -le $$total || { echo "ERROR: cap of $(1) KB is over SYNTH_BUDGET_KB"; exit 1; }; \
-  take() { \
-    local name=$$1 count=$$2 limit=$$3 got=0 slot lock; \
-    for slot in $$(seq $$limit); do \
-      test $$got -lt $$count || break; \
-      exec {lock}>$(SYNTH_DIR)/slots/$$name$$slot; \
-      if flock -n $$lock; then got=$$(( got + 1 )); held+=($$lock); else exec {lock}>&-; fi; \
+  exec {queue}>$(SYNTH_DIR)/slots/queue; \
+  flock $$queue; \
+  held=0; \
+  while test $$held -lt $$need; do \
+    for slot in $$(seq $$total); do \
+      test $$held -lt $$need || break; \
+      exec {lock}>$(SYNTH_DIR)/slots/memory$$slot; \
+      if flock -n $$lock; then held=$$(( held + 1 )); else exec {lock}>&-; fi; \
     done; \
-    test $$got -eq $$count; \
-  }; \
-  while :; do \
-    exec {gate}>$(SYNTH_DIR)/slots/gate; \
-    flock $$gate; \
-    held=(); \
-    if take core 1 $(SYNTH_CORES) && take memory $$need $$total; then exec {gate}>&-; break; fi; \
-    for lock in "$${held[@]}"; do exec {lock}>&-; done; \
-    exec {gate}>&-; \
-    sleep 10; \
+    test $$held -ge $$need || sleep 5; \
   done; \
+  exec {queue}>&-; \
   /usr/bin/time -v -o $(2) prlimit --as=$$(( $(1) * 1024 ))
 
 export SYNTH_FILE_LIST  := $(TOP_LIST)
