@@ -4,8 +4,9 @@
 # =============================================================================
 """Print the synthesis table of make synth from the Yosys and OpenSTA reports.
 
-Every unit named on the command line must have a complete set of reports. A
-missing file or an unparsed line fails the run.
+Every unit named on the command line must have a complete set of reports, and
+the top also its boundary report. A missing file or an unparsed line fails
+the run.
 """
 
 import re
@@ -35,6 +36,11 @@ REG_SUFFIX = re.compile(r"_reg$")
 ELAPSED_LINE = re.compile(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)")
 MEMORY_LINE = re.compile(r"Maximum resident set size \(kbytes\): (\d+)")
 TIME_OTHER = re.compile(r"^\t\S.*: .*$")
+MODULE_LINE = re.compile(r"^module \\?(\S+)\s*\(")
+BOUNDARY_HEAD = re.compile(r"^clock period ([\d.]+) port budget ([\d.]+) output limit ([\d.]+)$")
+BOUNDARY_CELL = re.compile(r"^instance (\S+) unit (\S+) inputs (\d+) arrival (\S+) at (\S+) "
+                           r"outputs (\d+) required (\S+) at (\S+)$")
+BOUNDARY_COUNT = re.compile(r"^(inputs later than budget|outputs required before limit|pins without timing) (\d+)$")
 
 
 def fail(message):
@@ -52,7 +58,7 @@ def unparsed(path, number, line):
     fail(f"unparsed line {number} of {path}: {line!r}")
 
 
-def parse_stat(path):
+def parse_stat(path, boxes=()):
     cells = None
     area = None
     macros = {}
@@ -72,7 +78,9 @@ def parse_stat(path):
         if not cell:
             unparsed(path, number, line)
         count, name = int(cell.group(1)), cell.group(2)
-        if name.startswith("DFF"):
+        if name in boxes:
+            cells -= count
+        elif name.startswith("DFF"):
             flops += count
         elif name.startswith("fake"):
             macros[name] = macros.get(name, 0) + count
@@ -146,6 +154,59 @@ def parse_time(path):
     return elapsed, memory
 
 
+def seconds(elapsed):
+    total = 0.0
+    for field in elapsed.split(":"):
+        total = total * 60 + float(field)
+    return total
+
+
+def clock(total):
+    total = int(round(total))
+    if total >= 3600:
+        return f"{total // 3600}:{total // 60 % 60:02d}:{total % 60:02d}"
+    return f"{total // 60}:{total % 60:02d}"
+
+
+def parts_of(root, unit):
+    """Modules of a unit netlist that were synthesized as runs of their own."""
+    parts = []
+    with open(root / unit / "netlist.v") as netlist:
+        for line in netlist:
+            found = MODULE_LINE.match(line)
+            if found and found.group(1) != unit and (root / found.group(1) / "time.txt").is_file():
+                parts.append(found.group(1))
+    return parts
+
+
+def parse_boundary(path):
+    """Worst boundary pins of every unit instance under the top."""
+    head = None
+    cells = []
+    counts = {}
+    for number, line in enumerate(read(path), 1):
+        found = BOUNDARY_HEAD.match(line)
+        if found:
+            head = [float(value) for value in found.groups()]
+            continue
+        found = BOUNDARY_CELL.match(line)
+        if found:
+            name, unit, inputs, arrival, in_pin, outputs, required, out_pin = found.groups()
+            cells.append({"name": name, "unit": unit, "inputs": int(inputs), "outputs": int(outputs),
+                          "arrival": None if arrival == "none" else float(arrival), "in_pin": in_pin,
+                          "required": None if required == "none" else float(required),
+                          "out_pin": out_pin})
+            continue
+        found = BOUNDARY_COUNT.match(line)
+        if found:
+            counts[found.group(1)] = int(found.group(2))
+            continue
+        unparsed(path, number, line)
+    if head is None or len(counts) != 3:
+        fail(f"incomplete boundary report {path}")
+    return head, cells, counts
+
+
 def signal(name):
     return REG_SUFFIX.sub("", name).replace("\\", "")
 
@@ -179,29 +240,44 @@ def main():
     for unit in units:
         folder = root / unit
         row = {}
-        row["cells"], row["flops"], row["macros"], row["area"] = parse_stat(folder / "stat.txt")
+        boxes = INSTANCES_OF_TOP if unit == TOP else ()
+        row["cells"], row["flops"], row["macros"], row["area"] = parse_stat(folder / "stat.txt", boxes)
         row["slack"] = parse_slack(folder / "timing.txt")
         row["raw_slack"] = parse_slack(folder / "timing_raw.txt")
         row["paths"] = parse_paths(folder / "paths.txt")
         row["raw_paths"] = parse_paths(folder / "paths_raw.txt")
         row["elapsed"], row["memory"] = parse_time(folder / "time.txt")
         row["sta_elapsed"], row["sta_memory"] = parse_time(folder / "sta_time.txt")
+
+        # A unit built by parts is given the sum of its Yosys runs
+        row["runs"] = 1
+        total = seconds(row["elapsed"])
+        for part in parts_of(root, unit):
+            elapsed, memory = parse_time(root / part / "time.txt")
+            total += seconds(elapsed)
+            row["memory"] = max(row["memory"], memory)
+            row["runs"] += 1
+        row["elapsed"] = clock(total)
+        row["sta_elapsed"] = clock(seconds(row["sta_elapsed"]))
+        if unit == TOP:
+            row["boundary"] = parse_boundary(folder / "boundary.txt")
         rows[unit] = row
 
     # =========================================================================
     # Unit table
     # =========================================================================
     print("Unit               Cells    Flops  Macros                          Area um2   WNS ps  "
-          "Unrepaired   Yosys     Peak MB  STA       Peak MB")
+          "Unrepaired   Yosys         Runs  Peak MB  STA       Peak MB")
     for unit, row in rows.items():
         kinds = ", ".join(f"{count} {name}" for name, count in sorted(row["macros"].items())) or "none"
         label = unit if unit != TOP else "mi_top (glue)"
         print(f"{label:<14} {row['cells']:>9} {row['flops']:>8}  {kinds:<30} {row['area']:>11.1f} "
-              f"{row['slack']:>8.1f} {row['raw_slack']:>11.1f}   {row['elapsed']:<9} "
-              f"{row['memory'] // 1024:>7}  {row['sta_elapsed']:<9} {row['sta_memory'] // 1024:>7}")
+              f"{row['slack']:>8.1f} {row['raw_slack']:>11.1f}   {row['elapsed']:<13} {row['runs']:>4} "
+              f"{row['memory'] // 1024:>8}  {row['sta_elapsed']:<9} {row['sta_memory'] // 1024:>7}")
 
-    # The top is timed with every unit netlist linked under the glue, so its
-    # slack covers the units and every path between them
+    # The top run times the glue and every path across a unit boundary, and
+    # each unit run the paths inside that unit, so the design is the worst
+    # of them all
     if TOP in rows:
         total_cells = total_flops = total_macros = 0
         total_area = 0.0
@@ -214,10 +290,12 @@ def main():
             total_flops += copies * row["flops"]
             total_area += copies * row["area"]
             total_macros += copies * sum(row["macros"].values())
+        slack = min(rows[unit]["slack"] for unit in [TOP] + INSTANCES_OF_TOP)
+        raw_slack = min(rows[unit]["raw_slack"] for unit in [TOP] + INSTANCES_OF_TOP)
         print(f"{'top total':<14} {total_cells:>9} {total_flops:>8}  {str(total_macros) + ' macros':<30} "
-              f"{total_area:>11.1f} {rows[TOP]['slack']:>8.1f} {rows[TOP]['raw_slack']:>11.1f}")
+              f"{total_area:>11.1f} {slack:>8.1f} {raw_slack:>11.1f}")
         summed = ", ".join(f"{unit} x{INSTANCES.get(unit, 1)}" for unit in INSTANCES_OF_TOP)
-        print(f"The top total is the glue plus {summed}, timed linked.")
+        print(f"The top total is the glue plus {summed}. Its slack is the worst of the top run and the unit runs.")
 
     # =========================================================================
     # Worst paths
@@ -235,6 +313,31 @@ def main():
         for path in distinct(row["paths"], 3):
             print(f"{unit:<10} {path['slack']:>8.1f} {path['steps'] - 1:>4}  "
                   f"{signal(path['start'])} -> {signal(path['end'])}")
+
+    # =========================================================================
+    # Unit boundaries
+    # =========================================================================
+    if TOP in rows:
+        (period, budget, limit), cells, counts = rows[TOP]["boundary"]
+        found = {}
+        for cell in cells:
+            found[cell["unit"]] = found.get(cell["unit"], 0) + 1
+        for unit in INSTANCES_OF_TOP:
+            if found.get(unit, 0) != INSTANCES.get(unit, 1):
+                fail(f"{found.get(unit, 0)} instances of {unit} in the boundary report of {TOP}")
+        print()
+        print(f"Unit boundaries in the top, against inputs by {budget:.0f} ps and outputs free from "
+              f"{limit:.0f} ps of {period:.0f} ps")
+        print("Instance                          Inputs  Worst arrival ps  Pin                       "
+              "Outputs  Worst required ps  Pin")
+        for cell in sorted(cells, key=lambda item: item["name"]):
+            arrival = "none" if cell["arrival"] is None else f"{cell['arrival']:.1f}"
+            required = "none" if cell["required"] is None else f"{cell['required']:.1f}"
+            print(f"{cell['name']:<33} {cell['inputs']:>6}  {arrival:>16}  {cell['in_pin']:<25} "
+                  f"{cell['outputs']:>7}  {required:>17}  {cell['out_pin']}")
+        for name, count in counts.items():
+            print(f"{name}: {count} pins")
+
     print()
     print(f"{sum(1 for row in rows.values() if row['slack'] < 0)} units with negative slack")
 
