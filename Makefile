@@ -331,16 +331,13 @@ synth_parts    = $(foreach part,$(SYNTH_PARTS_$(1)),$(SYNTH_DIR)/$(part)/netlist
 # =============================================================================
 # Memory caps
 # =============================================================================
-# make -j counts runs, not memory. Before it starts, every Yosys or OpenROAD
-# run therefore reserves its own cap out of SYNTH_BUDGET_KB, in slots of
-# 512 MB, so the caps of the runs at once stay within the budget. A slot is
-# a file lock that the kernel frees when its run ends, also when the run is
-# killed. A run holds the queue lock while it waits, so runs are served in
-# the order make starts them and a large one is never passed over. The caps
-# are set from the peaks of earlier runs with room to spare, and a run
-# without its own cap gets SYNTH_MEM_KB or STA_MEM_KB.
+# make -j counts runs, not memory. Every Yosys or OpenROAD run is therefore
+# started through syn/synth/reserve.sh, which waits until its cap fits in
+# what is left of SYNTH_BUDGET_KB, so the caps of the runs at once stay
+# within the budget. The caps are set from the peaks of earlier runs plus
+# about 1 GB of address space that slang and abc reserve without using, and
+# a run without its own cap gets SYNTH_MEM_KB or STA_MEM_KB.
 SYNTH_BUDGET_KB ?= 11534336
-SYNTH_SLOT_KB   := 524288
 
 SYNTH_MEM_KB_mi_dep           := 9437184
 SYNTH_MEM_KB_mi_dep_ins       := 1048576
@@ -360,8 +357,8 @@ SYNTH_MEM_KB_mi_rx            := 1048576
 
 STA_MEM_KB_mi_dep   := 9437184
 STA_MEM_KB_mi_prs   := 6815744
-STA_MEM_KB_mi_stage := 4194304
-STA_MEM_KB_mi_top   := 4194304
+STA_MEM_KB_mi_stage := 3145728
+STA_MEM_KB_mi_top   := 3145728
 STA_MEM_KB_mi_fw    := 2097152
 STA_MEM_KB_mi_rpt   := 2097152
 STA_MEM_KB_mi_tmd   := 1572864
@@ -371,25 +368,7 @@ STA_MEM_KB_mi_rx    := 1572864
 synth_cap      = $(or $(SYNTH_MEM_KB_$(1)),$(SYNTH_MEM_KB))
 sta_cap        = $(or $(STA_MEM_KB_$(1)),$(STA_MEM_KB))
 
-# Reserve $(1) KB, then run the command that follows under that cap, with
-# its time and peak memory in $(2)
-synth_reserve  = mkdir -p $(SYNTH_DIR)/slots; \
-  need=$$(( ($(1) + $(SYNTH_SLOT_KB) - 1) / $(SYNTH_SLOT_KB) )); \
-  total=$$(( $(SYNTH_BUDGET_KB) / $(SYNTH_SLOT_KB) )); \
-  test $$need -le $$total || { echo "ERROR: cap of $(1) KB is over SYNTH_BUDGET_KB"; exit 1; }; \
-  exec {queue}>$(SYNTH_DIR)/slots/queue; \
-  flock $$queue; \
-  held=0; \
-  while test $$held -lt $$need; do \
-    for slot in $$(seq $$total); do \
-      test $$held -lt $$need || break; \
-      exec {lock}>$(SYNTH_DIR)/slots/memory$$slot; \
-      if flock -n $$lock; then held=$$(( held + 1 )); else exec {lock}>&-; fi; \
-    done; \
-    test $$held -ge $$need || sleep 5; \
-  done; \
-  exec {queue}>&-; \
-  /usr/bin/time -v -o $(2) prlimit --as=$$(( $(1) * 1024 ))
+synth_run      = syn/synth/reserve.sh $(SYNTH_DIR)/slots $(SYNTH_BUDGET_KB) $(1) $(2)
 
 export SYNTH_FILE_LIST  := $(TOP_LIST)
 export SYNTH_CELL_LIBS  := $(SYNTH_LIBS)
@@ -424,7 +403,7 @@ $(SYNTH_DIR)/%/netlist.v: $(SYNTH_DEPS) $$(if $$(filter mi_top,$$*),,$$(call syn
 	  SYNTH_PART_NETLISTS="$(if $(filter mi_top,$*),,$(call synth_parts,$*))" \
 	  SYNTH_PARAMS="$(SYNTH_PARAMS_$*)"; \
 	  export SYNTH_UNIT SYNTH_OUT SYNTH_BLACK_BOXES SYNTH_PART_NETLISTS SYNTH_PARAMS; \
-	  $(call synth_reserve,$(call synth_cap,$*),$(@D)/time.txt) \
+	  $(call synth_run,$(call synth_cap,$*),$(@D)/time.txt) \
 	  $(YOSYS) -q -l $(@D)/synth.log -c syn/synth/synth.tcl
 
 # Each unit run writes a timing model of its boundary, which the top run
@@ -434,7 +413,7 @@ $(SYNTH_DIR)/%/timing.txt: $(SYNTH_DIR)/%/netlist.v $(SYNTH_SDC) syn/synth/sta.t
 	SYNTH_UNIT=$* SYNTH_OUT=$(@D) \
 	  SYNTH_MODELS="$(if $(filter mi_top,$*),$(foreach box,$(SYNTH_BOXES),$(SYNTH_DIR)/$(box)/model.lib))"; \
 	  export SYNTH_UNIT SYNTH_OUT SYNTH_MODELS; \
-	  $(call synth_reserve,$(call sta_cap,$*),$(@D)/sta_time.txt) \
+	  $(call synth_run,$(call sta_cap,$*),$(@D)/sta_time.txt) \
 	  $(OPENROAD) -no_init -exit syn/synth/sta.tcl > $(@D)/sta.log
 
 # =============================================================================

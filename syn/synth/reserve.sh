@@ -1,0 +1,86 @@
+#!/usr/bin/env bash
+# =============================================================================
+# reserve.sh : run a command once its memory cap fits the budget
+# =============================================================================
+# Usage: reserve.sh SLOT_DIR BUDGET_KB CAP_KB TIME_FILE COMMAND...
+#
+# The budget is split into slots of 512 MB, each a file lock that the kernel
+# frees when the command ends or is killed. Waiting runs are served largest
+# first, and a smaller run may pass a larger one only with slots that the
+# larger one could not use yet, so a large run is never held back for long.
+
+set -euo pipefail
+
+slot_dir=$1
+budget_kb=$2
+cap_kb=$3
+time_file=$4
+shift 4
+
+slot_kb=524288
+total=$((budget_kb / slot_kb))
+need=$(((cap_kb + slot_kb - 1) / slot_kb))
+if ((need > total)); then
+  echo "ERROR: cap of $cap_kb KB is over the budget of $budget_kb KB" >&2
+  exit 1
+fi
+
+mkdir -p "$slot_dir"
+echo "$need" > "$slot_dir/wait.$$"
+trap 'rm -f "$slot_dir/wait.$$"' EXIT
+
+# =============================================================================
+# Wait for slots
+# =============================================================================
+while :; do
+  exec {gate}> "$slot_dir/gate"
+  flock "$gate"
+
+  # Largest live waiter ahead of this run
+  ahead=0
+  for wait in "$slot_dir"/wait.*; do
+    pid=${wait##*.}
+    if ! kill -0 "$pid" 2> /dev/null; then
+      rm -f "$wait"
+      continue
+    fi
+    other=$(< "$wait")
+    if ((other > need || (other == need && pid < $$))) && ((other > ahead)); then
+      ahead=$other
+    fi
+  done
+
+  # Free slots, held until the decision
+  free=()
+  for slot in $(seq "$total"); do
+    exec {lock}> "$slot_dir/memory$slot"
+    if flock -n "$lock"; then
+      free+=("$lock")
+    else
+      exec {lock}>&-
+    fi
+  done
+
+  count=${#free[@]}
+  if ((need <= count)) && ((ahead == 0 || count < ahead || count - need >= ahead)); then
+    for lock in "${free[@]:need}"; do
+      exec {lock}>&-
+    done
+    exec {gate}>&-
+    break
+  fi
+  for lock in "${free[@]}"; do
+    exec {lock}>&-
+  done
+  exec {gate}>&-
+  sleep 5
+done
+
+rm -f "$slot_dir/wait.$$"
+trap - EXIT
+
+# =============================================================================
+# Run
+# =============================================================================
+# The slot locks stay open across exec, so they are held until the command ends
+exec /usr/bin/time -v -o "$time_file" prlimit --as=$((cap_kb * 1024)) "$@"
