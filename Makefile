@@ -332,11 +332,14 @@ synth_parts    = $(foreach part,$(SYNTH_PARTS_$(1)),$(SYNTH_DIR)/$(part)/netlist
 # Memory caps
 # =============================================================================
 # make -j counts runs, not memory. Every Yosys or OpenROAD run is therefore
-# started through syn/synth/reserve.sh, which waits until its cap fits in
-# what is left of SYNTH_BUDGET_KB, so the caps of the runs at once stay
-# within the budget. The caps are set from the peaks of earlier runs plus
-# about 1 GB of address space that slang and abc reserve without using, and
-# a run without its own cap gets SYNTH_MEM_KB or STA_MEM_KB.
+# started through syn/synth/reserve.sh, which waits for one of SYNTH_CORES
+# and for its cap to fit in what is left of SYNTH_BUDGET_KB, so the caps of
+# the runs at once stay within the budget. make -j only bounds the runs that
+# wait, and can be larger than SYNTH_CORES. The caps are set from the peaks
+# of earlier runs plus about 1 GB of address space that slang and abc
+# reserve without using, and a run without its own cap gets SYNTH_MEM_KB or
+# STA_MEM_KB.
+SYNTH_CORES     ?= 3
 SYNTH_BUDGET_KB ?= 11534336
 
 SYNTH_MEM_KB_mi_dep           := 9437184
@@ -368,7 +371,7 @@ STA_MEM_KB_mi_rx    := 1572864
 synth_cap      = $(or $(SYNTH_MEM_KB_$(1)),$(SYNTH_MEM_KB))
 sta_cap        = $(or $(STA_MEM_KB_$(1)),$(STA_MEM_KB))
 
-synth_run      = syn/synth/reserve.sh $(SYNTH_DIR)/slots $(SYNTH_BUDGET_KB) $(1) $(2)
+synth_run      = syn/synth/reserve.sh $(SYNTH_DIR)/slots $(SYNTH_CORES) $(SYNTH_BUDGET_KB) $(1) $(2)
 
 export SYNTH_FILE_LIST  := $(TOP_LIST)
 export SYNTH_CELL_LIBS  := $(SYNTH_LIBS)

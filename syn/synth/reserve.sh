@@ -2,20 +2,22 @@
 # =============================================================================
 # reserve.sh : run a command once its memory cap fits the budget
 # =============================================================================
-# Usage: reserve.sh SLOT_DIR BUDGET_KB CAP_KB TIME_FILE COMMAND...
+# Usage: reserve.sh SLOT_DIR CORES BUDGET_KB CAP_KB TIME_FILE COMMAND...
 #
-# The budget is split into slots of 512 MB, each a file lock that the kernel
-# frees when the command ends or is killed. Waiting runs are served largest
+# A run takes one of CORES and its cap out of a budget split into slots of
+# 512 MB. Each is a file lock that the kernel frees when the command ends or
+# is killed. Waiting runs are served largest
 # first, and a smaller run may pass a larger one only with slots that the
 # larger one could not use yet, so a large run is never held back for long.
 
 set -euo pipefail
 
 slot_dir=$1
-budget_kb=$2
-cap_kb=$3
-time_file=$4
-shift 4
+cores=$2
+budget_kb=$3
+cap_kb=$4
+time_file=$5
+shift 5
 
 slot_kb=524288
 total=$((budget_kb / slot_kb))
@@ -61,15 +63,25 @@ while :; do
     fi
   done
 
+  core=
+  for slot in $(seq "$cores"); do
+    exec {lock}> "$slot_dir/core$slot"
+    if flock -n "$lock"; then
+      core=$lock
+      break
+    fi
+    exec {lock}>&-
+  done
+
   count=${#free[@]}
-  if ((need <= count)) && ((ahead == 0 || count < ahead || count - need >= ahead)); then
+  if [[ -n $core ]] && ((need <= count)) && ((ahead == 0 || count < ahead || count - need >= ahead)); then
     for lock in "${free[@]:need}"; do
       exec {lock}>&-
     done
     exec {gate}>&-
     break
   fi
-  for lock in "${free[@]}"; do
+  for lock in "${free[@]}" $core; do
     exec {lock}>&-
   done
   exec {gate}>&-
