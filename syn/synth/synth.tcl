@@ -18,6 +18,7 @@ set period_ps   $::env(SYNTH_PERIOD_PS)
 set black_boxes [expr {[info exists ::env(SYNTH_BLACK_BOXES)] ? $::env(SYNTH_BLACK_BOXES) : ""}]
 set part_lists  [expr {[info exists ::env(SYNTH_PART_NETLISTS)] ? $::env(SYNTH_PART_NETLISTS) : ""}]
 set overrides   [expr {[info exists ::env(SYNTH_PARAMS)] ? $::env(SYNTH_PARAMS) : ""}]
+set defines     [expr {[info exists ::env(SYNTH_DEFINES)] ? $::env(SYNTH_DEFINES) : ""}]
 
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
@@ -43,7 +44,12 @@ foreach box $black_boxes {
 foreach param $overrides {
   lappend box_args -G $param
 }
-read_slang --ignore-assertions -D MI_ASAP7_MACROS -f $file_list --top $unit {*}$box_args
+set define_args {}
+foreach define $defines {
+  lappend define_args -D $define
+}
+read_slang --ignore-assertions -D MI_ASAP7_MACROS {*}$define_args -f $file_list --top $unit \
+  {*}$box_args
 hierarchy -check -top $unit
 
 # Boxed modules are synthesized on their own and stay as instances. slang
