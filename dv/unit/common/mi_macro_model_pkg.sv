@@ -4,18 +4,23 @@
 
 package mi_macro_model_pkg;
 
-  int instances[string];
+  // A queue rather than an associative array, because Icarus compiles the
+  // same models for the gate-level reset check and has no string keys
+  string names[$];
 
   function automatic void register_instance(input string name);
-    if (instances.exists(name)) begin
-      instances[name]++;
-    end else begin
-      instances[name] = 1;
-    end
+    names.push_back(name);
   endfunction
 
   function automatic int instance_count(input string name);
-    return instances.exists(name) ? instances[name] : 0;
+    int count;
+    count = 0;
+    foreach (names[i]) begin
+      if (names[i] == name) begin
+        count++;
+      end
+    end
+    return count;
   endfunction
 
 endpackage

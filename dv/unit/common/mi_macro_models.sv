@@ -34,7 +34,10 @@ module mi_model_ram_1p #(
     return value;
   endfunction
 
-  initial mi_macro_model_pkg::register_instance(NAME);
+  // Imported because Icarus takes no package-qualified call as a statement
+  import mi_macro_model_pkg::register_instance;
+
+  initial register_instance(NAME);
 
   always_ff @(posedge clk) begin
     if (ce_in && we_in) begin
@@ -79,7 +82,10 @@ module mi_model_regfile #(
     return value;
   endfunction
 
-  initial mi_macro_model_pkg::register_instance(NAME);
+  // Imported because Icarus takes no package-qualified call as a statement
+  import mi_macro_model_pkg::register_instance;
+
+  initial register_instance(NAME);
 
   always_ff @(posedge wclk) begin
     if (wen_in) begin
