@@ -365,6 +365,50 @@ $(SYNTH_DIR)/%/timing.txt: $(SYNTH_DIR)/%/netlist.v $(SYNTH_SDC) syn/synth/sta.t
 	  /usr/bin/time -v -o $(@D)/sta_time.txt prlimit --as=$$(( $(STA_MEM_KB) * 1024 )) \
 	  $(OPENROAD) -no_init -exit syn/synth/sta.tcl > $(@D)/sta.log
 
+# -----------------------------------------------------------------------------
+# Reduced configuration
+# -----------------------------------------------------------------------------
+# The reduced build (MI_REDUCED) is synthesized the same way into its own
+# folder, for the gate-level check of the reduced top and for the cell counts
+# that plan its layouts. These netlists depend on the RTL only, so an edit of
+# a testbench or of this file does not start them again.
+#
+# The designs of SYNTH_REDUCED_CONCAT are not linked in Yosys but by
+# concatenating their own netlist with those of their parts into linked.v.
+# Reading the part netlists back would pass the memory cap, for mi_dep
+# because mi_dep_csum alone is about 560,000 cells. The cell count of such a
+# design is its own count with each box replaced by the count of its part.
+SYNTH_REDUCED_DIR    := $(BUILD)/synth_reduced
+SYNTH_REDUCED_MEM_KB ?= 4718592
+SYNTH_REDUCED_DEPS   := $(shell find rtl -type f \( -name '*.sv' -o -name '*.f' \))
+SYNTH_REDUCED_UNITS  := $(SYNTH_BOXES) mi_top
+SYNTH_REDUCED_CONCAT := mi_dep mi_top
+
+synth_reduced_parts   = $(foreach part,$(SYNTH_PARTS_$(1)),$(SYNTH_REDUCED_DIR)/$(part)/netlist.v)
+synth_reduced_linked  = $(foreach part,$(SYNTH_PARTS_$(1)),$(SYNTH_REDUCED_DIR)/$(part)/$(if \
+                          $(filter $(part),$(SYNTH_REDUCED_CONCAT)),linked,netlist).v)
+synth_reduced_netlist = $(SYNTH_REDUCED_DIR)/mi_top/linked.v
+
+.PHONY: synth-reduced
+.SECONDARY: $(foreach unit,$(sort $(SYNTH_NAMED)),$(SYNTH_REDUCED_DIR)/$(unit)/netlist.v)
+synth-reduced: $(synth_reduced_netlist)
+	$(PYTHON) syn/synth/cell_count.py $(SYNTH_REDUCED_DIR) $(SYNTH_REDUCED_UNITS)
+
+$(SYNTH_REDUCED_DIR)/%/netlist.v: $(SYNTH_REDUCED_DEPS) $(SYNTH_LIBS) syn/synth/synth.tcl \
+    $$(if $$(filter $(SYNTH_REDUCED_CONCAT),$$*),,$$(call synth_reduced_parts,$$*))
+	@test -n "$(MACRO_LIBS)" || { echo "ERROR: no macro Liberty files under $(FLOW_HOME)"; exit 1; }
+	@mkdir -p $(@D)
+	SYNTH_UNIT=$* SYNTH_OUT=$(@D) SYNTH_DEFINES=MI_REDUCED \
+	  SYNTH_BLACK_BOXES="$(SYNTH_PARTS_$*)" \
+	  SYNTH_PART_NETLISTS="$(if $(filter $(SYNTH_REDUCED_CONCAT),$*),,$(call synth_reduced_parts,$*))" \
+	  SYNTH_PARAMS="$(SYNTH_PARAMS_$*)" \
+	  /usr/bin/time -v -o $(@D)/time.txt prlimit --as=$$(( $(SYNTH_REDUCED_MEM_KB) * 1024 )) \
+	  $(YOSYS) -q -l $(@D)/synth.log -c syn/synth/synth.tcl
+
+$(foreach design,$(SYNTH_REDUCED_CONCAT),$(SYNTH_REDUCED_DIR)/$(design)/linked.v): \
+    $(SYNTH_REDUCED_DIR)/%/linked.v: $(SYNTH_REDUCED_DIR)/%/netlist.v $$(call synth_reduced_linked,$$*)
+	cat $^ > $@
+
 # =============================================================================
 # Formal
 # =============================================================================
