@@ -561,7 +561,7 @@ gate-reset-$(1):
 	@mkdir -p $(BUILD)/gate_reset_$(1)
 	iverilog -g2012 -DMI_REDUCED -DMI_GATE_$(shell echo $(1) | tr a-z A-Z) \
 	  -o $(BUILD)/gate_reset_$(1)/tb.vvp rtl/mi_pkg.sv dv/gate/tb_gate_reset.sv \
-	  $(call gate_netlist,$(1)) $(STDCELL_MODELS) 2>&1 | grep -v "sorry: ifnone" || true
+	  $(call gate_netlist,$(1)) $(STDCELL_MODELS) 2>&1 | { grep -v "sorry: ifnone" || true; }
 	vvp -n $(BUILD)/gate_reset_$(1)/tb.vvp | tee $(BUILD)/gate_reset_$(1)/run.log
 	grep -q '^PASS:' $(BUILD)/gate_reset_$(1)/run.log
 
