@@ -496,14 +496,28 @@ GATE_TESTS_mi_tmd := tmd_all_reduced
 GATE_SOURCES_mi_tmd := dv/unit/tmd/tb_tmd.vlt rtl/mi_pkg.sv $(TB_COMMON)/mi_tb_pkg.sv \
                        dv/unit/tmd/mi_tmd_tb_pkg.sv dv/unit/tmd/tb_tmd.sv
 
-# The reduced top is too large to lay out whole, so make gate takes its
-# netlist from the flow's synthesis step alone (make pnr-synth-mi_top). Its
-# RAM macros run on the project's models. The top-level testbench runs
-# top_smoke on it against the reference model built for the reduced sizes,
-# without the bit-flip paths, which name RTL instances.
-GATE_TOP_MODELS := $(MACRO_MODELS)
-GATE_TOP_TESTS  := top_smoke
-GATE_TOP_DIR    := $(BUILD)/gate_test_mi_top
+# The reduced top is too large to lay out whole, and the flow's synthesis of
+# it (make pnr-synth-mi_top) does not finish in Yosys's coarse optimization,
+# so make gate always takes the netlist of the project's own synthesis by
+# units (make synth-reduced), never the flow's. Its RAM macros run on the
+# project's models. The top-level testbench runs top_smoke on it against the
+# reference model built for the reduced sizes, without the bit-flip paths,
+# which name RTL instances. Verilator takes at most 40,000 tokens on a line,
+# so the long concatenations of the netlist are broken at their commas.
+#
+# The netlist has about 2.3 million cells. On unit netlists Icarus took about
+# 10 KB a cell to compile and Verilator about 17 KB a cell to verilate, so
+# the units are verilated as hierarchical blocks (dv/gate/gate_mi_top.vlt)
+# rather than flat. Each tool run on the top is held under GATE_TOP_MEM_KB
+# and fails plainly past it. Both checks fail at the default cap, Icarus in
+# its compile (about 24 GB needed) and Verilator in its first read of the
+# whole netlist, before any block.
+GATE_TOP_NETLIST := $(synth_reduced_netlist)
+GATE_TOP_MODELS  := $(MACRO_MODELS)
+GATE_TOP_TESTS   := top_smoke
+GATE_TOP_DIR     := $(BUILD)/gate_test_mi_top
+GATE_TOP_MEM_KB  ?= 4718592
+gate_top_limit    = prlimit --as=$$(( $(GATE_TOP_MEM_KB) * 1024 ))
 
 GATE_COMPARE_DESIGNS := $(filter mi_csr,$(GATE_DESIGNS))
 GATE_COMPARE_SEED    ?= 11
@@ -520,27 +534,29 @@ pnr-synth-%:
 	  DESIGN_NAME=$* WORK_HOME=$(PNR_DIR)/$* NUM_CORES=$(PNR_CORES) synth
 	@grep -m1 ' cells$$' $(PNR_DIR)/$*/reports/asap7/$*/base/synth_stat.txt
 
-gate-reset-mi_top:
-	@test -f $(call gate_netlist,mi_top) || { echo "ERROR: no netlist, run make pnr-synth-mi_top"; exit 1; }
+gate-reset-mi_top: $(GATE_TOP_NETLIST)
 	@mkdir -p $(BUILD)/gate_reset_mi_top
-	iverilog -g2012 -DMI_REDUCED -DMI_GATE_MI_TOP -o $(BUILD)/gate_reset_mi_top/tb.vvp \
-	  rtl/mi_pkg.sv $(GATE_TOP_MODELS) dv/gate/tb_gate_reset.sv $(call gate_netlist,mi_top) \
-	  $(STDCELL_MODELS) 2>&1 | grep -v "sorry: ifnone" || true
-	vvp -n $(BUILD)/gate_reset_mi_top/tb.vvp | tee $(BUILD)/gate_reset_mi_top/run.log
+	rm -f $(BUILD)/gate_reset_mi_top/tb.vvp
+	$(gate_top_limit) iverilog -g2012 -DMI_REDUCED -DMI_GATE_MI_TOP \
+	  -o $(BUILD)/gate_reset_mi_top/tb.vvp rtl/mi_pkg.sv $(GATE_TOP_MODELS) dv/gate/tb_gate_reset.sv \
+	  $(GATE_TOP_NETLIST) $(STDCELL_MODELS) 2>&1 | { grep -v "sorry: ifnone" || true; }
+	$(gate_top_limit) vvp -n $(BUILD)/gate_reset_mi_top/tb.vvp | tee $(BUILD)/gate_reset_mi_top/run.log
 	grep -q '^PASS:' $(BUILD)/gate_reset_mi_top/run.log
 
-gate-test-mi_top:
-	@test -f $(call gate_netlist,mi_top) || { echo "ERROR: no netlist, run make pnr-synth-mi_top"; exit 1; }
+gate-test-mi_top: $(GATE_TOP_NETLIST)
 	@mkdir -p $(GATE_TOP_DIR)
-	sed 's/^module mi_top(/module mi_top_netlist(/' $(call gate_netlist,mi_top) > $(GATE_TOP_DIR)/netlist.v
-	$(VERILATOR) --binary $(GATE_FLAGS) $(tb_FLAGS) -CFLAGS -DMI_REDUCED \
-	  --top-module tb_top -Mdir $(GATE_TOP_DIR) -o Vtb $(GATE_TOP_DIR)/netlist.v $(GATE_CELLS) \
+	awk '{ sub(/^module mi_top\(/, "module mi_top_netlist(") } \
+	  length > 10000 { gsub(/ , /, " ,\n") } { print }' $(GATE_TOP_NETLIST) > $(GATE_TOP_DIR)/netlist.v
+	$(gate_top_limit) $(VERILATOR) --binary $(GATE_FLAGS) $(tb_FLAGS) -CFLAGS -DMI_REDUCED --hierarchical \
+	  --top-module tb_top -Mdir $(GATE_TOP_DIR) -o Vtb dv/gate/gate_mi_top.vlt \
+	  $(GATE_TOP_DIR)/netlist.v $(GATE_CELLS) \
 	  $(GATE_TOP_MODELS) rtl/mi_pkg.sv dv/gate/gate_mi_top.sv dv/unit/common/mi_secded_ref_pkg.sv \
 	  dv/tb/tb_pkg.sv dv/tb/tb_top.sv dv/tb/tb_pcap.c dv/tb/tb_prog.c $(TB_MODEL_C)
 	@for test in $(GATE_TOP_TESTS); do \
 	  log=$(GATE_TOP_DIR)/$$test.log; \
 	  status=0; \
-	  $(GATE_TOP_DIR)/Vtb +verilator+rand+reset+2 +OUT_DIR=$(GATE_TOP_DIR) $$(awk -v name=$$test \
+	  $(gate_top_limit) $(GATE_TOP_DIR)/Vtb +verilator+rand+reset+2 +OUT_DIR=$(GATE_TOP_DIR) \
+	    $$(awk -v name=$$test \
 	    '$$1 == name { for (i = 3; i <= NF; i++) printf "%s ", $$i }' dv/tests.txt) \
 	    > $$log 2>&1 || status=$$?; \
 	  if [ $$status -ne 0 ] || grep -qE 'ERROR|FATAL|%Error|%Fatal' $$log \
