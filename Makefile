@@ -427,6 +427,50 @@ $(SYNTH_DIR)/%/timing.txt: $(SYNTH_DIR)/%/netlist.v $(SYNTH_SDC) syn/synth/sta.t
 	  $(call synth_run,$(call sta_cap,$*),$(@D)/sta_time.txt) \
 	  $(OPENROAD) -no_init -exit syn/synth/sta.tcl > $(@D)/sta.log
 
+# -----------------------------------------------------------------------------
+# Reduced configuration
+# -----------------------------------------------------------------------------
+# The reduced build (MI_REDUCED) is synthesized the same way into its own
+# folder, for the gate-level check of the reduced top and for the cell counts
+# that plan its layouts. These netlists depend on the RTL only, so an edit of
+# a testbench or of this file does not start them again.
+#
+# The designs of SYNTH_REDUCED_CONCAT are not linked in Yosys but by
+# concatenating their own netlist with those of their parts into linked.v.
+# Reading the part netlists back would pass the memory cap, for mi_dep
+# because mi_dep_csum alone is about 560,000 cells. The cell count of such a
+# design is its own count with each box replaced by the count of its part.
+SYNTH_REDUCED_DIR    := $(BUILD)/synth_reduced
+SYNTH_REDUCED_MEM_KB ?= 4718592
+SYNTH_REDUCED_DEPS   := $(shell find rtl -type f \( -name '*.sv' -o -name '*.f' \))
+SYNTH_REDUCED_UNITS  := $(SYNTH_BOXES) mi_top
+SYNTH_REDUCED_CONCAT := mi_dep mi_top
+
+synth_reduced_parts   = $(foreach part,$(SYNTH_PARTS_$(1)),$(SYNTH_REDUCED_DIR)/$(part)/netlist.v)
+synth_reduced_linked  = $(foreach part,$(SYNTH_PARTS_$(1)),$(SYNTH_REDUCED_DIR)/$(part)/$(if \
+                          $(filter $(part),$(SYNTH_REDUCED_CONCAT)),linked,netlist).v)
+synth_reduced_netlist = $(SYNTH_REDUCED_DIR)/mi_top/linked.v
+
+.PHONY: synth-reduced
+.SECONDARY: $(foreach unit,$(sort $(SYNTH_NAMED)),$(SYNTH_REDUCED_DIR)/$(unit)/netlist.v)
+synth-reduced: $(synth_reduced_netlist)
+	$(PYTHON) syn/synth/cell_count.py $(SYNTH_REDUCED_DIR) $(SYNTH_REDUCED_UNITS)
+
+$(SYNTH_REDUCED_DIR)/%/netlist.v: $(SYNTH_REDUCED_DEPS) $(SYNTH_LIBS) syn/synth/synth.tcl \
+    $$(if $$(filter $(SYNTH_REDUCED_CONCAT),$$*),,$$(call synth_reduced_parts,$$*))
+	@test -n "$(MACRO_LIBS)" || { echo "ERROR: no macro Liberty files under $(FLOW_HOME)"; exit 1; }
+	@mkdir -p $(@D)
+	SYNTH_UNIT=$* SYNTH_OUT=$(@D) SYNTH_DEFINES=MI_REDUCED \
+	  SYNTH_BLACK_BOXES="$(SYNTH_PARTS_$*)" \
+	  SYNTH_PART_NETLISTS="$(if $(filter $(SYNTH_REDUCED_CONCAT),$*),,$(call synth_reduced_parts,$*))" \
+	  SYNTH_PARAMS="$(SYNTH_PARAMS_$*)" \
+	  /usr/bin/time -v -o $(@D)/time.txt prlimit --as=$$(( $(SYNTH_REDUCED_MEM_KB) * 1024 )) \
+	  $(YOSYS) -q -l $(@D)/synth.log -c syn/synth/synth.tcl
+
+$(foreach design,$(SYNTH_REDUCED_CONCAT),$(SYNTH_REDUCED_DIR)/$(design)/linked.v): \
+    $(SYNTH_REDUCED_DIR)/%/linked.v: $(SYNTH_REDUCED_DIR)/%/netlist.v $$(call synth_reduced_linked,$$*)
+	cat $^ > $@
+
 # =============================================================================
 # Formal
 # =============================================================================
@@ -462,6 +506,24 @@ mutants:
 # laid out whole.
 PNR_UNITS   := mi_csr mi_rx mi_tmd mi_fw
 PNR_DESIGNS ?= $(foreach unit,$(PNR_UNITS),$(or $(PNR_PARTS_$(unit)),$(unit)))
+
+# Parts of the four units past the limit, chosen from the cell counts of the
+# project's reduced synthesis (make synth-reduced), each under 60,000. Every
+# part has the parameters of its instance by default, and one layout of a
+# part serves all of its instances. These units are not in PNR_UNITS, because
+# no layout yet covers the logic of a unit outside its parts, and because the
+# following submodules are past the limit, with no submodule below them that
+# would bring a part under it: mi_prs_bank (119,502 cells), mi_prs_extract
+# (87,370), mi_act (71,354), mi_dep_wb (164,126) and mi_dep_csum outside its
+# trees (about 367,000). The FIFOs and skid buffers of mi_dep and mi_rpt are
+# left out as well. Their instances differ in parameters, which config.mk
+# selects by module name, and three of the four FIFOs are past the limit
+# alone (the mi_rpt FIFO has 76,913 cells).
+PNR_PARTS_mi_prs   := mi_prs_step
+PNR_PARTS_mi_stage := mi_em mi_tcm mi_sal mi_stage_regs
+PNR_PARTS_mi_dep   := mi_dep_ins mi_dep_csum_tree
+PNR_PARTS_mi_rpt   := mi_rpt_build mi_rpt_regs mi_rpt_bucket
+PNR_PLANNED        := $(foreach unit,mi_prs mi_stage mi_dep mi_rpt,$(PNR_PARTS_$(unit)))
 PNR_DIR     := $(abspath $(BUILD))/pnr
 PNR_CORES   ?= 3
 PNR_MEMORY  ?= 10000000000
@@ -496,14 +558,28 @@ GATE_TESTS_mi_tmd := tmd_all_reduced
 GATE_SOURCES_mi_tmd := dv/unit/tmd/tb_tmd.vlt rtl/mi_pkg.sv $(TB_COMMON)/mi_tb_pkg.sv \
                        dv/unit/tmd/mi_tmd_tb_pkg.sv dv/unit/tmd/tb_tmd.sv
 
-# The reduced top is too large to lay out whole, so make gate takes its
-# netlist from the flow's synthesis step alone (make pnr-synth-mi_top). Its
-# RAM macros run on the project's models. The top-level testbench runs
-# top_smoke on it against the reference model built for the reduced sizes,
-# without the bit-flip paths, which name RTL instances.
-GATE_TOP_MODELS := $(MACRO_MODELS)
-GATE_TOP_TESTS  := top_smoke
-GATE_TOP_DIR    := $(BUILD)/gate_test_mi_top
+# The reduced top is too large to lay out whole, and the flow's synthesis of
+# it (make pnr-synth-mi_top) does not finish in Yosys's coarse optimization,
+# so make gate always takes the netlist of the project's own synthesis by
+# units (make synth-reduced), never the flow's. Its RAM macros run on the
+# project's models. The top-level testbench runs top_smoke on it against the
+# reference model built for the reduced sizes, without the bit-flip paths,
+# which name RTL instances. Verilator takes at most 40,000 tokens on a line,
+# so the long concatenations of the netlist are broken at their commas.
+#
+# The netlist has about 2.3 million cells. On unit netlists Icarus took about
+# 10 KB a cell to compile and Verilator about 17 KB a cell to verilate, so
+# the units are verilated as hierarchical blocks (dv/gate/gate_mi_top.vlt)
+# rather than flat. Each tool run on the top is held under GATE_TOP_MEM_KB
+# and fails plainly past it. Both checks fail at the default cap, Icarus in
+# its compile (about 24 GB needed) and Verilator in its first read of the
+# whole netlist, before any block.
+GATE_TOP_NETLIST := $(synth_reduced_netlist)
+GATE_TOP_MODELS  := $(MACRO_MODELS)
+GATE_TOP_TESTS   := top_smoke
+GATE_TOP_DIR     := $(BUILD)/gate_test_mi_top
+GATE_TOP_MEM_KB  ?= 4718592
+gate_top_limit    = prlimit --as=$$(( $(GATE_TOP_MEM_KB) * 1024 ))
 
 GATE_COMPARE_DESIGNS := $(filter mi_csr,$(GATE_DESIGNS))
 GATE_COMPARE_SEED    ?= 11
@@ -520,27 +596,29 @@ pnr-synth-%:
 	  DESIGN_NAME=$* WORK_HOME=$(PNR_DIR)/$* NUM_CORES=$(PNR_CORES) synth
 	@grep -m1 ' cells$$' $(PNR_DIR)/$*/reports/asap7/$*/base/synth_stat.txt
 
-gate-reset-mi_top:
-	@test -f $(call gate_netlist,mi_top) || { echo "ERROR: no netlist, run make pnr-synth-mi_top"; exit 1; }
+gate-reset-mi_top: $(GATE_TOP_NETLIST)
 	@mkdir -p $(BUILD)/gate_reset_mi_top
-	iverilog -g2012 -DMI_REDUCED -DMI_GATE_MI_TOP -o $(BUILD)/gate_reset_mi_top/tb.vvp \
-	  rtl/mi_pkg.sv $(GATE_TOP_MODELS) dv/gate/tb_gate_reset.sv $(call gate_netlist,mi_top) \
-	  $(STDCELL_MODELS) 2>&1 | grep -v "sorry: ifnone" || true
-	vvp -n $(BUILD)/gate_reset_mi_top/tb.vvp | tee $(BUILD)/gate_reset_mi_top/run.log
+	rm -f $(BUILD)/gate_reset_mi_top/tb.vvp
+	$(gate_top_limit) iverilog -g2012 -DMI_REDUCED -DMI_GATE_MI_TOP \
+	  -o $(BUILD)/gate_reset_mi_top/tb.vvp rtl/mi_pkg.sv $(GATE_TOP_MODELS) dv/gate/tb_gate_reset.sv \
+	  $(GATE_TOP_NETLIST) $(STDCELL_MODELS) 2>&1 | { grep -v "sorry: ifnone" || true; }
+	$(gate_top_limit) vvp -n $(BUILD)/gate_reset_mi_top/tb.vvp | tee $(BUILD)/gate_reset_mi_top/run.log
 	grep -q '^PASS:' $(BUILD)/gate_reset_mi_top/run.log
 
-gate-test-mi_top:
-	@test -f $(call gate_netlist,mi_top) || { echo "ERROR: no netlist, run make pnr-synth-mi_top"; exit 1; }
+gate-test-mi_top: $(GATE_TOP_NETLIST)
 	@mkdir -p $(GATE_TOP_DIR)
-	sed 's/^module mi_top(/module mi_top_netlist(/' $(call gate_netlist,mi_top) > $(GATE_TOP_DIR)/netlist.v
-	$(VERILATOR) --binary $(GATE_FLAGS) $(tb_FLAGS) -CFLAGS -DMI_REDUCED \
-	  --top-module tb_top -Mdir $(GATE_TOP_DIR) -o Vtb $(GATE_TOP_DIR)/netlist.v $(GATE_CELLS) \
+	awk '{ sub(/^module mi_top\(/, "module mi_top_netlist(") } \
+	  length > 10000 { gsub(/ , /, " ,\n") } { print }' $(GATE_TOP_NETLIST) > $(GATE_TOP_DIR)/netlist.v
+	$(gate_top_limit) $(VERILATOR) --binary $(GATE_FLAGS) $(tb_FLAGS) -CFLAGS -DMI_REDUCED --hierarchical \
+	  --top-module tb_top -Mdir $(GATE_TOP_DIR) -o Vtb dv/gate/gate_mi_top.vlt \
+	  $(GATE_TOP_DIR)/netlist.v $(GATE_CELLS) \
 	  $(GATE_TOP_MODELS) rtl/mi_pkg.sv dv/gate/gate_mi_top.sv dv/unit/common/mi_secded_ref_pkg.sv \
 	  dv/tb/tb_pkg.sv dv/tb/tb_top.sv dv/tb/tb_pcap.c dv/tb/tb_prog.c $(TB_MODEL_C)
 	@for test in $(GATE_TOP_TESTS); do \
 	  log=$(GATE_TOP_DIR)/$$test.log; \
 	  status=0; \
-	  $(GATE_TOP_DIR)/Vtb +verilator+rand+reset+2 +OUT_DIR=$(GATE_TOP_DIR) $$(awk -v name=$$test \
+	  $(gate_top_limit) $(GATE_TOP_DIR)/Vtb +verilator+rand+reset+2 +OUT_DIR=$(GATE_TOP_DIR) \
+	    $$(awk -v name=$$test \
 	    '$$1 == name { for (i = 3; i <= NF; i++) printf "%s ", $$i }' dv/tests.txt) \
 	    > $$log 2>&1 || status=$$?; \
 	  if [ $$status -ne 0 ] || grep -qE 'ERROR|FATAL|%Error|%Fatal' $$log \
@@ -579,7 +657,7 @@ gate-reset-$(1):
 	@mkdir -p $(BUILD)/gate_reset_$(1)
 	iverilog -g2012 -DMI_REDUCED -DMI_GATE_$(shell echo $(1) | tr a-z A-Z) \
 	  -o $(BUILD)/gate_reset_$(1)/tb.vvp rtl/mi_pkg.sv dv/gate/tb_gate_reset.sv \
-	  $(call gate_netlist,$(1)) $(STDCELL_MODELS) 2>&1 | grep -v "sorry: ifnone" || true
+	  $(call gate_netlist,$(1)) $(STDCELL_MODELS) 2>&1 | { grep -v "sorry: ifnone" || true; }
 	vvp -n $(BUILD)/gate_reset_$(1)/tb.vvp | tee $(BUILD)/gate_reset_$(1)/run.log
 	grep -q '^PASS:' $(BUILD)/gate_reset_$(1)/run.log
 
@@ -603,7 +681,7 @@ gate-test-$(1):
 	done
 endef
 
-$(foreach design,$(PNR_DESIGNS),$(eval $(call pnr_design,$(design))))
+$(foreach design,$(sort $(PNR_DESIGNS) $(PNR_PLANNED)),$(eval $(call pnr_design,$(design))))
 $(foreach design,$(GATE_DESIGNS),$(eval $(call gate_design,$(design))))
 
 # =============================================================================
