@@ -53,20 +53,41 @@ function automatic void ecc_apply_flips();
 endfunction
 
 // ============================================================================
-// Stateful word watch
+// Table word watch
 // ============================================================================
-function automatic bit [127:0] ecc_peek_sal(int stage, int word);
-  if (stage != 0) begin
-    tb_error($sformatf("no stage %0d in this build", stage));
-    return '0;
-  end
-  return 128'(`TB_ECC_SAL[word]);
+function automatic bit [ECC_WATCH_WIDTH-1:0] ecc_peek_em(int bank, int way, int word);
+  case ({bank[0], way[2:0]})
+    4'h0:    return ECC_WATCH_WIDTH'(`TB_ECC_EM(0, 0)[word]);
+    4'h1:    return ECC_WATCH_WIDTH'(`TB_ECC_EM(0, 1)[word]);
+    4'h2:    return ECC_WATCH_WIDTH'(`TB_ECC_EM(0, 2)[word]);
+    4'h3:    return ECC_WATCH_WIDTH'(`TB_ECC_EM(0, 3)[word]);
+    4'h4:    return ECC_WATCH_WIDTH'(`TB_ECC_EM(0, 4)[word]);
+    4'h8:    return ECC_WATCH_WIDTH'(`TB_ECC_EM(1, 0)[word]);
+    4'h9:    return ECC_WATCH_WIDTH'(`TB_ECC_EM(1, 1)[word]);
+    4'hA:    return ECC_WATCH_WIDTH'(`TB_ECC_EM(1, 2)[word]);
+    4'hB:    return ECC_WATCH_WIDTH'(`TB_ECC_EM(1, 3)[word]);
+    default: return ECC_WATCH_WIDTH'(`TB_ECC_EM(1, 4)[word]);
+  endcase
+endfunction
+
+function automatic bit [ECC_WATCH_WIDTH-1:0] ecc_peek(int ram, int way, int word);
+  case (ram)
+    0, 1:    return ecc_peek_em(ram, way, word);
+    2:       return ECC_WATCH_WIDTH'(`TB_ECC_TCM[word]);
+    3:       return ECC_WATCH_WIDTH'(`TB_ECC_ACT[word]);
+    4:       return ECC_WATCH_WIDTH'(`TB_ECC_SAL[word]);
+    30:      return ECC_WATCH_WIDTH'(`TB_ECC_FLOW[word]);
+    default: begin
+      tb_error($sformatf("no RAM %0d in this build", ram));
+      return '0;
+    end
+  endcase
 endfunction
 
 function automatic void ecc_watch_step();
-  bit [127:0] value;
+  bit [ECC_WATCH_WIDTH-1:0] value;
   if (!ecc_watch_on) return;
-  value = ecc_peek_sal(ecc_watch_stage, ecc_watch_word);
+  value = ecc_peek(ecc_watch_ram, ecc_watch_way, ecc_watch_word);
   if (ecc_watch_primed && value != ecc_watch_value && ecc_watch_change < 0) begin
     ecc_watch_change = cycle;
   end
@@ -74,7 +95,7 @@ function automatic void ecc_watch_step();
 endfunction
 
 function automatic void ecc_watch_rebase();
-  if (ecc_watch_on) ecc_watch_value = ecc_peek_sal(ecc_watch_stage, ecc_watch_word);
+  if (ecc_watch_on) ecc_watch_value = ecc_peek(ecc_watch_ram, ecc_watch_way, ecc_watch_word);
 endfunction
 
 // Sampled before the flips, as in tb_ecc_paths.svh, so the watch sees writes
