@@ -25,6 +25,33 @@ foreach lib $macro_libs {
 foreach lib [concat $cell_libs $macro_libs $models] {
   read_liberty $lib
 }
+
+# The top links each unit as the cell of its model. OpenROAD wants a LEF
+# master for every cell, so a pin-only abstract is written from the model.
+if {$models ne ""} {
+  set lef [open $out_dir/models.lef w]
+  puts $lef "VERSION 5.8 ;"
+  puts $lef "BUSBITCHARS \"\[\]\" ;"
+  puts $lef "DIVIDERCHAR \"/\" ;"
+  foreach model $models {
+    set file [open $model]
+    set text [read $file]
+    close $file
+    regexp {cell \("([^"]+)"\)} $text -> cell
+    puts $lef "MACRO $cell"
+    puts $lef "  CLASS BLOCK ;"
+    puts $lef "  SIZE 1 BY 1 ;"
+    foreach {match pin direction} [regexp -all -inline {pin\("([^"]+)"\) \{\s*direction : (\w+);} $text] {
+      puts $lef "  PIN $pin"
+      puts $lef "    DIRECTION [string toupper $direction] ;"
+      puts $lef "  END $pin"
+    }
+    puts $lef "END $cell"
+  }
+  puts $lef "END LIBRARY"
+  close $lef
+  read_lef $out_dir/models.lef
+}
 read_verilog $out_dir/netlist.v
 link_design $unit
 read_sdc $sdc_file
