@@ -17,13 +17,18 @@ foreach model $models {
   lappend unit_names [file tail [file dirname $model]]
 }
 
+# OpenSTA gives an unconstrained pin an infinite arrival or slack
+proc finite {value} {
+  return [expr {[string is double -strict $value] && abs($value) < 1e20}]
+}
+
 # Worst value over rise and fall, or "" where the pin carries no timing
 proc pin_worst {pin kind} {
   set worst ""
   foreach edge {rise fall} {
     set arrival [get_property $pin arrival_max_$edge]
     set slack [get_property $pin slack_max_$edge]
-    if {![string is double -strict $arrival] || ![string is double -strict $slack]} {
+    if {![finite $arrival] || ![finite $slack]} {
       continue
     }
     if {$kind eq "arrival"} {
