@@ -29,6 +29,7 @@ TNS_LINE = re.compile(r"^tns max (-?[\d.]+)$")
 POINT_LINE = re.compile(r"^(Startpoint|Endpoint): (\S+)")
 PATH_OTHER = re.compile(r"^(Path Group: \S+|Path Type: max|\s+\([a-z -]+ clocked by \S+\)|Fanout\s+Delay\s+Time\s+Description|-+)$")
 STEP_LINE = re.compile(r"^\s+(?:(\d+)\s+)?(?:-?[\d.]+\s+)?-?[\d.]+ [\^v] (\S+) \((\S+)\)$")
+EXTERNAL_LINE = re.compile(r"^\s+-?[\d.]+\s+-?[\d.]+ [\^v] input external delay$")
 ARRIVAL_LINE = re.compile(r"^\s+-?[\d.]+\s+data arrival time$")
 SUM_LINE = re.compile(r"^\s+(?:-?[\d.]+\s+){1,2}[a-z].*$")
 PATH_SLACK = re.compile(r"^\s+(-?[\d.]+)\s+slack \((MET|VIOLATED)\)")
@@ -115,6 +116,8 @@ def parse_paths(path):
                        "arrived": False}
         elif point and current:
             current["end"] = point.group(2)
+        elif current and EXTERNAL_LINE.match(line):
+            continue
         elif step and current and current["arrived"]:
             continue
         elif step and current:
