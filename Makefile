@@ -342,7 +342,7 @@ synth_parts    = $(foreach part,$(SYNTH_PARTS_$(1)),$(SYNTH_DIR)/$(part)/netlist
 SYNTH_CORES     ?= 3
 SYNTH_BUDGET_KB ?= 11534336
 
-SYNTH_MEM_KB_mi_dep           := 9437184
+SYNTH_MEM_KB_mi_dep           := 11010048
 SYNTH_MEM_KB_mi_dep_ins       := 1048576
 SYNTH_MEM_KB_mi_dep_wb        := 4194304
 SYNTH_MEM_KB_mi_dep_csum      := 6291456
@@ -397,7 +397,9 @@ $(SYNTH_DIR)/lib/%.lib: $(ASAP7_LIB_DIR)/%.lib.gz
 	@mkdir -p $(@D)
 	gzip -dc $< > $@
 
-# The top links the glue with the unit netlists in OpenROAD only, not here
+# The top links the glue with the unit models in OpenROAD only, not here. A
+# run can fail after its netlist is written (in the flatten for statistics),
+# so the netlist is removed on failure.
 $(SYNTH_DIR)/%/netlist.v: $(SYNTH_DEPS) $$(if $$(filter mi_top,$$*),,$$(call synth_parts,$$*))
 	@test -n "$(MACRO_LIBS)" || { echo "ERROR: no macro Liberty files under $(FLOW_HOME)"; exit 1; }
 	@mkdir -p $(@D)
@@ -407,7 +409,7 @@ $(SYNTH_DIR)/%/netlist.v: $(SYNTH_DEPS) $$(if $$(filter mi_top,$$*),,$$(call syn
 	  SYNTH_PARAMS="$(SYNTH_PARAMS_$*)"; \
 	  export SYNTH_UNIT SYNTH_OUT SYNTH_BLACK_BOXES SYNTH_PART_NETLISTS SYNTH_PARAMS; \
 	  $(call synth_run,$(call synth_cap,$*),$(@D)/time.txt) \
-	  $(YOSYS) -q -l $(@D)/synth.log -c syn/synth/synth.tcl
+	  $(YOSYS) -q -l $(@D)/synth.log -c syn/synth/synth.tcl || { rm -f $@; exit 1; }
 
 # Each unit run writes a timing model of its boundary, which the top run
 # links in place of the unit
