@@ -24,6 +24,7 @@ AREA_LINE = re.compile(r"Chip area for (?:module|top module) '\\?(\S+)': ([\d.]+
 STAT_OTHER = re.compile(r"^(\d+\. Printing statistics\.|=== .+ ===|\s+\+-+Local Count, excluding submodules\."
                         r"|\s+\|\s+\+-Local Area, excluding submodules\.|\s+\|\s+\|\s*"
                         r"|\s+of which used for sequential elements: .*|\s+\d+\s+-\s+[a-z ]+)$")
+UNKNOWN_AREA = re.compile(r"^\s+Area for cell type \\?(\S+) is unknown!$")
 SLACK_LINE = re.compile(r"^worst slack max (-?[\d.]+)$")
 TNS_LINE = re.compile(r"^tns max (-?[\d.]+)$")
 POINT_LINE = re.compile(r"^(Startpoint|Endpoint): (\S+)")
@@ -66,6 +67,10 @@ def parse_stat(path, boxes=()):
     flops = 0
     for number, line in enumerate(read(path), 1):
         if not line.strip() or STAT_OTHER.match(line):
+            continue
+        # Only a unit box of the glue may lack an area
+        unknown = UNKNOWN_AREA.match(line)
+        if unknown and unknown.group(1) in boxes:
             continue
         total = TOTAL_LINE.match(line)
         if total:
