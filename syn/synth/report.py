@@ -24,11 +24,13 @@ AREA_LINE = re.compile(r"Chip area for (?:module|top module) '\\?(\S+)': ([\d.]+
 STAT_OTHER = re.compile(r"^(\d+\. Printing statistics\.|=== .+ ===|\s+\+-+Local Count, excluding submodules\."
                         r"|\s+\|\s+\+-Local Area, excluding submodules\.|\s+\|\s+\|\s*"
                         r"|\s+of which used for sequential elements: .*|\s+\d+\s+-\s+[a-z ]+)$")
+UNKNOWN_AREA = re.compile(r"^\s+Area for cell type \\?(\S+) is unknown!$")
 SLACK_LINE = re.compile(r"^worst slack max (-?[\d.]+)$")
 TNS_LINE = re.compile(r"^tns max (-?[\d.]+)$")
 POINT_LINE = re.compile(r"^(Startpoint|Endpoint): (\S+)")
 PATH_OTHER = re.compile(r"^(Path Group: \S+|Path Type: max|\s+\([a-z -]+ clocked by \S+\)|Fanout\s+Delay\s+Time\s+Description|-+)$")
 STEP_LINE = re.compile(r"^\s+(?:(\d+)\s+)?(?:-?[\d.]+\s+)?-?[\d.]+ [\^v] (\S+) \((\S+)\)$")
+EXTERNAL_LINE = re.compile(r"^\s+-?[\d.]+\s+-?[\d.]+ [\^v] input external delay$")
 ARRIVAL_LINE = re.compile(r"^\s+-?[\d.]+\s+data arrival time$")
 SUM_LINE = re.compile(r"^\s+(?:-?[\d.]+\s+){1,2}[a-z].*$")
 PATH_SLACK = re.compile(r"^\s+(-?[\d.]+)\s+slack \((MET|VIOLATED)\)")
@@ -65,6 +67,10 @@ def parse_stat(path, boxes=()):
     flops = 0
     for number, line in enumerate(read(path), 1):
         if not line.strip() or STAT_OTHER.match(line):
+            continue
+        # Only a unit box of the glue may lack an area
+        unknown = UNKNOWN_AREA.match(line)
+        if unknown and unknown.group(1) in boxes:
             continue
         total = TOTAL_LINE.match(line)
         if total:
@@ -115,6 +121,8 @@ def parse_paths(path):
                        "arrived": False}
         elif point and current:
             current["end"] = point.group(2)
+        elif current and EXTERNAL_LINE.match(line):
+            continue
         elif step and current and current["arrived"]:
             continue
         elif step and current:
