@@ -56,9 +56,9 @@ line `N passed, N failed`. The top-level build `tb`, which has the most work
 behind it, starts first and runs with its tests at normal priority, while
 the other builds and tests run at nice 10 on the cores it leaves idle.
 Tests start longest first, in the order of the CPU times that the previous
-run left in `build/logs/times.txt`, or in a fresh tree of
-`dv/test_times.txt`. A test starts as soon as its own build is done, and
-every top-level test shares the one `tb` build. `dv/run_tests.py` prints
+run left in `build/logs/times.txt`, or in a fresh tree in the order of
+`dv/test_times.txt`, which lists every build and test. A test starts as soon as its own build is done, and
+every full-size top-level test shares the one `tb` build. `dv/run_tests.py` prints
 the wall and CPU seconds of each build and test. Tests listed in
 `dv/known_failures.txt` still run but do not fail the run.
 
@@ -66,16 +66,20 @@ Verilator writes the initial block of a unit testbench as one coroutine of
 up to 200,000 lines, which gcc is slow to optimize, so `dv/sim_opt.mk`
 compiles the files that hold a coroutine at `-O0` and the rest of a unit
 build at `-O1`. The top-level build is compiled at `-O1`, with the code that
-runs once at `-O0`. Builds that contain the parser are verilated with
+runs once at `-O0`, and is cut into C++ files of 20,000 statements with
+functions of 5,000, because every file first loads the 105 MB precompiled
+header (490 files in place of 899 at 5,000 statements). Builds that contain the parser are verilated with
 `--unroll-stmts 1000000`, so that the loop over the two parse-graph banks in
 each step is unrolled. The top-level and full-size deparser builds are
 verilated with `-fno-dfg`, because Verilator's DFG passes took most of their
 verilation time (220 of 353 CPU seconds for the top level), which every
 top-level mutant row repeats. The tests write the same coverage data
-without them. `make tb_reduced` builds the top-level testbench on the
+without them. The build `tb_reduced` is the top-level testbench on the
 reduced configuration with the reference model compiled for the same
 sizes, which the testbench checks against the RTL package at start. It
-runs outside `make test`.
+runs the tests whose names end in `_reduced`: the two walk tests, whose
+walk reaches the flow records after 240 scrub slots instead of 129,600,
+and the register map of absent stages.
 
 Every test build carries Verilator line and user coverage, so `make test`
 also leaves one coverage file per test in `build/coverage`. `make coverage`
@@ -112,29 +116,40 @@ until the test run has built its testbench, so that its copy compiles from
 the cache. Each check has its own log in `build/ci`. The run prints each
 check's result, minutes and CPU minutes, and ends with `N passed, N failed`.
 
-The following figures are from two `.ci/run` on clean clones. The 8-core
-run is of the current tree, on a machine that also ran a timing run on
-four of its cores. The 2-core run was held to cores 0 and 1 with
-`taskset -c 0,1`, so that `nproc` gave 2, while other builds used the
-other six cores and the machine used swap. It took 78.3 minutes with the
-installs. It ran on the tree before the top-level and deparser builds
-dropped Verilator's DFG passes, before five mutant rows put first the test
-that killed them, and before top_sweep_maint, top_refuse and top_ecc_race
-were added. CPU times on a loaded machine run higher than on an idle one,
-so the two columns of CPU minutes differ by more than the changes.
-`.ci/run` reserves memory for each check from the peak figures measured
-one check at a time (elaboration 6 GB, the top-level testbench build
-2.1 GB to verilate and about 1 GB a compile job).
+The following figures are from two `.ci/run` on clean clones, each on a
+machine shared with layout and synthesis runs. The 8-core run is of the
+tree before the reduced top-level build and `top_ecc_race_tables` joined
+`make test` (138 tests). It had 10 GB free, so it ran the tests with three
+jobs and the checks largely one after another. The 2-core run was held to
+cores 0 and 1 with `taskset -c 0,1`, so that `nproc` gave 2, with every
+other process held to the other six cores and about 10 GB of swap in use
+during it. It took 68.0 minutes with the installs. It is of the tree one
+commit before the current one, in which the reduced top-level build failed
+to compile (a watch function renamed in the full-size paths only), so its
+three tests failed and the run ended `144 passed, 3 failed`. That build
+and its three tests took 708 CPU seconds when run alone, which adds about
+6 minutes on two cores. CPU times are higher on a loaded machine: the
+unchanged tests took 26.8 CPU minutes in the 8-core run against 45.8 in an
+earlier 8-core run at full load. `.ci/run` reserves memory for each check
+from the peak figures measured one check at a time (elaboration 6 GB, the
+top-level testbench build 2.1 GB to verilate and about 1 GB a compile job),
+and gives the mutant rows no more than the test run leaves.
 
 | Check | Make target | Minutes, 8 cores | CPU minutes, 8 cores | Minutes, 2 cores | CPU minutes, 2 cores |
 | --- | --- | --- | --- | --- | --- |
-| Lint, four linters at once | lint | 2.1 | 2.2 | 8.6 | 2.0 |
-| Tests, the 138 of `dv/tests.txt` (134 in the 2-core run) | test | 20.3 | 117.5 | 74.0 | 92.7 |
-| Coverage check | coverage-report | 0.1 | 0.1 | 0.1 | 0.0 |
-| Elaboration, both builds | elab | 14.5 | 13.6 | 56.6 | 12.9 |
-| Proofs | formal | 8.6 | 13.3 | 50.0 | 11.9 |
-| Mutants, 30 rows | mutants | 9.7 | 24.0 | 78.1 | 32.0 |
-| Whole run | .ci/run | 30.1 | 170.7 | 78.1 | 151.6 |
+| Lint, four linters at once | lint | 2.6 | 2.1 | 14.7 | 1.9 |
+| Tests of `dv/tests.txt` (138 in the 8-core run, 142 in the 2-core run) | test | 28.1 | 85.2 | 66.9 | 94.0 |
+| Coverage check | coverage-report | 0.1 | 0.0 | 0.1 | 0.0 |
+| Elaboration, both builds | elab | 8.7 | 8.7 | 67.3 | 9.0 |
+| Proofs | formal | 9.6 | 10.2 | 67.8 | 10.5 |
+| Mutants, 30 rows | mutants | 8.6 | 18.9 | 44.6 | 19.1 |
+| Whole run | .ci/run | 45.3 | 125.1 | 67.8 | 134.6 |
+
+Most of the elaboration time is Yosys's `check` pass (329 of 403 CPU
+seconds of the behavioural read), and most of that is spent on the
+variable-index writes of `mi_prs_bank` into its 19,688-bit bank, which
+become multiplexer cells of that width whose ports the pass unpacks once
+per bit.
 
 `make synth` and `make pnr` run outside CI (sections below).
 
@@ -158,12 +173,11 @@ The following features are in the RTL and run at the top level.
 ## Results
 
 This is a release candidate, because `make pnr` does not yet pass for every
-unit and `make synth` has not timed the whole top. Every feature of the
-specification is in the RTL and runs at the top level, and every target
-measured by simulation is met. Known issues lists what remains: the layouts
-of every unit but mi_csr, the gate-level check of the reduced top, the
-linked timing of the whole top, and the two walk tests that run outside
-`make test`. No test of `dv/tests.txt` is a known failure.
+unit, no top-level test has run on a gate-level netlist of the top, and
+`make synth` has not timed every path of the whole top. Every feature of
+the specification is in the RTL and runs at the top level, and every target
+measured by simulation is met. Known issues lists what remains. No test of
+`dv/tests.txt` is a known failure.
 
 The following table gives each target of the specification, the figure
 measured and the make target that measured it. Simulation figures are from
@@ -183,13 +197,13 @@ stages.
 | Report rate above the limit, 100,000 frames each raising a report | within 1% | 15,007 reports against 15,007.9 earned at the setting, -0.006% | make test (top_report_rate) |
 | Report port held not ready, against the same frames with it ready | main path unchanged | identical throughput (331.7 Gb/s) and per-frame latency, 2,512 reports dropped and counted as FIFO full | make test (top_report_stall) |
 | Reports below the limit | match the model, none missed or duplicated | every reason and edge, 84 reports byte for byte and in sequence | make test (top_fw_reasons, top_reports) |
-| Line and branch coverage under rtl/ | at least 90% each | 94.40% of lines (1,079 of 1,143), 94.87% of branches (2,624 of 2,766), over the 138 tests of make test, no exclusion for a false loop | make coverage |
-| Test plan cover points | every point hit | 240 of 240 hit | make coverage |
+| Line and branch coverage under rtl/ | at least 90% each | 94.41% of lines (1,081 of 1,145), 94.87% of branches (2,626 of 2,768), over the 139 tests that passed in the 2-core run (the three reduced top-level tests did not build there), no exclusion for a false loop | make coverage |
+| Test plan cover points | every point hit | 256 of 256 hit | make coverage |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
-| Timing at 360 MHz, slow corner, full size | no negative slack | every unit positive, +187.0 ps worst after buffering (mi_dep) and +401.1 ps worst before buffering; whole top not timed | make synth (per unit) |
-| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr passes (setup +1,307.1 ps, hold +33.2 ps, no DRC); the other units not laid out | make pnr |
-| Gate-level netlist | one top-level test passes, known outputs after reset from X | passes for mi_csr and mi_tmd; reduced top not run, no netlist | make gate |
+| Timing at 360 MHz, slow corner, full size | no negative slack | every unit positive on its current RTL, +187.0 ps worst after buffering (mi_dep) and +401.1 ps worst before buffering; whole top not finished, and two unit boundaries past the 556 ps port budget | make synth (per unit) |
+| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr passes on its current RTL (setup +1,211.2 ps, hold +34.9 ps, no DRC); mi_rx not finished; the other units not laid out | make pnr |
+| Gate-level netlist | one top-level test passes, known outputs after reset from X | unit tests and the reset check pass on the mi_csr and mi_tmd netlists; the reduced top's netlist (2,338,376 cells, `make synth-reduced`) does not fit the simulators in memory, so no top-level test has run on it | make gate |
 
 ## Synthesis
 
@@ -203,8 +217,12 @@ also before that buffering. The one timing exception is a false path from
 are timed with zero external delay. One stage stands for the six, which
 differ only in the STAGE constant (the register page base and the stage
 number that a maintenance slot is compared with). Every Yosys and OpenROAD
-run is held under a memory cap (`SYNTH_MEM_KB`, `STA_MEM_KB`), and a run
-that passes it fails its make rule.
+run is held under its own memory cap (`SYNTH_MEM_KB_<unit>`,
+`STA_MEM_KB_<unit>`), and a run that passes it fails its make rule and
+leaves no netlist. `syn/synth/reserve.sh` starts a run only when a core
+(`SYNTH_CORES`) and its cap fit in the budget (`SYNTH_BUDGET_KB`, 11 GB),
+largest runs first, so `make -j` does not decide the memory. Netlists
+depend only on the RTL, `synth.tcl` and the libraries.
 
 mi_prs and mi_dep do not fit a flattened run, so they are built by parts.
 Each part (`SYNTH_PARTS_<unit>`) is synthesized once as its own top, the
@@ -215,10 +233,19 @@ parts of mi_prs are mi_prs_step and mi_prs_extract, and those of mi_dep are
 mi_dep_ins, mi_dep_wb and mi_dep_csum, which holds mi_dep_csum_tree. The
 written netlist keeps the hierarchy and OpenROAD times it linked.
 
-The top is synthesized with the units as boxes, and its timing run links
-every unit netlist below the glue, so that each path across a unit boundary
-is timed with its real logic on both sides. That run has not yet been made
-(known issues).
+The top is synthesized with the units as boxes. A flat link of every unit
+netlist under it would hold about 5.6 million cells, about 26 GB in
+OpenSTA at the 4.7 KB a cell that the mi_dep run took, so the top is timed
+hierarchically instead. Each unit's timing run writes a model of its
+boundary after buffering (OpenSTA's `write_timing_model`), and the mi_top
+run links the glue netlist with these models, so each path across a unit
+boundary is timed with the unit's own port-to-register and
+register-to-port delays on both sides. A model keeps only the worst delay
+of each port, so the result is pessimistic, and it leaves out clock skew,
+wire delay, hold and the paths inside each unit, which the unit's own run
+times. `syn/synth/boundary.tcl` reports, for every unit, the worst arrival
+at its input pins and the required time at its output pins, against the
+556 ps port budget of the layouts.
 
 The stateful ALU (256 tiles) and flow-record (640 tiles) arrays take their
 RAM ports one cycle ahead and register them per group of eight tile rows,
@@ -235,33 +262,45 @@ had -1,503.7 ps before buffering and now has +2,479.8 ps.
 
 The following table gives the results per unit, read from the reports by
 `syn/synth/report.py`, each from its own make target (`make
-build/synth/<unit>/timing.txt`). mi_rx, mi_tmd, mi_csr and mi_rpt were run
-on the RTL just before the RAM port change, which leaves their RAM wrappers
-on direct ports. mi_stage was run just before a table write of a stateful
-ALU word stopped logging ECC errors, a gate on the error event only.
-mi_prs and mi_dep were run on their current RTL. Their timing runs took
-18:31 (4.7 GB) and 27:52 (6.9 GB), most of it in buffering (158,597 and
-231,121 buffers). After buffering the worst path of mi_dep still starts at
-the fetched beat register (64 cells), and its next paths start there too,
-so that cone is the one to watch after placement. `make synth` has not been
-run to its end in one invocation.
+build/synth/<unit>/timing.txt`), all on the current RTL except mi_csr,
+which was run just before the reduced build's RAM 30 map, whose logic at
+full size is the same. `make synth` did not run to its end in one
+invocation: the first stopped when mi_fw passed its cap of 1.5 GB (slang
+and abc reserve about 1 GB of address space that they never use), the
+mi_dep link run passed its 9 GB cap and was rerun at 10.5 GB, and later
+invocations on the same RTL built the rest. Yosys times are summed over
+the runs of a unit built by parts. After buffering the worst path of mi_dep
+still starts at the fetched beat register, so that cone is the one to
+watch after placement.
 
 | Unit | Cells | Flops | RAM macros | Area (um2) | Worst setup slack (ps) | Before buffering (ps) | Worst path before buffering | Yosys time | Peak memory (MB) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mi_rx | 24,149 | 7,071 | none | 4,110.7 | +878.9 | +1,012.1 | not recorded | 0:32 | 190 |
-| mi_prs, by parts | 973,222 | 90,102 | none | 120,006.0 | +1,396.9 | +1,433.8 | step 0 key to step 0 context, 27 cells | 54:13 over 3 runs | 3,914 |
-| mi_stage | 422,680 | 54,579 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 194,194.6 | +747.2 | +966.5 | action program RAM through its decoder to the stateful ALU | 39:22 | 1,484 |
-| mi_tmd | 45,204 | 17,375 | none | 9,064.9 | +1,139.5 | +1,214.6 | not recorded | 0:47 | 227 |
-| mi_fw | 134,271 | 12,686 | 640 fakeregfile_128x64 | 193,371.5 | +378.4 | +649.9 | not recorded | 9:45 | 604 |
-| mi_dep, by parts | 1,461,641 | 86,413 | 46 fakeram7_64x256 | 234,971.3 | +187.0 | +401.1 | fetched beat to the window FIFO staging register, 49 cells | 95:20 over 5 runs | 8,140 |
-| mi_rpt | 134,025 | 23,277 | 12 fakeram7_64x256 | 37,148.7 | +1,104.5 | +1,260.2 | not recorded | 6:37 | 528 |
-| mi_csr | 34,747 | 6,628 | none | 5,170.5 | +1,518.2 | +1,668.4 | not recorded | 1:19 | 284 |
-| mi_top glue (units as boxes) | not run | | | | | | | | |
-| Top total without the glue | 5,343,339 | 571,026 | 3,386 | 1,769,011.2 | +187.0 over the units | +401.1 over the units | | | |
+| mi_rx | 24,149 | 7,071 | none | 4,110.7 | +878.9 | +1,012.1 | input keep register to o_slot, 35 cells | 0:38 | 189 |
+| mi_prs, by parts | 973,222 | 90,102 | none | 120,006.0 | +1,396.9 | +1,433.8 | step 0 key to step 0 context, 27 cells | 42:51 over 3 runs | 4,423 |
+| mi_stage | 427,988 | 54,579 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 194,440.0 | +767.0 | +913.7 | stateful ALU execute register to RAM write data, 38 cells | 29:21 | 1,634 |
+| mi_tmd | 45,204 | 17,375 | none | 9,064.9 | +1,139.5 | +1,214.6 | interval close register to port average, 31 cells | 0:54 | 221 |
+| mi_fw | 134,271 | 12,686 | 640 fakeregfile_128x64 | 193,371.5 | +378.4 | +649.9 | record row to execute register, 44 cells | 4:32 | 622 |
+| mi_dep, by parts | 1,461,641 | 86,413 | 46 fakeram7_64x256 | 234,971.3 | +187.0 | +401.1 | fetched beat to the window FIFO staging register, 49 cells | 64:23 over 5 runs | 8,073 |
+| mi_rpt | 133,933 | 23,277 | 12 fakeram7_64x256 | 37,192.5 | +1,011.9 | +1,183.6 | time register to delta register, 29 cells | 2:57 | 519 |
+| mi_csr | 34,747 | 6,628 | none | 5,170.5 | +1,518.2 | +1,668.4 | scrub interval to its counter, 17 cells | 2:12 | 281 |
+| mi_top glue (units as boxes) | 257,462 | 47,033 | 75 | 107,061.5 | not finished | | | 8:18 | 1,236 |
+| Whole top | 5,632,557 | 618,059 | 3,461 | 1,877,588.9 | not finished | | | | |
 
-The top total is mi_rx, mi_prs, six times mi_stage, mi_tmd, mi_fw, mi_dep,
-mi_rpt and mi_csr, without the glue, whose synthesis on the earlier RTL
-gave 261,977 cells, 47,033 flops and 75 RAM macros.
+The whole top is mi_rx, mi_prs, six times mi_stage, mi_tmd, mi_fw, mi_dep,
+mi_rpt, mi_csr and the glue.
+
+The mi_top timing run has not finished: the mi_dep run that writes its
+boundary model was stopped in the model write after its buffering. One
+mi_top run with the models of every unit but mi_prs, mi_stage and mi_dep
+gave a worst setup slack of +1,395.6 ps over the paths it saw, and found
+two boundaries past the 556 ps port budget. The maintenance ready of mi_rx
+reaches mi_csr 863.3 ps after the edge, and the register-bus request of
+mi_csr must reach mi_rpt by 1,880.4 ps because mi_rpt takes 897.6 ps of
+setup behind its port. In all 24 unit output pins were required before the
+2,222 ps that the budget leaves. The worst path of mi_rx before buffering
+ends at its slot output, so the mi_rx to mi_prs boundary will pass the
+budget too. None of these boundaries has been registered yet (known
+issues).
 
 ## Place and route
 
@@ -280,17 +319,28 @@ negative. `syn/pnr/check_pnr.py` passes only with every net routed, no
 router DRC violation, and no negative setup or hold slack at the WC and BC
 corners, and fails on a missing report or an unparsed line.
 
-The reduced units gave the following cell counts after the flow's
-synthesis. mi_rx, mi_tmd and mi_fw are under the limit and are laid out
-whole. The other four units are not yet in `PNR_UNITS` (known issues).
+The reduced units gave the following cell counts. The project's own
+synthesis of the reduced configuration (`make synth-reduced`, section
+Synthesis) counted every unit and its submodules. The flow's synthesis
+(`make pnr-synth-<unit>`) counted the four units under the limit, and on
+five submodules it gave between 4% and 13% more or fewer cells than the
+project's. mi_rx, mi_tmd, mi_fw and mi_csr are laid out whole. The parts
+of the other four are listed in `PNR_PARTS_<unit>`, but these units are
+not yet in `PNR_UNITS`, because no layout covers their logic outside the
+parts, and several of their submodules are past the limit alone with no
+smaller submodule below them (known issues).
 
-| Unit | Cells after synthesis | Laid out as | Make target |
+| Unit | Cells, project's synthesis | Cells, flow's synthesis | Laid out as |
 | --- | --- | --- | --- |
-| mi_csr | 17,783 | whole | make pnr-synth-mi_csr |
-| mi_rx | 22,634 | whole | make pnr-synth-mi_rx |
-| mi_tmd | 40,763 | whole | make pnr-synth-mi_tmd |
-| mi_fw | 57,520 | whole | make pnr-synth-mi_fw |
-| mi_prs, mi_stage, mi_dep, mi_rpt | not measured | not yet chosen | |
+| mi_csr | 15,349 | 17,430 | whole |
+| mi_rx | 23,306 | 22,634 | whole |
+| mi_tmd | 35,710 | 40,763 | whole |
+| mi_fw | 41,619 | 57,520 | whole |
+| mi_prs | 776,833 | not run | mi_prs_step (47,182, twelve instances); mi_prs_bank (119,502) and mi_prs_extract (87,370) past the limit |
+| mi_stage | 126,118 | not run | mi_em (42,786), mi_tcm (21,480), mi_sal (5,128), mi_stage_regs (5,239); mi_act (71,354) past the limit |
+| mi_dep | 1,031,435 | not run | mi_dep_ins (28,576), mi_dep_csum_tree (11,916, sixteen instances); mi_dep_wb (164,126) and the rest of mi_dep_csum (about 367,000) past the limit |
+| mi_rpt | 133,933 | not run | mi_rpt_build (30,979), mi_rpt_regs (10,168), mi_rpt_bucket (3,697, four instances); its report FIFO (76,913) past the limit |
+| Glue of mi_top | 154,073 | not run | not planned |
 
 Every port but the clock has its own minimum and maximum delay at 360 MHz,
 taken from the clock arrival at one register of the unit. The partner flop
@@ -298,49 +348,52 @@ of a port is a register of a neighbouring unit on the one balanced clock
 tree of mi_top, so it sees the same insertion delay within the skew of that
 tree. Inputs arrive at most 556 ps (a fifth of the period) and at least
 30 ps after that edge, and outputs must be stable 556 ps before the next
-edge and hold for 0 ps. In the mi_csr layout the reference register's
+edge and hold for 0 ps. In the earlier mi_csr layout the reference register's
 clock arrives at 228.5 ps at the slow corner, within the 203.3 to 235.1 ps
 of its 2,942 registers (147.2 ps, within a skew of 25.2 ps, at the fast
-corner). The skew of the top-level tree is not known until the top is laid
-out, so this model is not yet checked against the top (known issues).
+corner). This was not measured again on the current mi_csr layout. The
+skew of the top-level tree is not known until the top is laid out, so this
+model is not yet checked against the top (known issues).
 
-`make gate` takes the flow's synthesized netlist from unknown state through
-reset in Icarus and requires every control output known. It then runs the
-unit testbench on the netlist in Verilator and, for mi_csr, compares the
-netlist with the RTL cycle by cycle under random inputs. For the reduced
-top it does the same reset check and runs top_smoke on the netlist against
-the reference model built for the reduced sizes (`make tb_reduced` builds
-the same testbench on the reduced RTL). The Verilator runs take their flops
-from `dv/gate/gate_cells.sv`, because Verilator compiles the table
-primitive of the platform's flops into a level-sensitive blocking
-assignment, with which one flop could take the new value of another at the
-same edge.
+`make gate` takes the flow's synthesized netlist of a unit from unknown
+state through reset in Icarus and requires every control output known. It
+then runs the unit testbench on the netlist in Verilator and, for mi_csr,
+compares the netlist with the RTL cycle by cycle under random inputs. For
+the reduced top it takes the netlist of `make synth-reduced`, because the
+flow's synthesis of the reduced top does not finish, does the same reset
+check and runs top_smoke on the netlist against the reference model built
+for the reduced sizes. The Verilator runs take their flops from
+`dv/gate/gate_cells.sv`, because Verilator compiles the table primitive of
+the platform's flops into a level-sensitive blocking assignment, with which
+one flop could take the new value of another at the same edge.
 
 The layouts of `make pnr` gave the following results. Slack is the worst
 path over the WC and BC corners after detailed routing, with the corner
 that sets it. Run time is summed over the flow steps, on a machine shared
-with other builds (load 15 to 37). mi_csr was laid out from the start with
-4 cores, on its RTL before the RAM 30 map of the reduced build (known
-issues). The mi_tmd row is from its earlier attempt,
-before the hold margin.
+with other builds (load 10 to 26). Each run had an address-space cap
+(`PNR_MEMORY`) of 16 or 18 GB. mi_csr was laid out from the start on its
+current RTL with 2 cores. The mi_tmd row is from its earlier attempt,
+before the hold margin. A second mi_tmd run was stopped in global routing
+to free memory for the CI measurement.
 
 | Design | Cells | Area (um2) | Worst setup slack (ps) | Worst hold slack (ps) | Router DRC | Unrouted nets | Run time | Peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mi_csr, reduced | 17,783 synthesized, 18,548 placed | 2,600 | +1,307.1 (WC) | +33.2 (BC) | 0 | 0 | 114.6 min (117 min wall) | 6.0 GB | Pass |
+| mi_csr, reduced | 17,430 synthesized, 18,213 placed | 2,579 | +1,211.2 (WC) | +34.9 (BC) | 0 | 0 | 52.6 min | 7.9 GB | Pass |
+MI_RX_ROW
 | mi_tmd, reduced | 40,384 placed | 6,831 | +909.7 (WC) after global routing | +4.7 (WC) after global routing | not measured | not measured | 108 min to global routing | 10.9 GB (detailed routing) | Not finished, stopped in its first detailed-routing iteration |
 
 The gate-level checks gave the following results. The mi_csr checks ran on
-the netlist of the layout above, before the RAM 30 map, and the mi_tmd
-checks on the netlist of its earlier attempt, whose RTL has not changed
-since.
+the netlist of the layout above, and the mi_tmd checks on the netlist of
+its earlier attempt, whose RTL has not changed since.
 
 | Netlist | Check | Result | Make target |
 | --- | --- | --- | --- |
-| mi_csr, mi_tmd | Control outputs after reset from unknown state | Known from the first reset edge | make gate (gate-reset-mi_csr, gate-reset-mi_tmd) |
+| mi_csr | Control outputs after reset from unknown state | Known from the first reset edge | make gate (gate-reset-mi_csr) |
 | mi_csr | csr_directed_reduced | Passes | make gate (gate-test-mi_csr) |
 | mi_csr | Outputs against the RTL over 200,000 cycles of random inputs (seed 11), with 38,336 register-bus requests and 514 maintenance slots | Equal in every cycle | make gate (gate-compare-mi_csr) |
+| mi_tmd | Control outputs after reset from unknown state | Known from the first reset edge | make gate (gate-reset-mi_tmd) |
 | mi_tmd | tmd_all_reduced | Passes | make gate (gate-test-mi_tmd) |
-| mi_top, reduced | Reset from unknown state, top_smoke | Not run, no netlist (the flow's synthesis of the reduced top was stopped after 100 minutes at 4.0 GB in Yosys's coarse optimization) | make gate (gate-reset-mi_top, gate-test-mi_top) |
+| mi_top, reduced (2,338,376 cells, `make synth-reduced`) | Reset from unknown state, top_smoke | Not run: both fail at the 4.5 GB cap (`GATE_TOP_MEM_KB`), Icarus in its compile and Verilator in its first read of the netlist. From the unit netlists Icarus needs about 24 GB for the whole netlist. | make gate (gate-reset-mi_top, gate-test-mi_top) |
 
 ## Formal
 
@@ -364,18 +417,19 @@ Each line gives an open item and its reason.
 | Item | Reason |
 | --- | --- |
 | make pnr, six units | Only mi_csr has been laid out, and it passes. mi_rx, mi_tmd and mi_fw are in `PNR_UNITS` but were not laid out, because one layout of about 20,000 cells takes about two hours on this machine and only one runs at a time. The earlier mi_tmd attempt stopped in detailed routing. |
-| make pnr, four units without a plan | The reduced cell counts of mi_prs, mi_stage, mi_dep and mi_rpt are not measured, because the flow's synthesis of each was stopped unfinished on a loaded machine, so these units are not in `PNR_UNITS` and have no submodule list. The flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1` with `SYNTH_MINIMUM_KEEP_SIZE`) is the way to their submodule counts, because `SYNTH_KEEP_MODULES` cannot name the modules that the slang front end creates. |
-| make gate, reduced top | The flow's synthesis of the reduced mi_top was stopped after 100 minutes at 4.0 GB, still in Yosys's coarse optimization, so gate-reset-mi_top and gate-test-mi_top fail for lack of a netlist. The same top_smoke passes on the reduced RTL (`make tb_reduced`). |
+| make pnr, four units by parts | mi_prs, mi_stage, mi_dep and mi_rpt are past the 60,000-cell limit at reduced size, and their parts (`PNR_PARTS_<unit>`, chosen from `make synth-reduced`) leave out submodules that are past the limit alone with no smaller submodule below them: mi_prs_bank, mi_prs_extract, mi_act, mi_dep_wb, the rest of mi_dep_csum, and the FIFOs of mi_dep and mi_rpt. These need an RTL split into smaller modules, or a larger machine, before the four units can join `PNR_UNITS`. No part has been laid out. |
+| make gate, reduced top | The netlist of the reduced top from `make synth-reduced` has 2,338,376 cells. Icarus and Verilator both fail at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. From the unit netlists, Icarus needs about 10 KB a cell (about 24 GB for the top) and Verilator about 17 KB a cell, so neither fits this machine. The same top_smoke passes on the reduced RTL (`tb_reduced`). Running each unit's netlist in place of its RTL inside the reduced top, one unit at a time, is the way left to a gate-level top-level test here. |
 | make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
-| make synth, whole top | The linked timing of mi_top (`make build/synth/mi_top/timing.txt`) has not been run. It needs the glue netlist and every unit netlist from the current RTL. Until then no path across a unit boundary is timed, and the 556 ps port budget of the layouts is not confirmed. |
-| make synth, figures of older RTL | mi_rx, mi_tmd, mi_csr and mi_rpt were synthesized before the RAM port change, and mi_stage before its stateful ALU stopped logging errors on a table write. `make synth` has not run to its end in one invocation. |
-| make synth, part link memory | mi_dep's unit run peaks at 8.1 GB of its 9 GB cap, most of it in reading the part netlists to link them. |
+| make synth, whole top | The mi_top timing run against the unit boundary models has not finished, because the mi_dep run that writes its model was stopped after its buffering. A run without the models of mi_prs, mi_stage and mi_dep gave +1,395.6 ps. A flat link of every unit netlist (about 5.6 million cells) needs about 26 GB in OpenSTA and was not tried. |
+| make synth, one invocation | `make synth` has not run to its end in one invocation. Every unit figure is from the current RTL (mi_csr from just before the RAM 30 map of the reduced build, the same logic at full size), built over several invocations after runs that passed their caps. |
+| make synth, part link memory | mi_dep's unit run peaks at 8.1 GB, most of it in reading the part netlists to link them, and its flatten for statistics needs a cap of 10.5 GB. |
+| Unit boundaries past the port budget | The partial mi_top timing found the maintenance ready of mi_rx arriving at mi_csr 863.3 ps after the edge and 24 unit outputs required before 2,222 ps, against the 556 ps budget that the layouts assume for every port. The mi_rx slot output to mi_prs is expected to pass it too. These boundaries must be registered in the RTL, which has not been done, so the port delays of the layouts are not yet met at the top. |
 | make synth, flow-record read | The flow record decodes and compares the RAM word in one cycle, after the row select across 128 tile rows, with +378.4 ps before placement. Its timing after global placement has not been run, and wire delay across the 640 tiles will take part of that margin. |
 | make synth, figures before placement | Every figure of the synthesis table is before placement and without wire load. |
 | Port delay model | Port delays are taken from one register's clock arrival. In the mi_csr layout that register is within the 31.8 ps skew of the unit's own tree. The skew of the top-level tree is not known, so hold across unit boundaries under this model is not proven. With ideal port clocks instead, mi_csr missed hold at clock tree synthesis (-74.7 ps after 3,914 buffers). |
-| Walk tests outside make test | top_fw_ageing and top_fw_scrub_frames pass at full size but take about 22 CPU minutes each, because the walk reaches the flow records only after 2,073,600 cycles at the shortest SCRUB_INTERVAL. They are run by name and are not counted by make coverage. On the reduced build (`make tb_reduced`) the walk is 240 slots, and top_fw_ageing_reduced and top_fw_scrub_frames_reduced run in make test. |
+| Full-size walk tests | top_fw_ageing and top_fw_scrub_frames at full size take about 22 CPU minutes each, because the walk reaches the flow records only after 2,073,600 cycles at the shortest SCRUB_INTERVAL, so they run by name outside `make test` and are not counted by make coverage. Their reduced versions (top_fw_ageing_reduced, top_fw_scrub_frames_reduced) run in `make test`. The ageing test now enables the walk after its flows are loaded, and that change has not been run at full size. |
 | Refusal of a table command during a bank switch | The specification accepts a table command written while a parse bank switch is pending, because the two change different state, and top_refuse checks that. Only BANK_SWITCH and bank writes are refused during a switch. |
-| Error injection at the top level | top_ecc_race flips a stateful word in and after the cycle in which a table write stores it, and an exact-match entry under back-to-back frames. An error during a table write is tested at the top level for the stateful array only, and in the unit testbenches for the other tables. |
+| Error injection at the top level | top_ecc_race and top_ecc_race_tables flip words of every table type in and after the cycle in which a table write stores them, with frame and indirect reads after each flip. A flip in another record of a flow-record word in the cycle of a write, and a frame that meets an error in another record of its word, are tested in the unit testbench only. For the second the specification does not say whether the frame logs the error: the reference model logs only the frame's own record, and the mi_fw unit reference logs the whole word. |
 | Sweep with maintenance | top_sweep_maint sends its table writes to stages that no frame uses, so it tests throughput with maintenance slots, not ordering. The output is the bottleneck, so the input cycles that maintenance takes do not show in its figure. |
 | Proof scope | The credit proof covers mi_rx and the three FIFOs of mi_top with a 40-cycle delay line in place of the header path, in the reduced configuration only, and takes that path as fixed-length and drop-free. The flow-record proof covers mi_fw_rec at 8 records of 11 bits on an error-free array. The hash, buckets and output register of mi_fw are covered by simulation only. |
 | Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em, mi_sal, mi_fw and mi_rpt check against references written by the same engineer as the unit. The top-level tests and the deparser and stage tests use the C reference model. |
@@ -383,7 +437,7 @@ Each line gives an open item and its reason.
 | Waived mutant | Row 15 of the mutant table survives its tests and is waived as equivalent, with the bounded proof named in the table. |
 | Model frame size | The reference model takes frames of at most 10,240 bytes. |
 | Receive slot width | mi_rx still carries the maintenance request beside the header window in its own slot. |
+| Elaboration time | Most of the time of `make elab` is Yosys's `check` pass on the variable-index writes of `mi_prs_bank`, whose 19,688-bit multiplexer cells it unpacks once per bit. Writing the bank as per-entry writes would cut it, and has not been done. |
 | Hysteresis placement check | top_race_hyst finds where each table write fell among the frames from the reports, with a margin of eight frames on the output timing, so the placement it finds is not exact. |
-| mi_csr netlist before the RAM 30 map | The mi_csr layout and its gate-level checks are of the RTL before the reduced build kept the flow records at RAM 30. The reduced mi_csr now decodes the ECC_LOG page and the ECC_UNCORR bits differently, so gate-test-mi_csr (csr_directed_reduced) and gate-compare-mi_csr will not match the RTL on that netlist (csr_directed_reduced fails on the earlier RTL). They have not been run since, and mi_csr must be laid out again. At full size the register numbers are unchanged. |
-| CI time on 8 cores | The run of the current tree took 30.1 minutes on 8 cores against the 30-minute aim, beside a timing run. The critical path is the top-level testbench build and its longest tests. |
-| CI on two cores | The two-core run (78.1 minutes, 151.6 CPU minutes) is of the tree before the last three tests were added. The current tree has not been run on two cores. Most of the elaboration time is the Yosys check of the flattened design. |
+| CI on 8 cores | The 8-core run of the tree before the reduced build joined `make test` took 45.3 minutes against the 30-minute aim, on a machine with 10 GB free, which held the tests to three jobs and the checks largely one after another. The current tree has not been run on 8 cores. |
+| CI on two cores | The 2-core run (68.0 minutes, 134.6 CPU minutes) is of the tree one commit before the current one, whose reduced top-level build failed to compile, so it ended `144 passed, 3 failed` and left out that build and its three tests (708 CPU seconds alone, about 6 minutes on two cores). The current tree has not been run on two cores. |
