@@ -379,7 +379,7 @@ to free memory for the CI measurement.
 | Design | Cells | Area (um2) | Worst setup slack (ps) | Worst hold slack (ps) | Router DRC | Unrouted nets | Run time | Peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | mi_csr, reduced | 17,430 synthesized, 18,213 placed | 2,579 | +1,211.2 (WC) | +34.9 (BC) | 0 | 0 | 52.6 min | 7.9 GB | Pass |
-MI_RX_ROW
+| mi_rx, reduced | 22,634 synthesized | 4,046 synthesized | +878.2 (WC) after clock tree synthesis, +825.1 after global routing | not measured | 8,304 after the first detailed-routing iteration, 6,382 at 40% of the second | not measured | 35 min to global routing, then detailed routing | 13.7 GB (detailed routing, 3 threads) | Not finished: still in detailed routing at the stop |
 | mi_tmd, reduced | 40,384 placed | 6,831 | +909.7 (WC) after global routing | +4.7 (WC) after global routing | not measured | not measured | 108 min to global routing | 10.9 GB (detailed routing) | Not finished, stopped in its first detailed-routing iteration |
 
 The gate-level checks gave the following results. The mi_csr checks ran on
@@ -416,7 +416,7 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| make pnr, six units | Only mi_csr has been laid out, and it passes. mi_rx, mi_tmd and mi_fw are in `PNR_UNITS` but were not laid out, because one layout of about 20,000 cells takes about two hours on this machine and only one runs at a time. The earlier mi_tmd attempt stopped in detailed routing. |
+| make pnr, whole units | mi_csr passes on its current RTL. mi_rx needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing passed a 10 GB address-space cap at 9.0 GB resident, then reached 13.7 GB with 3 threads and had not finished at the stop. mi_tmd's second run was stopped in global routing to free memory, and mi_fw was not started. These three are in `PNR_UNITS` but have no passing layout. |
 | make pnr, four units by parts | mi_prs, mi_stage, mi_dep and mi_rpt are past the 60,000-cell limit at reduced size, and their parts (`PNR_PARTS_<unit>`, chosen from `make synth-reduced`) leave out submodules that are past the limit alone with no smaller submodule below them: mi_prs_bank, mi_prs_extract, mi_act, mi_dep_wb, the rest of mi_dep_csum, and the FIFOs of mi_dep and mi_rpt. These need an RTL split into smaller modules, or a larger machine, before the four units can join `PNR_UNITS`. No part has been laid out. |
 | make gate, reduced top | The netlist of the reduced top from `make synth-reduced` has 2,338,376 cells. Icarus and Verilator both fail at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. From the unit netlists, Icarus needs about 10 KB a cell (about 24 GB for the top) and Verilator about 17 KB a cell, so neither fits this machine. The same top_smoke passes on the reduced RTL (`tb_reduced`). Running each unit's netlist in place of its RTL inside the reduced top, one unit at a time, is the way left to a gate-level top-level test here. |
 | make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
