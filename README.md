@@ -197,7 +197,7 @@ stages.
 | Report rate above the limit, 100,000 frames each raising a report | within 1% | 15,007 reports against 15,007.9 earned at the setting, -0.006% | make test (top_report_rate) |
 | Report port held not ready, against the same frames with it ready | main path unchanged | identical throughput (331.7 Gb/s) and per-frame latency, 2,512 reports dropped and counted as FIFO full | make test (top_report_stall) |
 | Reports below the limit | match the model, none missed or duplicated | every reason and edge, 84 reports byte for byte and in sequence | make test (top_fw_reasons, top_reports) |
-| Line and branch coverage under rtl/ | at least 90% each | 94.41% of lines (1,081 of 1,145), 94.87% of branches (2,626 of 2,768), over the 139 tests that passed in the 2-core run (the three reduced top-level tests did not build there), no exclusion for a false loop | make coverage |
+| Line and branch coverage under rtl/ | at least 90% each | 94.56% of lines (1,113 of 1,177), 94.37% of branches (2,701 of 2,862), no exclusion for a false loop. The data of the 2-core run, merged with that of the three reduced top-level tests run alone on the current tree | make coverage (check_coverage.py on the merged data) |
 | Test plan cover points | every point hit | 256 of 256 hit | make coverage |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
