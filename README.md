@@ -197,7 +197,7 @@ stages.
 | Report rate above the limit, 100,000 frames each raising a report | within 1% | 15,007 reports against 15,007.9 earned at the setting, -0.006% | make test (top_report_rate) |
 | Report port held not ready, against the same frames with it ready | main path unchanged | identical throughput (331.7 Gb/s) and per-frame latency, 2,512 reports dropped and counted as FIFO full | make test (top_report_stall) |
 | Reports below the limit | match the model, none missed or duplicated | every reason and edge, 84 reports byte for byte and in sequence | make test (top_fw_reasons, top_reports) |
-| Line and branch coverage under rtl/ | at least 90% each | 94.56% of lines (1,113 of 1,177), 94.37% of branches (2,701 of 2,862), no exclusion for a false loop. The data of the 2-core run, merged with that of the three reduced top-level tests run alone on the current tree | make coverage (check_coverage.py on the merged data) |
+| Line and branch coverage under rtl/ | at least 90% each | 94.56% of lines (1,113 of 1,177), 94.37% of branches (2,701 of 2,862), no exclusion for a false loop, over the data of the 2-core run merged with that of the three reduced top-level tests run alone on the current tree | make coverage (check_coverage.py on the merged data) |
 | Test plan cover points | every point hit | 256 of 256 hit | make coverage |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
@@ -373,8 +373,8 @@ that sets it. Run time is summed over the flow steps, on a machine shared
 with other builds (load 10 to 26). Each run had an address-space cap
 (`PNR_MEMORY`) of 16 or 18 GB. mi_csr was laid out from the start on its
 current RTL with 2 cores. The mi_tmd row is from its earlier attempt,
-before the hold margin. A second mi_tmd run was stopped in global routing
-to free memory for the CI measurement.
+before the hold margin. A second mi_tmd run was stopped at the start of
+detailed routing to free memory for the CI measurement.
 
 | Design | Cells | Area (um2) | Worst setup slack (ps) | Worst hold slack (ps) | Router DRC | Unrouted nets | Run time | Peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -416,7 +416,7 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| make pnr, whole units | mi_csr passes on its current RTL. mi_rx needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing passed a 10 GB address-space cap at 9.0 GB resident, then reached 13.7 GB with 3 threads and had not finished at the stop. mi_tmd's second run was stopped in global routing to free memory, and mi_fw was not started. These three are in `PNR_UNITS` but have no passing layout. |
+| make pnr, whole units | mi_csr passes on its current RTL. mi_rx needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing passed a 10 GB address-space cap at 9.0 GB resident, then reached 13.7 GB with 3 threads and had not finished at the stop. mi_tmd's second run was stopped at the start of detailed routing to free memory, and mi_fw was not started. These three are in `PNR_UNITS` but have no passing layout. |
 | make pnr, four units by parts | mi_prs, mi_stage, mi_dep and mi_rpt are past the 60,000-cell limit at reduced size, and their parts (`PNR_PARTS_<unit>`, chosen from `make synth-reduced`) leave out submodules that are past the limit alone with no smaller submodule below them: mi_prs_bank, mi_prs_extract, mi_act, mi_dep_wb, the rest of mi_dep_csum, and the FIFOs of mi_dep and mi_rpt. These need an RTL split into smaller modules, or a larger machine, before the four units can join `PNR_UNITS`. No part has been laid out. |
 | make gate, reduced top | The netlist of the reduced top from `make synth-reduced` has 2,338,376 cells. Icarus and Verilator both fail at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. From the unit netlists, Icarus needs about 10 KB a cell (about 24 GB for the top) and Verilator about 17 KB a cell, so neither fits this machine. The same top_smoke passes on the reduced RTL (`tb_reduced`). Running each unit's netlist in place of its RTL inside the reduced top, one unit at a time, is the way left to a gate-level top-level test here. |
 | make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
