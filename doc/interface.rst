@@ -2,9 +2,9 @@
 .. interface.rst : Marshal-INT port and register specification
 .. ============================================================================
 
-==============================================
+================================================
 Marshal-INT Egress Telemetry Pipeline: Datasheet
-==============================================
+================================================
 
 1. Description
 ==============
@@ -134,12 +134,12 @@ The following input cases have a fixed outcome.
 ============================================  ================================================
 Case                                          Outcome
 ============================================  ================================================
-Beat without ``i_s_sof`` outside a frame       Accepted and discarded, counted in RX_DISCARD
-Beat with ``i_s_sof`` inside an open frame     The open frame ends at its previous beat, which
+Beat without ``i_s_sof`` outside a frame      Accepted and discarded, counted in RX_DISCARD
+Beat with ``i_s_sof`` inside an open frame    The open frame ends at its previous beat, which
                                               becomes its last beat with an error (an abort,
                                               counted in RX_SOF_ABORT). The new beat starts a
                                               new frame.
-Last beat with ``tkeep`` all zero              The frame ends at its previous beat, with a
+Last beat with ``tkeep`` all zero             The frame ends at its previous beat, with a
                                               malformed keep error
 ============================================  ================================================
 
@@ -166,9 +166,10 @@ Malformed keep                                Found on the first or second beat
 Runt or giant                                 The frame has at most two beats
 Abort by a start-of-frame beat                The frame had one beat when it was aborted
 ============================================  ==============================================
- An abort known at that point is reported in MD_STATUS as a
-malformed keep. An errored frame with an early error is a bypass frame: it is not parsed, takes no part in table lookups, state
-updates, averages or reports, and leaves unmodified with ``o_m_err`` high on
+
+An abort known at that point is reported in MD_STATUS as a malformed keep.
+An errored frame with an early error is a bypass frame: it is not parsed,
+takes no part in table lookups, state updates, averages or reports, and leaves unmodified with ``o_m_err`` high on
 its last beat. An error found later (a giant frame longer than 256 bytes, a
 malformed keep after the second beat, an abort after the second beat) is a
 late error. Such a frame is processed exactly as a good frame, including its
@@ -1075,32 +1076,32 @@ Offset         Name               Type  Reset   Fields
 
 The counters are listed in the following table. All are read-only.
 
-===============  =================  ======================================================
-Offset           Name               Counts
-===============  =================  ======================================================
-0x0800           RX_FRAMES          Frames accepted, errored ones included
-0x0804           RX_SB_ERR          Frames with the sideband error flag
-0x0808           RX_RUNT            Runt frames and discarded empty frames
-0x080C           RX_GIANT           Giant frames
-0x0810           RX_BAD_KEEP        Frames with a malformed keep
-0x0814           RX_SOF_ABORT       Frames ended by a start-of-frame beat
-0x0818           RX_DISCARD         Beats discarded outside a frame
-0x081C           TRUNCATED          Truncated frames
-0x0820           PARSE_ERR          Frames with a parse error
-0x0824           INSERTED           Frames with metadata inserted
-0x0828           HOP_EXCEEDED       Frames with E set at this hop
-0x082C           MTU_EXCEEDED       Frames with M set at this hop
-0x0830           TEL_MISMATCH       Frames whose hop_ml disagreed with the bitmap
-0x0834           TX_FRAMES          Frames sent
-0x0838           RPT_SENT           Reports placed in the report FIFO
-0x083C           RPT_DROP_TOKEN     Reports dropped for lack of a token
-0x0840           RPT_DROP_FULL      Reports dropped because the FIFO was full
-0x0844           RPT_DROP_OFF       Reports dropped while reports were disabled
-0x0880 + 16\ *s* EM_HIT\ *s*        Exact-match hits of stage *s*
-0x0884 + 16\ *s* EM_MISS\ *s*       Exact-match misses of stage *s*
-0x0888 + 16\ *s* TCM_HIT\ *s*       Ternary hits of stage *s*
-0x088C + 16\ *s* TCM_MISS\ *s*      Ternary misses of stage *s*
-===============  =================  ======================================================
+=================  ===================  ======================================================
+Offset             Name                 Counts
+=================  ===================  ======================================================
+0x0800             RX_FRAMES            Frames accepted, errored ones included
+0x0804             RX_SB_ERR            Frames with the sideband error flag
+0x0808             RX_RUNT              Runt frames and discarded empty frames
+0x080C             RX_GIANT             Giant frames
+0x0810             RX_BAD_KEEP          Frames with a malformed keep
+0x0814             RX_SOF_ABORT         Frames ended by a start-of-frame beat
+0x0818             RX_DISCARD           Beats discarded outside a frame
+0x081C             TRUNCATED            Truncated frames
+0x0820             PARSE_ERR            Frames with a parse error
+0x0824             INSERTED             Frames with metadata inserted
+0x0828             HOP_EXCEEDED         Frames with E set at this hop
+0x082C             MTU_EXCEEDED         Frames with M set at this hop
+0x0830             TEL_MISMATCH         Frames whose hop_ml disagreed with the bitmap
+0x0834             TX_FRAMES            Frames sent
+0x0838             RPT_SENT             Reports placed in the report FIFO
+0x083C             RPT_DROP_TOKEN       Reports dropped for lack of a token
+0x0840             RPT_DROP_FULL        Reports dropped because the FIFO was full
+0x0844             RPT_DROP_OFF         Reports dropped while reports were disabled
+0x0880 + 16\ *s*   EM_HIT\ *s*          Exact-match hits of stage *s*
+0x0884 + 16\ *s*   EM_MISS\ *s*         Exact-match misses of stage *s*
+0x0888 + 16\ *s*   TCM_HIT\ *s*         Ternary hits of stage *s*
+0x088C + 16\ *s*   TCM_MISS\ *s*        Ternary misses of stage *s*
+=================  ===================  ======================================================
 
 14.8 ECC log
 ------------
