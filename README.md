@@ -202,7 +202,7 @@ stages.
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
 | Timing at 360 MHz, slow corner, full size | no negative slack | every unit positive on its current RTL, +187.0 ps worst after buffering (mi_dep) and +401.1 ps worst before buffering; whole top not finished, and two unit boundaries past the 556 ps port budget | make synth (per unit) |
-| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr passes on its current RTL (setup +1,211.2 ps, hold +34.9 ps, no DRC); mi_rx not finished; the other units not laid out | make pnr |
+| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +1,211.2 ps, hold +34.9 ps) and mi_rx (setup +978.3 ps, hold +16.1 ps) pass with no DRC; the other units not laid out | make pnr |
 | Gate-level netlist | one top-level test passes, known outputs after reset from X | unit tests and the reset check pass on the mi_csr and mi_tmd netlists; the reduced top's netlist (2,338,376 cells, `make synth-reduced`) does not fit the simulators in memory, so no top-level test has run on it | make gate |
 
 ## Synthesis
@@ -372,14 +372,16 @@ path over the WC and BC corners after detailed routing, with the corner
 that sets it. Run time is summed over the flow steps, on a machine shared
 with other builds (load 10 to 26). Each run had an address-space cap
 (`PNR_MEMORY`) of 16 or 18 GB. mi_csr was laid out from the start on its
-current RTL with 2 cores. The mi_tmd row is from its earlier attempt,
+current RTL with 2 cores, and mi_rx with 3, resumed at detailed routing
+from its own global route after its first detailed routing passed a 10 GB
+cap, and stopped for about 55 minutes during the CI measurement. The mi_tmd row is from its earlier attempt,
 before the hold margin. A second mi_tmd run was stopped at the start of
 detailed routing to free memory for the CI measurement.
 
 | Design | Cells | Area (um2) | Worst setup slack (ps) | Worst hold slack (ps) | Router DRC | Unrouted nets | Run time | Peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | mi_csr, reduced | 17,430 synthesized, 18,213 placed | 2,579 | +1,211.2 (WC) | +34.9 (BC) | 0 | 0 | 52.6 min | 7.9 GB | Pass |
-| mi_rx, reduced | 22,634 synthesized | 4,046 synthesized | +878.2 (WC) after clock tree synthesis, +825.1 after global routing | not measured | 8,304 after the first detailed-routing iteration, 6,382 at 40% of the second | not measured | 35 min to global routing, then detailed routing | 13.7 GB (detailed routing, 3 threads) | Not finished: still in detailed routing at the stop |
+| mi_rx, reduced | 22,634 synthesized, 27,568 placed | 4,603 | +978.3 (WC) | +16.1 (WC) | 0 | 0 | 162.5 min, of which about 55 min stopped in detailed routing | 14.1 GB (detailed routing, 3 threads) | Pass |
 | mi_tmd, reduced | 40,384 placed | 6,831 | +909.7 (WC) after global routing | +4.7 (WC) after global routing | not measured | not measured | 108 min to global routing | 10.9 GB (detailed routing) | Not finished, stopped in its first detailed-routing iteration |
 
 The gate-level checks gave the following results. The mi_csr checks ran on
@@ -416,7 +418,7 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| make pnr, whole units | mi_csr passes on its current RTL. mi_rx needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing passed a 10 GB address-space cap at 9.0 GB resident, then reached 13.7 GB with 3 threads and had not finished at the stop. mi_tmd's second run was stopped at the start of detailed routing to free memory, and mi_fw was not started. These three are in `PNR_UNITS` but have no passing layout. |
+| make pnr, whole units | mi_csr and mi_rx pass. mi_rx needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing needs more than the default 10 GB address-space cap (`PNR_MEMORY`, 14.1 GB resident with 3 threads). mi_tmd's second run was stopped at the start of detailed routing to free memory, and mi_fw was not started. These two are in `PNR_UNITS` but have no passing layout. |
 | make pnr, four units by parts | mi_prs, mi_stage, mi_dep and mi_rpt are past the 60,000-cell limit at reduced size, and their parts (`PNR_PARTS_<unit>`, chosen from `make synth-reduced`) leave out submodules that are past the limit alone with no smaller submodule below them: mi_prs_bank, mi_prs_extract, mi_act, mi_dep_wb, the rest of mi_dep_csum, and the FIFOs of mi_dep and mi_rpt. These need an RTL split into smaller modules, or a larger machine, before the four units can join `PNR_UNITS`. No part has been laid out. |
 | make gate, reduced top | The netlist of the reduced top from `make synth-reduced` has 2,338,376 cells. Icarus and Verilator both fail at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. From the unit netlists, Icarus needs about 10 KB a cell (about 24 GB for the top) and Verilator about 17 KB a cell, so neither fits this machine. The same top_smoke passes on the reduced RTL (`tb_reduced`). Running each unit's netlist in place of its RTL inside the reduced top, one unit at a time, is the way left to a gate-level top-level test here. |
 | make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
