@@ -530,6 +530,11 @@ PNR_DIR     := $(abspath $(BUILD))/pnr
 PNR_CORES   ?= 3
 PNR_MEMORY  ?= 10000000000
 
+# Address-space cap of one layout run. Detailed routing of mi_rx peaked at
+# 14.1 GB and died under the default cap.
+PNR_MEMORY_mi_rx ?= 18000000000
+pnr_memory        = $(or $(PNR_MEMORY_$(1)),$(PNR_MEMORY))
+
 # make gate runs checks on the synthesized netlist that the flow wrote, for
 # each design of GATE_DESIGNS and for the reduced top. The Icarus testbench
 # releases reset from unknown state and requires every control output known.
@@ -594,7 +599,7 @@ gate: $(addprefix gate-reset-,$(GATE_DESIGNS)) $(addprefix gate-test-,$(GATE_DES
 
 # The flow's synthesis step alone, for any design of the reduced configuration
 pnr-synth-%:
-	prlimit --as=$(PNR_MEMORY) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	prlimit --as=$(call pnr_memory,$*) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  DESIGN_NAME=$* WORK_HOME=$(PNR_DIR)/$* NUM_CORES=$(PNR_CORES) synth
 	@grep -m1 ' cells$$' $(PNR_DIR)/$*/reports/asap7/$*/base/synth_stat.txt
 
@@ -647,7 +652,7 @@ gate-compare-mi_csr:
 define pnr_design
 .PHONY: pnr-$(1)
 pnr-$(1):
-	prlimit --as=$(PNR_MEMORY) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	prlimit --as=$(call pnr_memory,$(1)) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  DESIGN_NAME=$(1) WORK_HOME=$(PNR_DIR)/$(1) NUM_CORES=$(PNR_CORES) finish
 	$(PYTHON) syn/pnr/check_pnr.py --work $(PNR_DIR)/$(1) --design $(1)
 endef

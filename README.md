@@ -371,7 +371,7 @@ The layouts of `make pnr` gave the following results. Slack is the worst
 path over the WC and BC corners after detailed routing, with the corner
 that sets it. Run time is summed over the flow steps, on a machine shared
 with other builds (load 10 to 26). Each run had an address-space cap
-(`PNR_MEMORY`) of 16 or 18 GB. mi_csr was laid out from the start on its
+(`PNR_MEMORY`, or `PNR_MEMORY_<unit>` where the Makefile sets one) of 16 or 18 GB. mi_csr was laid out from the start on its
 current RTL with 2 cores, and mi_rx with 3, resumed at detailed routing
 from its own global route after its first detailed routing passed a 10 GB
 cap, and stopped for about 55 minutes during the CI measurement. The mi_tmd row is from its earlier attempt,
@@ -418,7 +418,7 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| make pnr, whole units | mi_csr and mi_rx pass. mi_rx needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing needs more than the default 10 GB address-space cap (`PNR_MEMORY`, 14.1 GB resident with 3 threads). mi_tmd's second run was stopped at the start of detailed routing to free memory, and mi_fw was not started. These two are in `PNR_UNITS` but have no passing layout. |
+| make pnr, whole units | mi_csr and mi_rx pass. mi_rx needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing needs more than the default 10 GB address-space cap (14.1 GB resident with 3 threads), so the Makefile gives it 18 GB (`PNR_MEMORY_mi_rx`). mi_tmd's second run was stopped at the start of detailed routing to free memory, and mi_fw was not started. These two are in `PNR_UNITS` but have no passing layout. |
 | make pnr, four units by parts | mi_prs, mi_stage, mi_dep and mi_rpt are past the 60,000-cell limit at reduced size, and their parts (`PNR_PARTS_<unit>`, chosen from `make synth-reduced`) leave out submodules that are past the limit alone with no smaller submodule below them: mi_prs_bank, mi_prs_extract, mi_act, mi_dep_wb, the rest of mi_dep_csum, and the FIFOs of mi_dep and mi_rpt. These need an RTL split into smaller modules, or a larger machine, before the four units can join `PNR_UNITS`. No part has been laid out. |
 | make gate, reduced top | The netlist of the reduced top from `make synth-reduced` has 2,338,376 cells. Icarus and Verilator both fail at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. From the unit netlists, Icarus needs about 10 KB a cell (about 24 GB for the top) and Verilator about 17 KB a cell, so neither fits this machine. The same top_smoke passes on the reduced RTL (`tb_reduced`). Running each unit's netlist in place of its RTL inside the reduced top, one unit at a time, is the way left to a gate-level top-level test here. |
 | make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
