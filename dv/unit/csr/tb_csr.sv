@@ -731,6 +731,9 @@ module tb_csr;
     return R_ECC_LOG + 4 * word;
   endfunction
 
+  // Words after the present stages' counters, up to the error log page
+  localparam int unsigned STAGE_COUNTER_GAP = (R_ECC_LOG - R_STAGE_COUNTERS) / 4 - 4 * NUM_STAGES;
+
   function automatic int unsigned random_unmapped_addr();
     int pick;
     pick = int'(rng.below(7));
@@ -740,7 +743,7 @@ module tb_csr;
       2: return 'h0384 + 4 * rng.below(7);
       3: return 'h03E4 + 4 * rng.below(7);
       4: return 'h0848 + 4 * rng.below(14);
-      5: return R_STAGE_COUNTERS + 16 * NUM_STAGES + 4 * rng.below(128 - 4 * NUM_STAGES);
+      5: return R_STAGE_COUNTERS + 16 * NUM_STAGES + 4 * rng.below(STAGE_COUNTER_GAP);
       default: return random_log_addr(1'b0);
     endcase
   endfunction
