@@ -893,9 +893,17 @@ A table command that writes a word stores it whole with new check bits.
 Except on the flow records, it uses nothing of the old word, so the write
 itself logs no error. A flow-record write merges the record into its word
 of four, so it reads the word and logs what it finds there. A
-flow-watched frame and a flow-record write both write the whole word back,
-and the write stores any other record of the word that has an
-uncorrectable error as invalid (all zero). An error
+flow-watched frame also reads the whole word of its record, logs an error
+found in any of the four records, and takes its own record as invalid when
+that record cannot be corrected. A flow-watched frame and a flow-record
+write both write the whole word back, with every corrected record in its
+corrected form, and the write stores any other record of the word that has
+an uncorrectable error as invalid (all zero). A read of a flow-record word
+by a frame, a table command or a scrub is one event in ECC_LOG, so ECC_CORR
+and ECC_UNCORR each rise by at most one however many records have errors.
+ECC_ADDR then gives the word, and ECC_INFO gives the syndrome of the
+lowest-numbered record with an uncorrectable error, or of the
+lowest-numbered corrected record when no record is uncorrectable. An error
 that strikes the word in the cycle at whose end the write stores it, or
 earlier, is replaced, and only a read of the word before the write stores
 it (for a flow record, the write's own read) can have reported it. An error that strikes in a later cycle
