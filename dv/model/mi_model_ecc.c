@@ -69,20 +69,29 @@ int mi_model_ecc_faults(void)
 /* Log                                                                       */
 /* ========================================================================= */
 
-static void log_event(int ram, const mi_fault_t *f, uint32_t addr)
+/* One read of a word: each count rises by one at most, and the log shows
+ * the syndrome of the fault given */
+static void log_word(int ram, int corrected, int uncorrected, const mi_fault_t *shown,
+                     uint32_t addr)
 {
   mi_model_t *m = mi_model;
 
-  if (f->flips == 1) {
+  if (corrected) {
     m->ecc_corr[ram]++;
     m->irq_status |= MI_IRQ_ECC_CORR;
-  } else {
+  }
+  if (uncorrected) {
     m->ecc_uncorr[ram]++;
     m->irq_status |= MI_IRQ_ECC_UNCORR;
     m->ecc_uncorr_rams |= 1u << ram;
   }
   m->ecc_addr[ram] = addr & ECC_ADDR_MASK;
-  m->ecc_info[ram] = (f->syndrome & ECC_SYN_MASK) | (f->flips == 2 ? ECC_INFO_UNCORR : 0u);
+  m->ecc_info[ram] = (shown->syndrome & ECC_SYN_MASK) | (shown->flips == 2 ? ECC_INFO_UNCORR : 0u);
+}
+
+static void log_event(int ram, const mi_fault_t *f, uint32_t addr)
+{
+  log_word(ram, f->flips == 1, f->flips == 2, f, addr);
 }
 
 /* One word read and used: returns its flip count and logs it */
@@ -126,6 +135,48 @@ uint32_t mi_ecc_em_row(int stage, int bank, uint32_t row)
     mi_model_error("more than one faulty way in a row");
   }
   return bad;
+}
+
+/* A frame, a table write or a scrub reads the whole flow-record word of
+ * four records and writes it all back. The word is one event, shown by its
+ * first uncorrectable record, or else by its first corrected one. Every
+ * uncorrectable record is stored invalid, except a record that a table
+ * write has just stored. */
+void mi_ecc_flow_word(uint32_t record, int written)
+{
+  mi_model_t       *m           = mi_model;
+  uint32_t          first       = record & ~(MI_FW_PER_WORD - 1u);
+  const mi_fault_t *corrected   = 0;
+  const mi_fault_t *uncorrected = 0;
+  uint32_t          k;
+
+  for (k = first; k < first + MI_FW_PER_WORD; k++) {
+    const mi_fault_t *f = find_fault(MI_RAM_FLOW, k);
+
+    if (f == 0) {
+      continue;
+    }
+    if (f->flips == 2 && uncorrected == 0) {
+      uncorrected = f;
+    } else if (f->flips == 1 && corrected == 0) {
+      corrected = f;
+    }
+  }
+  if (corrected == 0 && uncorrected == 0) {
+    return;
+  }
+  log_word(MI_RAM_FLOW, corrected != 0, uncorrected != 0,
+           uncorrected != 0 ? uncorrected : corrected, first / MI_FW_PER_WORD);
+
+  /* write back */
+  for (k = first; k < first + MI_FW_PER_WORD; k++) {
+    const mi_fault_t *f = find_fault(MI_RAM_FLOW, k);
+
+    if (f != 0 && f->flips == 2 && !(written && k == record)) {
+      m->flow[k] = 0;
+    }
+    mi_ecc_clear(MI_RAM_FLOW, k);
+  }
 }
 
 void mi_ecc_clear_counts(void)
@@ -185,12 +236,14 @@ int mi_model_fw_valid(int nth)
  * as invalid. */
 void mi_model_ecc_scrub(int ram, uint32_t loc, uint32_t addr)
 {
-  int result = mi_ecc_read(ram, loc, addr, 0);
+  int result;
 
+  if (ram == MI_RAM_FLOW) {
+    mi_ecc_flow_word(loc, 0);
+    return;
+  }
+  result = mi_ecc_read(ram, loc, addr, 0);
   if (result == 1) {
-    mi_ecc_clear(ram, loc);
-  } else if (result == 2 && ram == MI_RAM_FLOW) {
-    mi_model->flow[loc] = 0;
     mi_ecc_clear(ram, loc);
   }
 }

@@ -146,13 +146,10 @@ static uint32_t flow_watch(const mi_hv_t *hv, const mi_frame_in_t *in, const hop
   lat_bucket   = saturate8(m->fw_lat_shift >= 32 ? 0u : hop->latency_word >> m->fw_lat_shift);
   depth_bucket = saturate8((in->sb.deq_depth & 0x1FFFFFu) >> m->fw_depth_shift);
   now          = (uint32_t)(in->egress_time >> m->fw_time_shift) & MASK30;
-  /* Every tracked frame writes its word back, so a corrected error is
-   * gone after the first frame even when the record is unchanged */
+  /* Every tracked frame reads and writes back its whole word, so an error
+   * in any of its records is logged and gone after the first frame */
+  mi_ecc_flow_word(index, 0);
   record = m->flow[index];
-  if (mi_ecc_read(MI_RAM_FLOW, index, index >> 2, 0) == 2) {
-    record = 0;
-  }
-  mi_ecc_clear(MI_RAM_FLOW, index);
 
   if (((record >> 63) & 1u) == 0) {
     reasons |= REASON_NEW;

@@ -47,6 +47,7 @@ extern "C" {
 #define MI_EM_WAYS      5
 #define MI_SAL_INSTRS   8
 #define MI_FW_HASH_SELS 12
+#define MI_FW_PER_WORD  4
 #define MI_QUEUES       64
 #define MI_PORTS        8
 #define MI_COLLECTORS   4
@@ -427,6 +428,7 @@ int      mi_bitmap_words(uint32_t bitmap);
 int      mi_ecc_read(int ram, uint32_t loc, uint32_t addr, uint64_t *raw_xor);
 uint32_t mi_ecc_em_row(int stage, int bank, uint32_t row);
 void     mi_ecc_clear(int ram, uint32_t loc);
+void     mi_ecc_flow_word(uint32_t record, int written);
 void     mi_ecc_clear_counts(void);
 
 void mi_model_regs_reset(void);

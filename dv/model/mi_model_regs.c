@@ -145,15 +145,7 @@ static uint32_t table_ecc(int write, int table, int stage, uint32_t index)
      * the word and logs what it finds there first. Another record that
      * could not be corrected is stored invalid, as the scrub stores it. */
     if (table == 5) {
-      uint32_t first = loc & ~3u;
-      uint32_t k;
-
-      for (k = first; k < first + 4u; k++) {
-        if (mi_ecc_read(ram, k, addr, 0) == 2 && k != loc) {
-          mi_model->flow[k] = 0;
-        }
-        mi_ecc_clear(ram, k);
-      }
+      mi_ecc_flow_word(loc, 1);
       return 0;
     }
     mi_ecc_clear(ram, loc);

@@ -919,6 +919,59 @@ static void test_report(void)
   check("report dropped interrupt", reg(MI_REG_IRQ_STATUS) & MI_IRQ_RPT_DROP, MI_IRQ_RPT_DROP);
 }
 
+/* The flow of test_report holds the one valid record. Its frame reads and
+ * writes back the whole word: one event for the three bad neighbours,
+ * shown by the first uncorrectable one, which is stored invalid. */
+static void test_flow_word(void)
+{
+  int      record = mi_model_fw_valid(0);
+  uint32_t first  = (uint32_t)record & ~3u;
+  uint32_t other[3];
+  uint32_t ram30  = MI_REG_ECC_LOG + 16u * 30u;
+  int      count  = 0;
+  uint32_t k;
+
+  check("one flow record in use", (uint64_t)(record >= 0 && mi_model_fw_valid(1) < 0), 1);
+  if (record < 0) {
+    return;
+  }
+
+  /* neighbours written with data */
+  for (k = first; k < first + 4u; k++) {
+    if (k == (uint32_t)record) {
+      continue;
+    }
+    other[count++] = k;
+    set(MI_REG_TBL_WDATA, 0x100u + k);
+    set(MI_REG_TBL_WDATA + 4u, 0x80000000u);
+    set(MI_REG_TBL_INDEX, k);
+    set(MI_REG_TBL_CMD, 0x51u);
+  }
+  set(MI_REG_COUNTER_CLEAR, 1);
+  set(MI_REG_IRQ_STATUS, 0x3Fu);
+
+  mi_model_ecc_inject(MI_RAM_FLOW, other[0], 1, 0x0C1u, 0);
+  mi_model_ecc_inject(MI_RAM_FLOW, other[1], 2, 0x035u, 0);
+  mi_model_ecc_inject(MI_RAM_FLOW, other[2], 2, 0x027u, 0);
+  mi_model_frame(&frame_in, &frame_out);
+  check("flow word corrected count", reg(ram30), 1);
+  check("flow word uncorrected count", reg(ram30 + 4u), 1);
+  check("flow word address", reg(ram30 + 8u), first / 4u);
+  check("flow word info", reg(ram30 + 12u), 0x10035u);
+  check("flow word interrupts", reg(MI_REG_IRQ_STATUS) & 0x3u, 0x3u);
+  check("flow word written back", (uint64_t)mi_model_ecc_faults(), 0);
+
+  /* corrected neighbour kept, uncorrectable ones invalid */
+  for (k = 0; k < 3u; k++) {
+    set(MI_REG_TBL_INDEX, other[k]);
+    set(MI_REG_TBL_CMD, 0x50u);
+    check("neighbour read status", reg(MI_REG_TBL_STATUS), 0x02u);
+    check("neighbour low word", reg(MI_REG_TBL_RDATA), k == 0 ? 0x100u + other[k] : 0u);
+    check("neighbour high word", reg(MI_REG_TBL_RDATA + 4u), k == 0 ? 0x80000000u : 0u);
+  }
+  check("flow word counts unchanged by reads", reg(ram30) + reg(ram30 + 4u), 2);
+}
+
 /* ========================================================================= */
 /* ECC log                                                                   */
 /* ========================================================================= */
@@ -990,6 +1043,7 @@ int main(void)
   test_stage();
   test_cuckoo();
   test_report();
+  test_flow_word();
   test_ecc_log();
   check("model errors", (uint64_t)mi_model_errors(), 0);
 
