@@ -259,8 +259,13 @@ and samples the table point once both flips of a count have been checked.
 It then places a flip in another record of the flow-record word, and in
 the record itself, before a write of that record, which must log it. After
 each step the ECC log, ECC_UNCORR, IRQ_STATUS and ``o_irq`` are compared
-with the model, and IRQ_STATUS and ECC_UNCORR are cleared. The points are
-listed in the following table.
+with the model, and IRQ_STATUS and ECC_UNCORR are cleared. On the reduced
+build, ``fw_word_errors`` sends one flow-watched frame after each set of
+flips in the records of its word (one other record, two records with one
+kind of error, both kinds, and the frame's own record among them) and
+checks the same registers, the frame's report and an indirect read of all
+four records. It samples no cover point. The points are listed in the
+following table.
 
 =================================  ==========================  ==================================  ==============================
 Point                              Samples                     Bins                                Hit by

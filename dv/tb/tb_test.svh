@@ -80,6 +80,7 @@ class tb_test;
       "refuse":           test_refuse();
       "ecc_race":         test_ecc_race();
       "ecc_race_tables":  test_ecc_race_tables();
+      "fw_word_errors":   test_fw_word_errors();
       "stage_map":        test_stage_map();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase

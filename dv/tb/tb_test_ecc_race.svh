@@ -300,15 +300,19 @@
     ecc_race_command(table_code, stage, index, words, count, ram, loc, flips, strike, stored);
   endtask
 
-  // Frames that read every entry under test, then the logs and o_irq. The
-  // interrupt bits are cleared after each check, so every check sees only
-  // the events since the one before.
+  // Frames that read every entry under test, then the logs and o_irq
   task ecc_tables_frames_and_logs(string when);
-    bit [31:0] status;
-    bit [31:0] enable;
     if (ecc_tables_frame + ECC_TABLES_FRAMES > frame_count) ecc_tables_frame = 0;
     send_frames(ecc_tables_frame, ECC_TABLES_FRAMES, ECC_TABLES_PACE);
     ecc_tables_frame += ECC_TABLES_FRAMES;
+    ecc_logs_and_irq(when);
+  endtask
+
+  // The interrupt bits are cleared after each check, so every check sees
+  // only the events since the one before
+  task ecc_logs_and_irq(string when);
+    bit [31:0] status;
+    bit [31:0] enable;
     wait_quiet();
     ecc_check_logs(when);
     reg_read(REG_IRQ_ENABLE, enable);
@@ -447,4 +451,64 @@
       tb_error($sformatf("%0d corrupted words left at the end", mi_dpi_ecc_faults()));
     end
     race_finish();
+  endtask
+
+  // ==========================================================================
+  // Errors in the other records of a flow-watched frame's word
+  // ==========================================================================
+  // The eight flows of the scrub frames hold records 0 to 7, flow-record
+  // words 0 and 1, and frame n belongs to record n. Each step flips records
+  // of one word, its frame's own record among them or not, and sends that
+  // frame alone. Its report, the logs, IRQ_STATUS, o_irq and an indirect
+  // read of every record of the word are then checked against the model.
+  localparam int FW_WORD_RECORDS = 8;
+  localparam int FW_WORD_PACE = 48;
+
+  // flips[k] single or double flips in record k of the word of the frame
+  task fw_word_step(int frame, int flips[ECC_FLOW_PER_WORD], string what);
+    int first = frame - frame % ECC_FLOW_PER_WORD;
+    foreach (flips[k]) begin
+      if (flips[k] > 0) ecc_inject(ECC_RAM_FLOW, first + k, flips[k]);
+    end
+    send_frames(frame, 1, FW_WORD_PACE);
+    ecc_logs_and_irq({what, ", after the frame"});
+    for (int k = 0; k < ECC_FLOW_PER_WORD; k++) begin
+      read_table(TABLE_FLOW, 0, first + k, FLOW_WORDS);
+    end
+    ecc_check_logs({what, ", after the reads of the word"});
+    if (mi_dpi_ecc_faults() != 0) begin
+      tb_error($sformatf("%s: %0d corrupted records left by the frame", what,
+                         mi_dpi_ecc_faults()));
+    end
+  endtask
+
+  task test_fw_word_errors();
+    standard_setup("fw_scrub");
+    load_watch_program();
+    configure_watch(32'hFFFF_FFFF, 255);
+    reg_write(REG_IRQ_ENABLE, 32'h3);
+    send_frames(0, FW_WORD_RECORDS, FW_WORD_PACE);
+    ecc_logs_and_irq("before the flips");
+
+    // One other record of the word
+    fw_word_step(1, '{1, 0, 0, 0}, "single flip in another record");
+    fw_word_step(1, '{0, 0, 2, 0}, "double flip in another record");
+
+    // Two records with errors of one kind, count once
+    fw_word_step(2, '{0, 0, 1, 1}, "single flips in the frame's record and another");
+    fw_word_step(4, '{0, 2, 0, 2}, "double flips in two other records");
+
+    // Both kinds, shown by the first uncorrectable record
+    fw_word_step(5, '{1, 2, 0, 0}, "single flip below a double in the frame's record");
+    fw_word_step(0, '{0, 1, 2, 0}, "single and double flips in two other records");
+    fw_word_step(3, '{0, 2, 1, 2}, "double flip below the frame's own double");
+    ecc_require_events();
+
+    // Every flow again
+    send_frames(0, FW_WORD_RECORDS, FW_WORD_PACE);
+    ecc_logs_and_irq("after the flips");
+    for (int index = 0; index < FW_WORD_RECORDS; index++) begin
+      read_table(TABLE_FLOW, 0, index, FLOW_WORDS);
+    end
+    finish();
   endtask
