@@ -244,11 +244,12 @@ coverage-report:
 # from the Liberty files, so every macro instance of the design has its pins
 # checked.
 #
-# The check pass takes about 330 of the 400 CPU seconds of make elab-rtl, most
-# of them in mi_prs_bank. Its loop check gives a cell one edge per bit and
-# copies the whole port for each edge, so the cost grows with the square of
-# the cell width. The field writes at a variable index into the 19,688-bit
-# parser bank become $demux and $bwmux cells of that width.
+# The check pass takes about 150 of the 240 CPU seconds of make elab-rtl. Its
+# loop check gives a cell one edge per bit and copies the whole port for each
+# edge, so the cost grows with the square of the cell width. A field write at
+# a variable index into a wide packed array becomes $demux and $bwmux cells of
+# the whole array's width, which is why mi_prs_bank writes its 19,688-bit
+# bank entry by entry.
 # read_slang --keep-hierarchy does not reduce the work, because it writes one
 # module per instance, not one per parameter set.
 ELAB_DIR          := $(BUILD)/elab

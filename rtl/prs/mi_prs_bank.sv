@@ -76,10 +76,34 @@ module mi_prs_bank
   assign do_write = mine && i_rb_req.write && !refuse;
 
   // ===========================================================================
+  // Write and read selects
+  // ===========================================================================
+  localparam int PG_ENTRY_W = $bits(pg_entry_t);
+  localparam int CMAP_ENTRY_W = $bits(cmap_entry_t);
+
+  logic [           1:0] bank_write;
+  logic [PG_ENTRIES-1:0] graph_hit;
+  logic [  NUM_CONT-1:0] cmap_hit;
+
+  assign bank_write[0] = do_write && !req_bank;
+  assign bank_write[1] = do_write && req_bank;
+
+  always_comb begin
+    for (int e = 0; e < PG_ENTRIES; e++) begin
+      graph_hit[e] = (graph_index == PG_IDX_W'(e));
+    end
+    for (int c = 0; c < NUM_CONT; c++) begin
+      cmap_hit[c] = (cmap_index == CMAP_IDX_W'(c));
+    end
+  end
+
+  // ===========================================================================
   // Storage
   // ===========================================================================
   // Writes land at the edge that ends the request cycle, so a read in the
-  // following cycle already returns the new value.
+  // following cycle already returns the new value. Every write goes to a
+  // constant bank and entry under its own enable, because a field write at a
+  // variable index becomes a shifter across the whole bank.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int b = 0; b < 2; b++) begin
@@ -93,59 +117,70 @@ module mi_prs_bank
         bank_r[b].shim_port <= '0;
         bank_r[b].dscp      <= '0;
       end
-    end else if (do_write) begin
-      if (is_graph) begin
-        case (graph_reg)
-          REG_KEY: begin
-            bank_r[req_bank].graph[graph_index].value.lookahead <= i_rb_req.wdata;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        // Parse graph
+        for (int e = 0; e < PG_ENTRIES; e++) begin
+          if (bank_write[b] && is_graph && graph_hit[e]) begin
+            case (graph_reg)
+              REG_KEY: begin
+                bank_r[b].graph[e].value.lookahead <= i_rb_req.wdata;
+              end
+              REG_KEYX: begin
+                bank_r[b].graph[e].valid            <= i_rb_req.wdata[31];
+                bank_r[b].graph[e].value.state      <= i_rb_req.wdata[7:0];
+                bank_r[b].graph[e].value.port_match <= i_rb_req.wdata[8];
+                bank_r[b].graph[e].value.dscp_match <= i_rb_req.wdata[9];
+              end
+              REG_MASK: begin
+                bank_r[b].graph[e].mask.lookahead <= i_rb_req.wdata;
+              end
+              REG_MASKX: begin
+                bank_r[b].graph[e].mask.state      <= i_rb_req.wdata[7:0];
+                bank_r[b].graph[e].mask.port_match <= i_rb_req.wdata[8];
+                bank_r[b].graph[e].mask.dscp_match <= i_rb_req.wdata[9];
+              end
+              REG_NEXT: begin
+                bank_r[b].graph[e].next_state   <= i_rb_req.wdata[7:0];
+                bank_r[b].graph[e].next_key_off <= i_rb_req.wdata[15:8];
+                bank_r[b].graph[e].next_len_off <= i_rb_req.wdata[23:16];
+                bank_r[b].graph[e].inst         <= i_rb_req.wdata[27:24];
+                bank_r[b].graph[e].hclass       <= hdr_class_e'(i_rb_req.wdata[30:28]);
+              end
+              REG_LEN: begin
+                bank_r[b].graph[e].len_base  <= i_rb_req.wdata[7:0];
+                bank_r[b].graph[e].len_mask  <= i_rb_req.wdata[15:8];
+                bank_r[b].graph[e].len_shift <= i_rb_req.wdata[18:16];
+                bank_r[b].graph[e].len_scale <= i_rb_req.wdata[22:20];
+              end
+              default: ;
+            endcase
           end
-          REG_KEYX: begin
-            bank_r[req_bank].graph[graph_index].valid            <= i_rb_req.wdata[31];
-            bank_r[req_bank].graph[graph_index].value.state      <= i_rb_req.wdata[7:0];
-            bank_r[req_bank].graph[graph_index].value.port_match <= i_rb_req.wdata[8];
-            bank_r[req_bank].graph[graph_index].value.dscp_match <= i_rb_req.wdata[9];
+        end
+
+        // Container map
+        for (int c = 0; c < NUM_CONT; c++) begin
+          if (bank_write[b] && is_cmap && cmap_hit[c]) begin
+            bank_r[b].cmap[c].byte_mask <= i_rb_req.wdata[3:0];
+            bank_r[b].cmap[c].word      <= i_rb_req.wdata[9:4];
+            bank_r[b].cmap[c].inst      <= i_rb_req.wdata[13:10];
+            bank_r[b].cmap[c].valid     <= i_rb_req.wdata[31];
           end
-          REG_MASK: begin
-            bank_r[req_bank].graph[graph_index].mask.lookahead <= i_rb_req.wdata;
-          end
-          REG_MASKX: begin
-            bank_r[req_bank].graph[graph_index].mask.state      <= i_rb_req.wdata[7:0];
-            bank_r[req_bank].graph[graph_index].mask.port_match <= i_rb_req.wdata[8];
-            bank_r[req_bank].graph[graph_index].mask.dscp_match <= i_rb_req.wdata[9];
-          end
-          REG_NEXT: begin
-            bank_r[req_bank].graph[graph_index].next_state   <= i_rb_req.wdata[7:0];
-            bank_r[req_bank].graph[graph_index].next_key_off <= i_rb_req.wdata[15:8];
-            bank_r[req_bank].graph[graph_index].next_len_off <= i_rb_req.wdata[23:16];
-            bank_r[req_bank].graph[graph_index].inst         <= i_rb_req.wdata[27:24];
-            bank_r[req_bank].graph[graph_index].hclass       <= hdr_class_e'(i_rb_req.wdata[30:28]);
-          end
-          REG_LEN: begin
-            bank_r[req_bank].graph[graph_index].len_base  <= i_rb_req.wdata[7:0];
-            bank_r[req_bank].graph[graph_index].len_mask  <= i_rb_req.wdata[15:8];
-            bank_r[req_bank].graph[graph_index].len_shift <= i_rb_req.wdata[18:16];
-            bank_r[req_bank].graph[graph_index].len_scale <= i_rb_req.wdata[22:20];
-          end
-          default: ;
-        endcase
-      end
-      if (is_cmap) begin
-        bank_r[req_bank].cmap[cmap_index].byte_mask <= i_rb_req.wdata[3:0];
-        bank_r[req_bank].cmap[cmap_index].word      <= i_rb_req.wdata[9:4];
-        bank_r[req_bank].cmap[cmap_index].inst      <= i_rb_req.wdata[13:10];
-        bank_r[req_bank].cmap[cmap_index].valid     <= i_rb_req.wdata[31];
-      end
-      if (is_init) begin
-        bank_r[req_bank].init.state   <= i_rb_req.wdata[7:0];
-        bank_r[req_bank].init.key_off <= i_rb_req.wdata[15:8];
-        bank_r[req_bank].init.len_off <= i_rb_req.wdata[23:16];
-      end
-      if (is_port) begin
-        bank_r[req_bank].shim_port <= i_rb_req.wdata[15:0];
-      end
-      if (is_dscp) begin
-        bank_r[req_bank].dscp.value <= i_rb_req.wdata[5:0];
-        bank_r[req_bank].dscp.mask  <= i_rb_req.wdata[13:8];
+        end
+
+        // Start state and shim match
+        if (bank_write[b] && is_init) begin
+          bank_r[b].init.state   <= i_rb_req.wdata[7:0];
+          bank_r[b].init.key_off <= i_rb_req.wdata[15:8];
+          bank_r[b].init.len_off <= i_rb_req.wdata[23:16];
+        end
+        if (bank_write[b] && is_port) begin
+          bank_r[b].shim_port <= i_rb_req.wdata[15:0];
+        end
+        if (bank_write[b] && is_dscp) begin
+          bank_r[b].dscp.value <= i_rb_req.wdata[5:0];
+          bank_r[b].dscp.mask  <= i_rb_req.wdata[13:8];
+        end
       end
     end
   end
@@ -153,14 +188,34 @@ module mi_prs_bank
   // ===========================================================================
   // Read data
   // ===========================================================================
-  pg_entry_t read_entry;
-  cmap_entry_t read_cmap;
-  prs_bank_t read_bank;
-  logic [31:0] rdata;
+  pg_entry_t   [ 1:0] bank_entry;
+  cmap_entry_t [ 1:0] bank_cmap;
+  pg_entry_t          read_entry;
+  cmap_entry_t        read_cmap;
+  prs_init_t          read_init;
+  logic        [15:0] read_port;
+  prs_dscp_t          read_dscp;
+  logic        [31:0] rdata;
 
-  assign read_bank  = bank_r[req_bank];
-  assign read_entry = read_bank.graph[graph_index];
-  assign read_cmap  = read_bank.cmap[cmap_index];
+  // Entry per bank as an AND-OR of the decoded index, then the bank
+  always_comb begin
+    bank_entry = '0;
+    bank_cmap  = '0;
+    for (int b = 0; b < 2; b++) begin
+      for (int e = 0; e < PG_ENTRIES; e++) begin
+        bank_entry[b] = bank_entry[b] | (bank_r[b].graph[e] & {PG_ENTRY_W{graph_hit[e]}});
+      end
+      for (int c = 0; c < NUM_CONT; c++) begin
+        bank_cmap[b] = bank_cmap[b] | (bank_r[b].cmap[c] & {CMAP_ENTRY_W{cmap_hit[c]}});
+      end
+    end
+  end
+
+  assign read_entry = req_bank ? bank_entry[1] : bank_entry[0];
+  assign read_cmap  = req_bank ? bank_cmap[1] : bank_cmap[0];
+  assign read_init  = req_bank ? bank_r[1].init : bank_r[0].init;
+  assign read_port  = req_bank ? bank_r[1].shim_port : bank_r[0].shim_port;
+  assign read_dscp  = req_bank ? bank_r[1].dscp : bank_r[0].dscp;
 
   always_comb begin
     rdata = '0;
@@ -200,14 +255,14 @@ module mi_prs_bank
       rdata[9:4] = read_cmap.word;
       rdata[3:0] = read_cmap.byte_mask;
     end else if (is_init) begin
-      rdata[23:16] = read_bank.init.len_off;
-      rdata[15:8]  = read_bank.init.key_off;
-      rdata[7:0]   = read_bank.init.state;
+      rdata[23:16] = read_init.len_off;
+      rdata[15:8]  = read_init.key_off;
+      rdata[7:0]   = read_init.state;
     end else if (is_port) begin
-      rdata[15:0] = read_bank.shim_port;
+      rdata[15:0] = read_port;
     end else if (is_dscp) begin
-      rdata[13:8] = read_bank.dscp.mask;
-      rdata[5:0]  = read_bank.dscp.value;
+      rdata[13:8] = read_dscp.mask;
+      rdata[5:0]  = read_dscp.value;
     end
   end
 
@@ -260,5 +315,9 @@ module mi_prs_bank
   a_rsp_only_mine :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_r.err |-> rsp_r.ack)
   else $error("mi_prs_bank: error without acknowledge");
+
+  a_select_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(graph_hit) && $onehot(cmap_hit))
+  else $error("mi_prs_bank: entry select not one-hot");
 
 endmodule
