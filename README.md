@@ -145,11 +145,17 @@ and gives the mutant rows no more than the test run leaves.
 | Mutants, 30 rows | mutants | 8.6 | 18.9 | 44.6 | 19.1 |
 | Whole run | .ci/run | 45.3 | 125.1 | 67.8 | 134.6 |
 
-Most of the elaboration time is Yosys's `check` pass (329 of 403 CPU
-seconds of the behavioural read), and most of that is spent on the
-variable-index writes of `mi_prs_bank` into its 19,688-bit bank, which
-become multiplexer cells of that width whose ports the pass unpacks once
-per bit.
+The elaboration figures in the table are of a tree in which `mi_prs_bank`
+wrote its 19,688-bit bank at a variable index, which gave multiplexer cells
+of that width whose ports Yosys's `check` pass unpacks once per bit. The
+bank is now written entry by entry at constant indices. On a machine
+shared with other builds, `make elab` then took 256 CPU seconds
+(4.1 minutes, 5.2 GB peak) against 463 CPU seconds (7.6 minutes, 6.2 GB)
+just before the change. The behavioural read of `make elab-rtl` took 236
+CPU seconds against 437, and its `check` pass 148 seconds against 337.
+Read alone, `mi_prs_bank` now takes 4 seconds of `check`, so the rest of
+the pass is spent on other modules, which have not been measured one by
+one.
 
 `make synth` and `make pnr` run outside CI (sections below).
 
@@ -439,7 +445,7 @@ Each line gives an open item and its reason.
 | Waived mutant | Row 15 of the mutant table survives its tests and is waived as equivalent, with the bounded proof named in the table. |
 | Model frame size | The reference model takes frames of at most 10,240 bytes. |
 | Receive slot width | mi_rx still carries the maintenance request beside the header window in its own slot. |
-| Elaboration time | Most of the time of `make elab` is Yosys's `check` pass on the variable-index writes of `mi_prs_bank`, whose 19,688-bit multiplexer cells it unpacks once per bit. Writing the bank as per-entry writes would cut it, and has not been done. |
+| Elaboration time | Yosys's `check` pass still takes 148 of the 236 CPU seconds of the behavioural read in `make elab-rtl`. `mi_prs_bank` accounts for 4 seconds of it when read alone, and the modules that take the rest have not been found. |
 | Hysteresis placement check | top_race_hyst finds where each table write fell among the frames from the reports, with a margin of eight frames on the output timing, so the placement it finds is not exact. |
 | CI on 8 cores | The 8-core run of the tree before the reduced build joined `make test` took 45.3 minutes against the 30-minute aim, on a machine with 10 GB free, which held the tests to three jobs and the checks largely one after another. The current tree has not been run on 8 cores. |
 | CI on two cores | The 2-core run (68.0 minutes, 134.6 CPU minutes) is of the tree one commit before the current one, whose reduced top-level build failed to compile, so it ended `144 passed, 3 failed` and left out that build and its three tests (708 CPU seconds alone, about 6 minutes on two cores). The current tree has not been run on two cores. |
