@@ -248,8 +248,8 @@ coverage-report:
 # loop check gives a cell one edge per bit and copies the whole port for each
 # edge, so the cost grows with the square of the cell width. A field write at
 # a variable index into a wide packed array becomes $demux and $bwmux cells of
-# the whole array's width, which is why mi_prs_bank writes its 19,688-bit
-# bank entry by entry.
+# the whole array's width, which is why mi_prs_bank writes its two banks
+# (19,688 bits) entry by entry.
 # read_slang --keep-hierarchy does not reduce the work, because it writes one
 # module per instance, not one per parameter set.
 ELAB_DIR          := $(BUILD)/elab

@@ -146,16 +146,16 @@ and gives the mutant rows no more than the test run leaves.
 | Whole run | .ci/run | 45.3 | 125.1 | 67.8 | 134.6 |
 
 The elaboration figures in the table are of a tree in which `mi_prs_bank`
-wrote its 19,688-bit bank at a variable index, which gave multiplexer cells
-of that width whose ports Yosys's `check` pass unpacks once per bit. The
-bank is now written entry by entry at constant indices. On a machine
-shared with other builds, `make elab` then took 256 CPU seconds
-(4.1 minutes, 5.2 GB peak) against 463 CPU seconds (7.6 minutes, 6.2 GB)
-just before the change. The behavioural read of `make elab-rtl` took 236
-CPU seconds against 437, and its `check` pass 148 seconds against 337.
-Read alone, `mi_prs_bank` now takes 4 seconds of `check`, so the rest of
-the pass is spent on other modules, which have not been measured one by
-one.
+wrote its two banks (19,688 bits) at a variable index, which gave
+multiplexer cells of that width whose ports Yosys's `check` pass unpacks
+once per bit. The banks are now written entry by entry at constant
+indices. On a machine shared with other builds, `make elab` then took 256
+CPU seconds (4.1 minutes, 5.2 GB peak) against 463 CPU seconds (7.6
+minutes, 6.2 GB) just before the change. The behavioural read of `make
+elab-rtl` took 236 CPU seconds against 437, and its `check` pass 148
+seconds against 337. Read alone, `mi_prs_bank` now takes 4 seconds of
+`check`, so the rest of the pass is spent on other modules, which have not
+been measured one by one.
 
 `make synth` and `make pnr` run outside CI (sections below).
 
