@@ -898,7 +898,10 @@ found in any of the four records, and takes its own record as invalid when
 that record cannot be corrected. A flow-watched frame and a flow-record
 write both write the whole word back, with every corrected record in its
 corrected form, and the write stores any other record of the word that has
-an uncorrectable error as invalid (all zero). A read of a flow-record word
+an uncorrectable error as invalid (all zero). A table read of a flow record
+also reads its whole word and logs an error found in any of the four
+records, but writes nothing back, and TBL_STATUS gives the result of the
+record read alone. A read of a flow-record word
 by a frame, a table command or a scrub is one event in ECC_LOG, so ECC_CORR
 and ECC_UNCORR each rise by at most one however many records have errors.
 ECC_ADDR then gives the word, and ECC_INFO gives the syndrome of the

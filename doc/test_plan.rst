@@ -264,7 +264,9 @@ build, ``fw_word_errors`` sends one flow-watched frame after each set of
 flips in the records of its word (one other record, two records with one
 kind of error, both kinds, and the frame's own record among them) and
 checks the same registers, the frame's report and an indirect read of all
-four records. It samples no cover point. The points are listed in the
+four records. Two more sets of flips are met first by an indirect read of
+one record, which must log the word and leave it, and then by that
+record's frame. It samples no cover point. The points are listed in the
 following table.
 
 =================================  ==========================  ==================================  ==============================

@@ -137,15 +137,18 @@ uint32_t mi_ecc_em_row(int stage, int bank, uint32_t row)
   return bad;
 }
 
-/* A frame, a table write or a scrub reads the whole flow-record word of
- * four records and writes it all back. The word is one event, shown by its
- * first uncorrectable record, or else by its first corrected one. Every
- * uncorrectable record is stored invalid, except a record that a table
- * write has just stored. */
-void mi_ecc_flow_word(uint32_t record, int written)
+/* Every access reads the whole flow-record word of four records, and a
+ * frame, a table write or a scrub writes it all back. The word is one
+ * event, shown by its first uncorrectable record, or else by its first
+ * corrected one. The write-back stores every uncorrectable record invalid,
+ * except a record that a table write has just stored. Returns the flip
+ * count of the record given. */
+int mi_ecc_flow_word(uint32_t record, mi_flow_access_t access)
 {
   mi_model_t       *m           = mi_model;
   uint32_t          first       = record & ~(MI_FW_PER_WORD - 1u);
+  const mi_fault_t *own         = find_fault(MI_RAM_FLOW, record);
+  int               flips       = own != 0 ? own->flips : 0;
   const mi_fault_t *corrected   = 0;
   const mi_fault_t *uncorrected = 0;
   uint32_t          k;
@@ -163,20 +166,24 @@ void mi_ecc_flow_word(uint32_t record, int written)
     }
   }
   if (corrected == 0 && uncorrected == 0) {
-    return;
+    return 0;
   }
   log_word(MI_RAM_FLOW, corrected != 0, uncorrected != 0,
            uncorrected != 0 ? uncorrected : corrected, first / MI_FW_PER_WORD);
+  if (access == MI_FLOW_TABLE_READ) {
+    return flips;
+  }
 
   /* write back */
   for (k = first; k < first + MI_FW_PER_WORD; k++) {
     const mi_fault_t *f = find_fault(MI_RAM_FLOW, k);
 
-    if (f != 0 && f->flips == 2 && !(written && k == record)) {
+    if (f != 0 && f->flips == 2 && !(access == MI_FLOW_TABLE_WRITE && k == record)) {
       m->flow[k] = 0;
     }
     mi_ecc_clear(MI_RAM_FLOW, k);
   }
+  return flips;
 }
 
 void mi_ecc_clear_counts(void)
@@ -239,7 +246,7 @@ void mi_model_ecc_scrub(int ram, uint32_t loc, uint32_t addr)
   int result;
 
   if (ram == MI_RAM_FLOW) {
-    mi_ecc_flow_word(loc, 0);
+    mi_ecc_flow_word(loc, MI_FLOW_WRITE_BACK);
     return;
   }
   result = mi_ecc_read(ram, loc, addr, 0);

@@ -148,7 +148,7 @@ static uint32_t flow_watch(const mi_hv_t *hv, const mi_frame_in_t *in, const hop
   now          = (uint32_t)(in->egress_time >> m->fw_time_shift) & MASK30;
   /* Every tracked frame reads and writes back its whole word, so an error
    * in any of its records is logged and gone after the first frame */
-  mi_ecc_flow_word(index, 0);
+  mi_ecc_flow_word(index, MI_FLOW_WRITE_BACK);
   record = m->flow[index];
 
   if (((record >> 63) & 1u) == 0) {

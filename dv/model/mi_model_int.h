@@ -425,10 +425,17 @@ void     mi_put_be32(uint8_t *bytes, uint32_t value);
 void     mi_put_be16(uint8_t *bytes, uint16_t value);
 int      mi_bitmap_words(uint32_t bitmap);
 
+/* How an access uses a flow-record word */
+typedef enum {
+  MI_FLOW_TABLE_READ,
+  MI_FLOW_TABLE_WRITE,
+  MI_FLOW_WRITE_BACK
+} mi_flow_access_t;
+
 int      mi_ecc_read(int ram, uint32_t loc, uint32_t addr, uint64_t *raw_xor);
 uint32_t mi_ecc_em_row(int stage, int bank, uint32_t row);
 void     mi_ecc_clear(int ram, uint32_t loc);
-void     mi_ecc_flow_word(uint32_t record, int written);
+int      mi_ecc_flow_word(uint32_t record, mi_flow_access_t access);
 void     mi_ecc_clear_counts(void);
 
 void mi_model_regs_reset(void);

@@ -145,13 +145,17 @@ static uint32_t table_ecc(int write, int table, int stage, uint32_t index)
      * the word and logs what it finds there first. Another record that
      * could not be corrected is stored invalid, as the scrub stores it. */
     if (table == 5) {
-      mi_ecc_flow_word(loc, 1);
+      mi_ecc_flow_word(loc, MI_FLOW_TABLE_WRITE);
       return 0;
     }
     mi_ecc_clear(ram, loc);
     return 0;
   }
-  flips = mi_ecc_read(ram, loc, addr, 0);
+  if (table == 5) {
+    flips = mi_ecc_flow_word(loc, MI_FLOW_TABLE_READ);
+  } else {
+    flips = mi_ecc_read(ram, loc, addr, 0);
+  }
   return flips == 1 ? TBL_CORR : flips == 2 ? TBL_UNCORR : 0u;
 }
 

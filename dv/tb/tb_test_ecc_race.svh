@@ -482,6 +482,23 @@
     end
   endtask
 
+  // The same flips met first by an indirect read of the record, which logs
+  // the word and leaves it as it is, then by the record's frame
+  task fw_word_read_step(int record, int flips[ECC_FLOW_PER_WORD], string what);
+    int first = record - record % ECC_FLOW_PER_WORD;
+    foreach (flips[k]) begin
+      if (flips[k] > 0) ecc_inject(ECC_RAM_FLOW, first + k, flips[k]);
+    end
+    read_table(TABLE_FLOW, 0, record, FLOW_WORDS);
+    ecc_logs_and_irq({what, ", after the read"});
+    send_frames(record, 1, FW_WORD_PACE);
+    ecc_logs_and_irq({what, ", after the frame"});
+    if (mi_dpi_ecc_faults() != 0) begin
+      tb_error($sformatf("%s: %0d corrupted records left by the frame", what,
+                         mi_dpi_ecc_faults()));
+    end
+  endtask
+
   task test_fw_word_errors();
     standard_setup("fw_scrub");
     load_watch_program();
@@ -502,6 +519,10 @@
     fw_word_step(5, '{1, 2, 0, 0}, "single flip below a double in the frame's record");
     fw_word_step(0, '{0, 1, 2, 0}, "single and double flips in two other records");
     fw_word_step(3, '{0, 2, 1, 2}, "double flip below the frame's own double");
+
+    // Indirect reads of the word
+    fw_word_read_step(6, '{0, 0, 0, 2}, "double flip in another record, read");
+    fw_word_read_step(1, '{0, 1, 1, 0}, "single flips in the read record and another");
     ecc_require_events();
 
     // Every flow again

@@ -970,6 +970,17 @@ static void test_flow_word(void)
     check("neighbour high word", reg(MI_REG_TBL_RDATA + 4u), k == 0 ? 0x80000000u : 0u);
   }
   check("flow word counts unchanged by reads", reg(ram30) + reg(ram30 + 4u), 2);
+
+  /* a table read logs the word and leaves it as it is */
+  mi_model_ecc_inject(MI_RAM_FLOW, other[1], 1, 0x0C1u, 0);
+  set(MI_REG_TBL_INDEX, other[0]);
+  set(MI_REG_TBL_CMD, 0x50u);
+  check("read of a clean record status", reg(MI_REG_TBL_STATUS), 0x02u);
+  check("read of a clean record logs its word", reg(ram30), 2);
+  check("read of a clean record leaves the fault", (uint64_t)mi_model_ecc_faults(), 1);
+  mi_model_frame(&frame_in, &frame_out);
+  check("frame after the read logs the word", reg(ram30), 3);
+  check("frame after the read writes back", (uint64_t)mi_model_ecc_faults(), 0);
 }
 
 /* ========================================================================= */
