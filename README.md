@@ -117,46 +117,48 @@ until the test run has built its testbench, so that its copy compiles from
 the cache. Each check has its own log in `build/ci`. The run prints each
 check's result, minutes and CPU minutes, and ends with `N passed, N failed`.
 
-The following figures are from two `.ci/run` on clean clones, each on a
-machine shared with layout and synthesis runs. The 8-core run is of the
-tree before the reduced top-level build and `top_ecc_race_tables` joined
-`make test` (138 tests). It had 10 GB free, so it ran the tests with three
-jobs and the checks largely one after another. The 2-core run was held to
-cores 0 and 1 with `taskset -c 0,1`, so that `nproc` gave 2, with every
-other process held to the other six cores and about 10 GB of swap in use
-during it. It took 68.0 minutes with the installs. It is of the tree one
-commit before the current one, in which the reduced top-level build failed
-to compile (a watch function renamed in the full-size paths only), so its
-three tests failed and the run ended `144 passed, 3 failed`. That build
-and its three tests took 708 CPU seconds when run alone, which adds about
-6 minutes on two cores. CPU times are higher on a loaded machine: the
-unchanged tests took 26.8 CPU minutes in the 8-core run against 45.8 in an
-earlier 8-core run at full load. `.ci/run` reserves memory for each check
-from the peak figures measured one check at a time (elaboration 6 GB, the
-top-level testbench build 2.1 GB to verilate and about 1 GB a compile job),
-and gives the mutant rows no more than the test run leaves.
+The following figures are from two `.ci/run` of the current tree (commit
+27e097f, after which only this README changed) on clean clones with an empty HOME, one after the other on an otherwise idle
+8-core machine with 23 GB free. The 2-core run was held to cores 0 and 1
+with `taskset -c 0,1`, so that `nproc` gave 2. Both ended `148 passed, 0
+failed`: the 143 tests of `dv/tests.txt`, and lint, coverage, elab, formal
+and mutants as one check each. tshark and ccache were already installed by
+an earlier start on the same machine, so the installs took under a minute;
+the whole-run wall time includes them. The same tree took 12.2 minutes and
+87.9 CPU minutes (tests 64.9) on an earlier 8-core machine with the same
+settings, so CPU minutes differ by more than half from one machine to
+another.
 
 | Check | Make target | Minutes, 8 cores | CPU minutes, 8 cores | Minutes, 2 cores | CPU minutes, 2 cores |
 | --- | --- | --- | --- | --- | --- |
-| Lint, four linters at once | lint | 2.6 | 2.1 | 14.7 | 1.9 |
-| Tests of `dv/tests.txt` (138 in the 8-core run, 142 in the 2-core run) | test | 28.1 | 85.2 | 66.9 | 94.0 |
+| Lint, four linters at once | lint | 4.5 | 1.9 | 6.8 | 2.0 |
+| Tests of `dv/tests.txt` (143) | test | 16.8 | 103.3 | 73.1 | 108.2 |
 | Coverage check | coverage-report | 0.1 | 0.0 | 0.1 | 0.0 |
-| Elaboration, both builds | elab | 8.7 | 8.7 | 67.3 | 9.0 |
-| Proofs | formal | 9.6 | 10.2 | 67.8 | 10.5 |
-| Mutants, 30 rows | mutants | 8.6 | 18.9 | 44.6 | 19.1 |
-| Whole run | .ci/run | 45.3 | 125.1 | 67.8 | 134.6 |
+| Elaboration, both builds | elab | 10.7 | 4.9 | 16.0 | 4.7 |
+| Proofs | formal | 10.0 | 10.1 | 27.0 | 10.8 |
+| Mutants, 30 rows | mutants | 9.8 | 19.9 | 71.4 | 20.2 |
+| Whole run, with the installs | .ci/run | 20.0 | 140.2 | 73.3 | 146.1 |
 
-The elaboration figures in the table are of a tree in which `mi_prs_bank`
-wrote its two banks (19,688 bits) at a variable index, which gave
-multiplexer cells of that width whose ports Yosys's `check` pass unpacks
-once per bit. The banks are now written entry by entry at constant
-indices. On a machine shared with other builds, `make elab` then took 256
-CPU seconds (4.1 minutes, 5.2 GB peak) against 463 CPU seconds (7.6
-minutes, 6.2 GB) just before the change. The behavioural read of `make
-elab-rtl` took 236 CPU seconds against 437, and its `check` pass 148
-seconds against 337. Read alone, `mi_prs_bank` now takes 4 seconds of
-`check`, so the rest of the pass is spent on other modules, which have not
-been measured one by one.
+The checks' own CPU minutes add up to 140.0 on 8 cores and 145.9 on 2; the
+whole-run figure, from `/usr/bin/time`, adds the installs and `.ci/run`
+itself. On 8 cores the tests took 72.9 CPU minutes in builds and 30.4 in
+runs, and the top-level testbench build (786 s, 1,381 CPU s) ended last.
+On 2 cores they took 69.8 in builds and 38.3 in runs, and the top-level
+testbench build (1,319 CPU s) ended after 34.4 minutes. The 2-core run
+kept both cores busy to its end (199% of a core by `/usr/bin/time`), so
+its wall time is about half its CPU time, and a machine slower by a fifth
+would take about 88 minutes.
+
+`mi_prs_bank` writes its two banks (19,688 bits) entry by entry at constant
+indices. When it wrote them at a variable index, the multiplexer cells of
+that width, whose ports Yosys's `check` pass unpacks once per bit, made
+`make elab` take 463 CPU seconds (7.6 minutes, 6.2 GB peak) on a shared
+machine, against 256 CPU seconds (4.1 minutes, 5.2 GB) just after the
+change on the same machine. The behavioural read of `make elab-rtl` took
+236 CPU seconds against 437, and its `check` pass 148 seconds against 337.
+Read alone, `mi_prs_bank` now takes 4 seconds of `check`, so the rest of
+the pass is spent on other modules, which have not been measured one by
+one.
 
 `make synth` and `make pnr` run outside CI (sections below).
 
@@ -204,8 +206,8 @@ stages.
 | Report rate above the limit, 100,000 frames each raising a report | within 1% | 15,007 reports against 15,007.9 earned at the setting, -0.006% | make test (top_report_rate) |
 | Report port held not ready, against the same frames with it ready | main path unchanged | identical throughput (331.7 Gb/s) and per-frame latency, 2,512 reports dropped and counted as FIFO full | make test (top_report_stall) |
 | Reports below the limit | match the model, none missed or duplicated | every reason and edge, 84 reports byte for byte and in sequence | make test (top_fw_reasons, top_reports) |
-| Line and branch coverage under rtl/ | at least 90% each | 94.56% of lines (1,113 of 1,177), 94.37% of branches (2,701 of 2,862), no exclusion for a false loop, over the data of the 2-core run merged with that of the three reduced top-level tests run alone on the current tree | make coverage (check_coverage.py on the merged data) |
-| Test plan cover points | every point hit | 256 of 256 hit | make coverage |
+| Line and branch coverage under rtl/ | at least 90% each | 94.61% of lines (1,123 of 1,187), 94.43% of branches (2,711 of 2,871), no exclusion for a false loop, over the data of 142 tests merged in the 8-core `.ci/run` of section Build and test | make test, then make coverage-report (check_coverage.py on the merged data) |
+| Test plan cover points | every point hit | 256 of 256 hit, in the same run | make coverage-report |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
 | Timing at 360 MHz, slow corner, full size | no negative slack | every unit positive on its current RTL, +187.0 ps worst after buffering (mi_dep) and +401.1 ps worst before buffering; whole top not finished, and two unit boundaries past the 556 ps port budget | make synth (per unit) |
@@ -449,5 +451,4 @@ Each line gives an open item and its reason.
 | Receive slot width | mi_rx still carries the maintenance request beside the header window in its own slot. |
 | Elaboration time | Yosys's `check` pass still takes 148 of the 236 CPU seconds of the behavioural read in `make elab-rtl`. `mi_prs_bank` accounts for 4 seconds of it when read alone, and the modules that take the rest have not been found. |
 | Hysteresis placement check | top_race_hyst finds where each table write fell among the frames from the reports, with a margin of eight frames on the output timing, so the placement it finds is not exact. |
-| CI on 8 cores | The 8-core run of the tree before the reduced build joined `make test` took 45.3 minutes against the 30-minute aim, on a machine with 10 GB free, which held the tests to three jobs and the checks largely one after another. The current tree has not been run on 8 cores. |
-| CI on two cores | The 2-core run (68.0 minutes, 134.6 CPU minutes) is of the tree one commit before the current one, whose reduced top-level build failed to compile, so it ended `144 passed, 3 failed` and left out that build and its three tests (708 CPU seconds alone, about 6 minutes on two cores). The current tree has not been run on two cores. |
+| CI time on other machines | The 2-core run took 73.3 minutes, under its 90-minute aim, with both cores busy throughout. The same commit took 87.9 CPU minutes on one 8-core machine and 140.2 on another, so on a machine much slower than the one measured the 2-core run can near the limit. |
