@@ -464,39 +464,43 @@
   localparam int FW_WORD_RECORDS = 8;
   localparam int FW_WORD_PACE = 48;
 
-  // flips[k] single or double flips in record k of the word of the frame
-  task fw_word_step(int frame, int flips[ECC_FLOW_PER_WORD], string what);
-    int first = frame - frame % ECC_FLOW_PER_WORD;
+  // flips[k] single or double flips in record k of the word from record first
+  task fw_word_inject(int first, int flips[ECC_FLOW_PER_WORD]);
     foreach (flips[k]) begin
       if (flips[k] > 0) ecc_inject(ECC_RAM_FLOW, first + k, flips[k]);
     end
-    send_frames(frame, 1, FW_WORD_PACE);
-    ecc_logs_and_irq({what, ", after the frame"});
-    for (int k = 0; k < ECC_FLOW_PER_WORD; k++) begin
-      read_table(TABLE_FLOW, 0, first + k, FLOW_WORDS);
-    end
-    ecc_check_logs({what, ", after the reads of the word"});
+  endtask
+
+  // The frame wrote the word back, so no flip may be left in the model
+  task fw_word_require_clean(string what);
     if (mi_dpi_ecc_faults() != 0) begin
       tb_error($sformatf("%s: %0d corrupted records left by the frame", what,
                          mi_dpi_ecc_faults()));
     end
   endtask
 
+  // flips[k] single or double flips in record k of the word of the frame
+  task fw_word_step(int frame, int flips[ECC_FLOW_PER_WORD], string what);
+    int first = frame - frame % ECC_FLOW_PER_WORD;
+    fw_word_inject(first, flips);
+    send_frames(frame, 1, FW_WORD_PACE);
+    ecc_logs_and_irq({what, ", after the frame"});
+    for (int k = 0; k < ECC_FLOW_PER_WORD; k++) begin
+      read_table(TABLE_FLOW, 0, first + k, FLOW_WORDS);
+    end
+    ecc_check_logs({what, ", after the reads of the word"});
+    fw_word_require_clean(what);
+  endtask
+
   // The same flips met first by an indirect read of the record, which logs
   // the word and leaves it as it is, then by the record's frame
   task fw_word_read_step(int record, int flips[ECC_FLOW_PER_WORD], string what);
-    int first = record - record % ECC_FLOW_PER_WORD;
-    foreach (flips[k]) begin
-      if (flips[k] > 0) ecc_inject(ECC_RAM_FLOW, first + k, flips[k]);
-    end
+    fw_word_inject(record - record % ECC_FLOW_PER_WORD, flips);
     read_table(TABLE_FLOW, 0, record, FLOW_WORDS);
     ecc_logs_and_irq({what, ", after the read"});
     send_frames(record, 1, FW_WORD_PACE);
     ecc_logs_and_irq({what, ", after the frame"});
-    if (mi_dpi_ecc_faults() != 0) begin
-      tb_error($sformatf("%s: %0d corrupted records left by the frame", what,
-                         mi_dpi_ecc_faults()));
-    end
+    fw_word_require_clean(what);
   endtask
 
   task test_fw_word_errors();
