@@ -117,8 +117,11 @@ until the test run has built its testbench, so that its copy compiles from
 the cache. Each check has its own log in `build/ci`. The run prints each
 check's result, minutes and CPU minutes, and ends with `N passed, N failed`.
 
-The following figures are from two `.ci/run` of the current tree (commit
-27e097f, after which only this README changed) on clean clones with an empty HOME, one after the other on an otherwise idle
+The following figures are from two `.ci/run` of commit 27e097f, after
+which only this README changed and the repeated lines of two tasks of
+`dv/tb/tb_test_ecc_race.svh` moved into two shared tasks, with the same
+stimulus and checks. They ran on clean clones with an empty HOME, one after
+the other on an otherwise idle
 8-core machine with 23 GB free. The 2-core run was held to cores 0 and 1
 with `taskset -c 0,1`, so that `nproc` gave 2. Both ended `148 passed, 0
 failed`: the 143 tests of `dv/tests.txt`, and lint, coverage, elab, formal
