@@ -532,8 +532,12 @@ PNR_CORES   ?= 3
 PNR_MEMORY  ?= 10000000000
 
 # Address-space cap of one layout run. Detailed routing of mi_rx peaked at
-# 14.1 GB and died under the default cap.
+# 14.1 GB and died under the default cap, and that of mi_tmd reached 10.9 GB
+# with the default cap as its limit. mi_fw has not been measured and gets
+# the largest cap.
 PNR_MEMORY_mi_rx ?= 18000000000
+PNR_MEMORY_mi_tmd ?= 16000000000
+PNR_MEMORY_mi_fw ?= 18000000000
 pnr_memory        = $(or $(PNR_MEMORY_$(1)),$(PNR_MEMORY))
 
 # make gate runs checks on the synthesized netlist that the flow wrote, for

@@ -5,11 +5,13 @@
 # =============================================================================
 # Settings
 # =============================================================================
-# A unit layout takes its inputs 556 ps after the clock edge and must have
-# its outputs stable 556 ps before the next one (syn/pnr/constraint.sdc)
+# A unit output is valid 556 ps after the clock edge, and an input reaches
+# its first register in the rest of the period (syn/pnr/constraint.sdc), so
+# an input pin must see its arrival by 556 ps and an output pin its required
+# time no earlier than 556 ps
 set port_budget   556.0
 set clock_period  [get_property [get_clocks clk] period]
-set output_limit  [expr {$clock_period - $port_budget}]
+set output_limit  $port_budget
 set skipped_ports {i_clk i_rst_n}
 
 set unit_names {}
