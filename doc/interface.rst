@@ -889,6 +889,19 @@ uncorrectable error is written back invalid (all zero), so it is reported
 once and its flow is next seen as new. An error is logged when the word read is
 used, so a read that a newer write in flight supersedes logs nothing.
 
+A lookup reads the five ways of one row in each exact-match bank, and the
+read of one bank is one event in that bank's ECC_LOG however many of its
+ways have errors. ECC_CORR rises by one when any way read has a corrected
+error and ECC_UNCORR by one when any has an uncorrectable error, so a read
+with both kinds raises both counts, both IRQ_STATUS bits and the bank's
+ECC_UNCORR bit. ECC_ADDR gives the row in bits 15:7 and the way in bits
+2:0, and ECC_INFO the syndrome, of the lowest-numbered way with an
+uncorrectable error, or of the lowest-numbered corrected way when no way is
+uncorrectable. Every way is corrected or dropped on its own for the
+compare, so a corrected way can still hit. The lookup writes nothing back.
+A table read and a scrub slot read only the way they name, so they log
+that way alone.
+
 A table command that writes a word stores it whole with new check bits.
 Except on the flow records, it uses nothing of the old word, so the write
 itself logs no error. A flow-record write merges the record into its word
