@@ -654,6 +654,16 @@ gate-compare-mi_csr:
 	@tail -n 2 $(BUILD)/gate_compare_mi_csr/run.log
 	@grep -q '^TEST PASSED$$' $(BUILD)/gate_compare_mi_csr/run.log
 
+# The flow-record read of mi_fw selects across the rows of 640 register-file
+# tiles at full size, so its timing depends on wire delay. The full-size unit
+# is taken through the flow's floorplan and placement, whose reports give the
+# slack with parasitics estimated from the placement.
+.PHONY: pnr-place-full-mi_fw
+pnr-place-full-mi_fw:
+	prlimit --as=$(call pnr_memory,mi_fw) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	  DESIGN_NAME=mi_fw MI_SIZE=full WORK_HOME=$(PNR_DIR)/mi_fw_full NUM_CORES=$(PNR_CORES) place
+	grep -A3 'report_worst_slack' $(PNR_DIR)/mi_fw_full/reports/asap7/mi_fw/base/3_global_place.rpt
+
 define pnr_design
 .PHONY: pnr-$(1)
 pnr-$(1):

@@ -18,7 +18,10 @@ MI_FILE_LIST = $(shell cd $(MI_ROOT) && awk '/^-f /{system("grep -v ^// " $$2); 
                  !/^\/\// && NF {print}' rtl/mi_top.f)
 
 export VERILOG_FILES   = $(addprefix $(MI_ROOT)/,$(MI_FILE_LIST))
-export VERILOG_DEFINES = -D MI_REDUCED -D MI_ASAP7_MACROS
+# Layouts take the reduced configuration. MI_SIZE = full takes the full-size
+# build, which is only run through placement.
+MI_SIZE ?= reduced
+export VERILOG_DEFINES = $(if $(filter full,$(MI_SIZE)),,-D MI_REDUCED) -D MI_ASAP7_MACROS
 export SDC_FILE        = $(MI_ROOT)/syn/pnr/constraint.sdc
 
 # A submodule laid out alone takes the parameters of its one instance where
