@@ -358,9 +358,15 @@ Every port but the clock has its own minimum and maximum delay at 360 MHz,
 taken from the clock arrival at one register of the unit. The partner flop
 of a port is a register of a neighbouring unit on the one balanced clock
 tree of mi_top, so it sees the same insertion delay within the skew of that
-tree. Inputs arrive at most 556 ps (a fifth of the period) and at least
-30 ps after that edge, and outputs must be stable 556 ps before the next
-edge and hold for 0 ps. In the earlier mi_csr layout the reference register's
+tree. Every boundary follows one rule, stated in doc/microarchitecture.rst:
+an output is valid at most 556 ps (a fifth of the period) after the edge,
+and an input reaches its first register in the remaining 2,222 ps. So
+inputs arrive at most 556 ps and at least 30 ps after the edge, and
+outputs must be stable 2,222 ps before the next edge and hold for 0 ps.
+The mi_csr and mi_rx layouts of the results table below were made under
+an earlier SDC that let outputs settle until 556 ps before the next edge,
+which together with the input budget did not close a boundary between two
+units. In the earlier mi_csr layout the reference register's
 clock arrives at 228.5 ps at the slow corner, within the 203.3 to 235.1 ps
 of its 2,942 registers (147.2 ps, within a skew of 25.2 ps, at the fast
 corner). This was not measured again on the current mi_csr layout. The
