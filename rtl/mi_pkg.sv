@@ -525,6 +525,10 @@ package mi_pkg;
     logic [31:0] rdata;
   } rb_rsp_t;
 
+  // Request at mi_csr to answer back at mi_csr: the request register of
+  // mi_top, the unit's own answer register and the answer register of mi_top
+  localparam int RB_LAT = 3;
+
   // Block bases
   localparam logic [RB_ADDR_W-1:0] RB_GLOBAL   = 16'h0000;
   localparam logic [RB_ADDR_W-1:0] RB_RX       = 16'h0100;

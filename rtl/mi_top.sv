@@ -75,7 +75,9 @@ module mi_top
   sideband_t                           s_sb;
 
   rb_req_t                             rb_req;
+  rb_req_t                             rb_req_r;
   rb_rsp_t                             rb_rsp;
+  rb_rsp_t                             rb_rsp_r;
   rb_rsp_t                             rsp_rx;
   rb_rsp_t                             rsp_prs;
   rb_rsp_t                             rsp_tmd;
@@ -95,7 +97,9 @@ module mi_top
   logic                                maint_long;
   logic                                maint_ready;
   logic                                maint_done;
+  logic                                maint_done_r;
   maint_t                              maint_result;
+  maint_t                              maint_result_r;
   logic                                switch_pending;
   logic                                active_bank;
 
@@ -158,10 +162,25 @@ module mi_top
   // ===========================================================================
   // Configuration
   // ===========================================================================
+  // The register bus is registered here, between mi_csr and the units, once
+  // each way. The request reaches every unit, so its net is split into two
+  // hops, and the OR of the answers gets a cycle of its own before mi_csr.
+  // mi_csr expects the answer RB_LAT cycles after its request and delays its
+  // own registers to match.
   always_comb begin
     rb_rsp = rsp_rx | rsp_prs | rsp_tmd | rsp_fw | rsp_rpt;
     for (int s = 0; s < NUM_STAGES; s++) begin
       rb_rsp = rb_rsp | rsp_stage[s];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rb_req_r <= '0;
+      rb_rsp_r <= '0;
+    end else begin
+      rb_req_r <= rb_req;
+      rb_rsp_r <= rb_rsp;
     end
   end
 
@@ -190,15 +209,15 @@ module mi_top
       .o_axil_rdata    (o_axil_rdata),
       .o_axil_rresp    (o_axil_rresp),
       .o_rb_req        (rb_req),
-      .i_rb_rsp        (rb_rsp),
+      .i_rb_rsp        (rb_rsp_r),
       .o_sweep_active  (sweep_active),
       .o_sweep_addr    (sweep_addr),
       .o_maint_valid   (maint_valid),
       .o_maint         (maint_req),
       .o_maint_long    (maint_long),
       .i_maint_ready   (maint_ready),
-      .i_maint_done    (maint_done),
-      .i_maint_result  (maint_result),
+      .i_maint_done    (maint_done_r),
+      .i_maint_result  (maint_result_r),
       .o_switch_pending(switch_pending),
       .i_active_bank   (active_bank),
       .i_events        (events_all),
@@ -234,7 +253,7 @@ module mi_top
       .i_s_tlast     (i_s_tlast),
       .i_s_sof       (i_s_sof),
       .i_s_sb        (s_sb),
-      .i_rb_req      (rb_req),
+      .i_rb_req      (rb_req_r),
       .o_rb_rsp      (rsp_rx),
       .i_sweep_active(sweep_active),
       .i_maint_valid (maint_valid),
@@ -273,7 +292,7 @@ module mi_top
       .i_slot          (rx_slot),
       .o_slot          (stage_slot[0]),
       .o_side          (prs_side),
-      .i_rb_req        (rb_req),
+      .i_rb_req        (rb_req_r),
       .o_rb_rsp        (rsp_prs),
       .i_switch_pending(switch_pending),
       .o_active_bank   (active_bank)
@@ -287,7 +306,7 @@ module mi_top
         .i_rst_n       (i_rst_n),
         .i_slot        (stage_slot[s]),
         .o_slot        (stage_slot[s+1]),
-        .i_rb_req      (rb_req),
+        .i_rb_req      (rb_req_r),
         .o_rb_rsp      (rsp_stage[s]),
         .i_sweep_active(sweep_active),
         .i_sweep_addr  (sweep_addr),
@@ -306,7 +325,7 @@ module mi_top
       .i_slot    (stage_slot[NUM_STAGES]),
       .o_slot    (tmd_slot),
       .o_tel     (tmd_tel),
-      .i_rb_req  (rb_req),
+      .i_rb_req  (rb_req_r),
       .o_rb_rsp  (rsp_tmd),
       .o_node_id (node_id),
       .i_tx_beat (tx_beat),
@@ -325,7 +344,7 @@ module mi_top
       .o_reasons     (fw_reasons),
       .o_collector   (fw_collector),
       .o_maint       (fw_maint),
-      .i_rb_req      (rb_req),
+      .i_rb_req      (rb_req_r),
       .o_rb_rsp      (rsp_fw),
       .i_sweep_active(sweep_active),
       .i_sweep_addr  (sweep_addr),
@@ -380,6 +399,21 @@ module mi_top
     end
   end
 
+  // The returning slot is registered before mi_csr, because the table
+  // decode above drives the select of the whole request word. A table
+  // command completes one cycle later for it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      maint_done_r <= 1'b0;
+    end else begin
+      maint_done_r <= maint_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    maint_result_r <= maint_result;
+  end
+
   mi_fifo_dw #(
       .DEPTH(HRF_DEPTH),
       .WIDTH($bits(hrf_entry_t))
@@ -416,6 +450,7 @@ module mi_top
       .o_m_eg_port(o_m_eg_port),
       .o_m_qid    (o_m_qid),
       .o_m_err    (o_m_err),
+      .o_m_bytes  (tx_bytes),
       .o_rpt_valid(rpt_valid),
       .o_rpt      (rpt_req),
       .o_events   (events_dep)
@@ -424,13 +459,6 @@ module mi_top
   // Output bytes per local port, for utilization
   assign tx_beat  = o_m_tvalid && i_m_tready;
   assign tx_lport = o_m_sof ? o_m_eg_port[LPORT_W-1:0] : tx_lport_r;
-
-  always_comb begin
-    tx_bytes = '0;
-    for (int i = 0; i < KEEP_W; i++) begin
-      tx_bytes = tx_bytes + 8'(o_m_tkeep[i]);
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -458,7 +486,7 @@ module mi_top
       .o_r_collector(o_r_collector),
       .i_rpt_enable (global_ctrl.rpt_enable),
       .i_node_id    (node_id),
-      .i_rb_req     (rb_req),
+      .i_rb_req     (rb_req_r),
       .o_rb_rsp     (rsp_rpt),
       .o_events     (events_rpt)
   );
@@ -472,6 +500,13 @@ module mi_top
 
 `ifndef SYNTHESIS
   logic [15:0] hrf_tag_expected;
+  logic [NUM_STAGES-1:0] rsp_stage_acks;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      rsp_stage_acks[s] = rsp_stage[s].ack;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -480,6 +515,18 @@ module mi_top
       hrf_tag_expected <= hrf_tag_expected + 16'd1;
     end
   end
+
+  // Register bus: one unit answers, exactly one cycle after the request
+  // register, and nothing answers without a request
+  logic [NUM_STAGES+4:0] rb_acks;
+  assign rb_acks = {rsp_rx.ack, rsp_prs.ack, rsp_tmd.ack, rsp_fw.ack, rsp_rpt.ack, rsp_stage_acks};
+
+  a_rb_one_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rb_acks));
+  a_rb_answer_timed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rb_rsp != '0 |-> $past(rb_req_r.valid));
+  a_rb_request_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rb_req_r.valid |-> $past(rb_req.valid));
 
   // Credits keep both FIFOs from overflowing
   a_dl_room :

@@ -91,14 +91,32 @@ module mi_csr
   // ===========================================================================
   // AXI4-Lite slave
   // ===========================================================================
+  rb_req_t rb_req;
+  rb_req_t local_req_r;
   rb_rsp_t rsp_global;
   rb_rsp_t rsp_table;
   rb_rsp_t rsp_counters;
   rb_rsp_t rsp_ecc;
+  rb_rsp_t local_rsp_r;
   rb_rsp_t rsp_all;
 
-  // Local blocks answer on the same timing as the units, so one OR serves all.
-  assign rsp_all = i_rb_rsp | rsp_global | rsp_table | rsp_counters | rsp_ecc;
+  assign o_rb_req = rb_req;
+
+  // The local blocks see the request and give their answer through one
+  // register each way, as the units do through mi_top. Every register then
+  // takes a write in the same cycle, and a status bit that refuses an access
+  // in a unit (switch_pending) is read on the same cycle as the unit uses it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      local_req_r <= '0;
+      local_rsp_r <= '0;
+    end else begin
+      local_req_r <= rb_req;
+      local_rsp_r <= rsp_global | rsp_table | rsp_counters | rsp_ecc;
+    end
+  end
+
+  assign rsp_all = i_rb_rsp | local_rsp_r;
 
   mi_csr_axil u_axil (
       .i_clk         (i_clk),
@@ -120,7 +138,7 @@ module mi_csr
       .i_axil_rready (i_axil_rready),
       .o_axil_rdata  (o_axil_rdata),
       .o_axil_rresp  (o_axil_rresp),
-      .o_rb_req      (o_rb_req),
+      .o_rb_req      (rb_req),
       .i_rb_rsp      (rsp_all)
   );
 
@@ -137,7 +155,7 @@ module mi_csr
   mi_csr_global u_global (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_rb_req         (o_rb_req),
+      .i_rb_req         (local_req_r),
       .o_rb_rsp         (rsp_global),
       .i_events         (events_r),
       .i_ecc_corrected  (ecc_corrected),
@@ -170,7 +188,7 @@ module mi_csr
   mi_csr_table u_table (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_rb_req     (o_rb_req),
+      .i_rb_req     (local_req_r),
       .o_rb_rsp     (rsp_table),
       .o_cmd_request(cmd_request),
       .o_cmd        (cmd),
@@ -219,7 +237,7 @@ module mi_csr
   mi_csr_counters u_counters (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_rb_req  (o_rb_req),
+      .i_rb_req  (local_req_r),
       .o_rb_rsp  (rsp_counters),
       .i_events  (events_r),
       .i_em_hit  (em_hit_r),
@@ -232,7 +250,7 @@ module mi_csr
   mi_csr_ecc_log u_ecc_log (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_rb_req(o_rb_req),
+      .i_rb_req(local_req_r),
       .o_rb_rsp(rsp_ecc),
       .i_ecc   (ecc_r),
       .i_clear (counter_clear)
@@ -263,8 +281,15 @@ module mi_csr
       {rsp_global.ack, rsp_table.ack, rsp_counters.ack, rsp_ecc.ack}
   ));
   a_local_not_shared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_rb_rsp.ack && (rsp_global.ack || rsp_table.ack || rsp_counters.ack || rsp_ecc.ack)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rb_rsp.ack && local_rsp_r.ack));
+  a_local_answer_timed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) local_rsp_r.ack |-> $past(
+      rb_req.valid, RB_LAT
+  ));
+  a_unit_answer_timed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rb_rsp.ack |-> $past(
+      rb_req.valid, RB_LAT
+  ));
   a_no_maint_return_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sweep_active |-> !i_maint_done);
 `endif

@@ -54,6 +54,7 @@ module mi_csr_axil
   logic    [AXI_RESP_W-1:0] rresp_r;
 
   rb_req_t                  rb_req_r;
+  access_e [    RB_LAT-1:1] flight_kind_r;
   access_e                  request_kind_r;
   access_e                  response_kind_r;
 
@@ -87,16 +88,20 @@ module mi_csr_axil
   // ===========================================================================
   // Register bus issue
   // ===========================================================================
-  // A request is never issued in the cycle after another, so at most one is
-  // waiting for its answer. A write that is ready goes ahead of a read. A
-  // partial or unaligned access keeps its turn but is not sent, so no unit
-  // answers it and it ends with SLVERR.
+  // The answer comes back RB_LAT cycles after the request, and a request is
+  // issued only once the one before it is answered, so at most one is on its
+  // way. A write that is ready goes ahead of a read. A partial or unaligned
+  // access keeps its turn but is not sent, so no unit answers it and it ends
+  // with SLVERR.
   always_comb begin
     write_waiting = aw_held_r && w_held_r && !write_issued_r;
     read_waiting = ar_held_r && !read_issued_r;
     bus_free = (request_kind_r == ACC_NONE);
+    for (int k = 1; k < RB_LAT; k++) begin
+      bus_free = bus_free && (flight_kind_r[k] == ACC_NONE);
+    end
     issue_write = write_waiting && bus_free;
-    issue_read = read_waiting && bus_free && !write_waiting;
+    issue_read  = read_waiting && bus_free && !write_waiting;
     response_ok = i_rb_rsp.ack && !i_rb_rsp.err;
   end
 
@@ -121,6 +126,9 @@ module mi_csr_axil
       rb_req_r        <= '0;
       request_kind_r  <= ACC_NONE;
       response_kind_r <= ACC_NONE;
+      for (int k = 1; k < RB_LAT; k++) begin
+        flight_kind_r[k] <= ACC_NONE;
+      end
     end else begin
       aw_held_r <= aw_held_nxt;
       w_held_r  <= w_held_nxt;
@@ -146,7 +154,11 @@ module mi_csr_axil
         rb_req_r       <= '0;
         request_kind_r <= ACC_NONE;
       end
-      response_kind_r <= request_kind_r;
+      flight_kind_r[1] <= request_kind_r;
+      for (int k = 2; k < RB_LAT; k++) begin
+        flight_kind_r[k] <= flight_kind_r[k-1];
+      end
+      response_kind_r <= flight_kind_r[RB_LAT-1];
 
       if (issue_write) begin
         write_issued_r <= 1'b1;
@@ -264,15 +276,19 @@ module mi_csr_axil
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axil_rvalid |-> ar_held_r && read_issued_r);
 
-  // One outstanding register-bus request
-  a_one_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    request_kind_r != ACC_NONE |=> request_kind_r == ACC_NONE);
+  // One outstanding register-bus request, answered at its fixed latency
+  for (genvar k = 1; k <= RB_LAT; k++) begin : g_one_outstanding
+    a_one_outstanding :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      request_kind_r != ACC_NONE |-> ##k request_kind_r == ACC_NONE);
+  end
   a_request_has_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rb_req.valid |-> request_kind_r != ACC_NONE);
   a_answer_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rb_rsp.ack |-> $past(o_rb_req.valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rb_rsp.ack |-> $past(
+      o_rb_req.valid, RB_LAT
+  ) && response_kind_r != ACC_NONE);
 `endif
 
 endmodule

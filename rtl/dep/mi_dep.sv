@@ -6,30 +6,31 @@ module mi_dep
   import mi_pkg::*;
   import mi_dep_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     // Header-result FIFO
-    input  logic                       i_hrf_valid,
-    input  hrf_entry_t                 i_hrf,
-    output logic                       o_hrf_ready,
+    input  logic                        i_hrf_valid,
+    input  hrf_entry_t                  i_hrf,
+    output logic                        o_hrf_ready,
     // Delay line
-    input  logic                       i_dl_valid,
-    input  dl_beat_t                   i_dl_beat,
-    output logic                       o_dl_ready,
+    input  logic                        i_dl_valid,
+    input  dl_beat_t                    i_dl_beat,
+    output logic                        o_dl_ready,
     // Frame out
-    output logic                       o_m_tvalid,
-    input  logic                       i_m_tready,
-    output logic          [DATA_W-1:0] o_m_tdata,
-    output logic          [KEEP_W-1:0] o_m_tkeep,
-    output logic                       o_m_tlast,
-    output logic                       o_m_sof,
-    output logic          [PORT_W-1:0] o_m_eg_port,
-    output logic          [ QID_W-1:0] o_m_qid,
-    output logic                       o_m_err,
+    output logic                        o_m_tvalid,
+    input  logic                        i_m_tready,
+    output logic          [ DATA_W-1:0] o_m_tdata,
+    output logic          [ KEEP_W-1:0] o_m_tkeep,
+    output logic                        o_m_tlast,
+    output logic                        o_m_sof,
+    output logic          [ PORT_W-1:0] o_m_eg_port,
+    output logic          [  QID_W-1:0] o_m_qid,
+    output logic                        o_m_err,
+    output logic          [COUNT_W-1:0] o_m_bytes,
     // Report request
-    output logic                       o_rpt_valid,
-    output rpt_req_t                   o_rpt,
-    output frame_events_t              o_events
+    output logic                        o_rpt_valid,
+    output rpt_req_t                    o_rpt,
+    output frame_events_t               o_events
 );
 
   localparam int WIN_USED_W = $clog2(WIN_DEPTH + 1);
@@ -250,6 +251,7 @@ module mi_dep
   logic                     built_valid;
   logic                     built_ready;
   dep_out_t                 built;
+  logic       [ KEEP_W-1:0] built_keep;
 
   always_comb begin
     ins_valid = res_valid;
@@ -320,12 +322,17 @@ module mi_dep
       .o_valid(built_valid),
       .i_ready(built_ready),
       .o_data (built.data),
-      .o_keep (built.keep),
+      .o_keep (built_keep),
       .o_first(built.sof),
       .o_last (built.last),
       .o_head ({built.eg_port, built.qid}),
       .o_tail (built.err)
   );
+
+  // The byte count of each beat rides through the slice with it, so the
+  // utilization count of mi_tmd takes a register and no adder tree in mi_top.
+  assign built.keep  = built_keep;
+  assign built.bytes = keep_count(built_keep);
 
   // ===========================================================================
   // Output slice
@@ -354,6 +361,7 @@ module mi_dep
   assign o_m_eg_port = out.eg_port;
   assign o_m_qid     = out.qid;
   assign o_m_err     = out.err;
+  assign o_m_bytes   = out.bytes;
 
   // ===========================================================================
   // Events
@@ -441,6 +449,12 @@ module mi_dep
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(ins_take && phase_r == OUT_BODY) || body.bytes == COUNT_W'(BEAT_BYTES) || body.last)
   else $error("mi_dep: short body beat before the last");
+
+  a_beat_bytes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_m_tvalid || o_m_bytes == keep_count(
+      o_m_tkeep
+  ))
+  else $error("mi_dep: beat byte count does not match its keep");
 
   a_err_on_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_m_tvalid || o_m_tlast || !o_m_err)

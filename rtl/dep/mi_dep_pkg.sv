@@ -94,13 +94,14 @@ package mi_dep_pkg;
 
   // Output beat with its first- and last-beat fields
   typedef struct packed {
-    logic [DATA_W-1:0] data;
-    logic [KEEP_W-1:0] keep;
-    logic              last;
-    logic              sof;
-    logic [PORT_W-1:0] eg_port;
-    logic [QID_W-1:0]  qid;
-    logic              err;
+    logic [DATA_W-1:0]  data;
+    logic [KEEP_W-1:0]  keep;
+    logic [COUNT_W-1:0] bytes;
+    logic               last;
+    logic               sof;
+    logic [PORT_W-1:0]  eg_port;
+    logic [QID_W-1:0]   qid;
+    logic               err;
   } dep_out_t;
 
   // ===========================================================================

@@ -73,6 +73,10 @@ module tb_csr;
   logic          [           1:0] rresp;
   rb_req_t                        rb_req;
   rb_rsp_t                        rb_rsp;
+  // Register bus as mi_top carries it: a register on the request, the
+  // answer register of the unit and a register on the answer
+  rb_req_t                        rb_req_top;
+  rb_rsp_t                        rb_rsp_unit;
   logic                           sweep_active;
   logic          [          13:0] sweep_addr;
   logic                           maint_valid;
@@ -870,16 +874,16 @@ module tb_csr;
   function automatic void match_request(output bit write_match, output bit read_match);
     write_match = 0;
     read_match  = 0;
-    if (!rb_req.valid) return;
-    if (rb_req.addr[1:0] != 2'b00) fail("unaligned register-bus address");
-    if (rb_req.write) begin
+    if (!rb_req_top.valid) return;
+    if (rb_req_top.addr[1:0] != 2'b00) fail("unaligned register-bus address");
+    if (rb_req_top.write) begin
       if (write_wait.size() == 0 || write_wait[0].matched || !sent_on_bus(write_wait[0])) begin
-        fail($sformatf("register-bus write 0x%04x without a held write", rb_req.addr));
-      end else if (rb_req.addr != write_wait[0].addr || rb_req.wdata != write_wait[0].data) begin
+        fail($sformatf("register-bus write 0x%04x without a held write", rb_req_top.addr));
+      end else if (rb_req_top.addr != write_wait[0].addr || rb_req_top.wdata != write_wait[0].data) begin
         fail($sformatf(
              "register-bus write 0x%04x 0x%08x, expected 0x%04x 0x%08x",
-             rb_req.addr,
-             rb_req.wdata,
+             rb_req_top.addr,
+             rb_req_top.wdata,
              write_wait[0].addr,
              write_wait[0].data
              ));
@@ -898,10 +902,10 @@ module tb_csr;
       end
     end else begin
       if (read_wait.size() == 0 || read_wait[0].matched || !sent_on_bus(read_wait[0])) begin
-        fail($sformatf("register-bus read 0x%04x without a held read", rb_req.addr));
-      end else if (rb_req.addr != read_wait[0].addr) begin
-        fail($sformatf("register-bus read 0x%04x, expected 0x%04x", rb_req.addr, read_wait[0].addr
-             ));
+        fail($sformatf("register-bus read 0x%04x without a held read", rb_req_top.addr));
+      end else if (rb_req_top.addr != read_wait[0].addr) begin
+        fail($sformatf(
+             "register-bus read 0x%04x, expected 0x%04x", rb_req_top.addr, read_wait[0].addr));
       end else begin
         read_match = 1;
         if (write_wait.size() != 0 && !write_wait[0].matched && sent_on_bus(
@@ -1026,6 +1030,8 @@ module tb_csr;
       tcm_hit <= '0;
       tcm_miss <= '0;
       rb_rsp <= '0;
+      rb_req_top <= '0;
+      rb_rsp_unit <= '0;
       bready <= 1'b0;
       rready <= 1'b0;
       // Access in the first cycle after reset
@@ -1068,10 +1074,10 @@ module tb_csr;
       match_request(write_match, read_match);
       requests_before = ref_model.requests.size();
       expect_rsp = ref_model.step(
-        rb_req.valid,
-        rb_req.write,
-        int'(rb_req.addr),
-        rb_req.wdata,
+        rb_req_top.valid,
+        rb_req_top.write,
+        int'(rb_req_top.addr),
+        rb_req_top.wdata,
         active_bank,
         events_prev,
         em_hit_prev,
@@ -1091,8 +1097,10 @@ module tb_csr;
         read_wait[0].matched    = 1;
         read_wait[0].expect_rsp = expect_rsp;
       end
-      unit_rsp = unit_answer(rb_req);
-      rb_rsp <= unit_rsp;
+      unit_rsp = unit_answer(rb_req_top);
+      rb_req_top <= rb_req;
+      rb_rsp_unit <= unit_rsp;
+      rb_rsp <= rb_rsp_unit;
 
       // Responses
       if (bvalid && bready) check_write_response();
@@ -1213,6 +1221,8 @@ module tb_csr;
     tcm_hit = '0;
     tcm_miss = '0;
     rb_rsp = '0;
+    rb_req_top = '0;
+    rb_rsp_unit = '0;
     maint_done = 1'b0;
     maint_result = '0;
     maint_ready_en = 1'b0;
