@@ -161,12 +161,27 @@ slice, and so are the utilization bytes.
 5.1 Register bus
 ----------------
 
-mi_csr drives one registered request (``rb_req_t``) to every unit. The
-unit that owns the address answers with ``ack`` high, and ``err`` high for
-a refused access, in the next cycle exactly, from a register. Every other
-unit answers all zero. mi_csr ORs the answers and gives SLVERR when none
-acknowledges. A write takes effect at the edge that ends the response
-cycle.
+mi_csr drives one registered request (``rb_req_t``), and mi_top registers
+it once more before it reaches the units. The unit that owns the address
+answers in the next cycle exactly, from a register, with ``ack`` high, and
+``err`` high for a refused access. Every other unit answers all zero.
+mi_top ORs the answers and registers the result, so mi_csr receives the
+answer RB_LAT (3) cycles after its request. The local blocks of mi_csr
+(global registers, table commands, counters, error log) take the request
+and give their answer through one register each way as well, so every
+register of the block is accessed in the same cycle relative to the
+request, and a status bit that refuses a unit's access
+(``switch_pending``) is read in the cycle in which the unit uses it. mi_csr
+ORs the two answers and gives SLVERR when none acknowledges. It issues a
+request only once the previous one is answered, so the bus carries one
+request every RB_LAT + 1 cycles at most.
+
+A write takes effect at the edge that ends the response cycle of its unit.
+With the AXI4-Lite write complete in cycle *h* and the bus free, the
+request leaves mi_csr in cycle *h* + 2, the unit answers in cycle *h* + 4, the register holds the
+new value from cycle *h* + 5, and ``o_axil_bvalid`` rises in cycle *h* + 6.
+A read is answered in the same way, with ``o_axil_rvalid`` rising in cycle
+*h* + 6 after the read address is accepted in cycle *h*.
 
 The receive, telemetry, flow watch and report registers answer through
 mi_rb_slave. It matches the request against a list of register addresses,
@@ -190,7 +205,8 @@ mi_csr offers one maintenance slot at a time to mi_rx (``maint_valid``,
 ``maint``, ``maint_long`` for a three-cycle scrub slot). mi_rx raises
 ``maint_ready`` in the cycle it takes the request, and the slot enters
 mi_prs RX_LAT cycles later. The slot comes back to mi_csr from the end of
-the header path with ``done`` set. A bank switch is a slot with table
+the header path with ``done`` set, through a register in mi_top, one cycle
+after it leaves mi_tmd and mi_fw. A bank switch is a slot with table
 TBL_BANK, which mi_prs acts on at its input.
 
 5.4 Header-result FIFO and credits
@@ -287,8 +303,9 @@ the maintenance slot from mi_fw when its table is a flow-watch table.
 mi_dep has the header-result FIFO pop side (``i_hrf_valid``, ``i_hrf``,
 ``o_hrf_ready``), the delay line pop side (``i_dl_valid``,
 ``i_dl_beat``, ``o_dl_ready``), the output stream ports of mi_top, driven
-by its output slice, ``o_rpt_valid`` and ``o_rpt`` (``rpt_req_t``), and
-``o_events``.
+by its output slice, ``o_m_bytes`` (the byte count of the beat on
+``o_m_tdata``, for the utilization of mi_tmd), ``o_rpt_valid`` and
+``o_rpt`` (``rpt_req_t``), and ``o_events``.
 
 6.6 mi_rpt
 ----------
@@ -341,3 +358,59 @@ registers the RAM request once per way, so no address or enable net
 reaches more than one way's tiles. Each address copy loads under its way's
 own enable, which keeps synthesis from merging the copies. The lookup
 latency does not change.
+
+8. Unit Boundaries
+==================
+
+8.1 Rule
+--------
+
+Each unit is laid out alone under syn/pnr/constraint.sdc at the 2,778 ps
+period, so the timing between two units is met only if both ends keep one
+rule. Every output that leaves a unit is driven by a register, or by a few
+gates after registers, and is valid within 556 ps of the clock edge. Every
+input reaches its first register within the remaining 2,222 ps. A unit that
+passes its layout then meets every neighbour that passes its own. The
+logic of mi_top between units belongs to no layout, so it is wiring, a
+register or one of the listed gates. Deeper logic between units is either
+registered in mi_top or moved into the unit that takes it.
+
+The register bus (section 5.1), the returning maintenance slot (section
+5.3) and the byte count of an output beat (section 6.5) are registered for
+this rule. The header path needs no register, because every header-path
+output is a register.
+
+8.2 Exceptions
+--------------
+
+The outputs that leave a unit a few gates after its registers are listed
+in the following table. The arrival is the latest arrival after the clock
+edge, taken from synthesis.
+
+==============================  ===================================  =====================================  ==============
+Output                          Gates                                Reason                                 Arrival
+==============================  ===================================  =====================================  ==============
+mi_rx ``o_s_tready``            AND2 of ``tready_r`` and             No beat is taken in a cycle with       not yet timed
+                                ``i_rst_n``                          ``i_rst_n`` low
+mi_csr ``o_maint_valid``        OR2 of the queue count, AND2 with    Valid follows the queue count          not yet timed
+                                the inverted sweep flag              register
+mi_csr ``o_maint``,             Select of the command, bank or       The head of the queue names the        not yet timed
+``o_maint_long``                scrub request on the head kind       request
+mi_stage ``o_ecc`` (RAM_SAL)    AND3 of the route flag and the two   A table write's own read logs          not yet timed
+                                opcode bits, ANDN2 into each error   nothing
+                                bit
+mi_dep ``o_dl_ready``           Select of a queue's push ready on    A read-ahead beat moves on in the      not yet timed
+                                ``fetch_pos_r``, OR2 with the        cycle its successor arrives
+                                inverted ``fetch_valid_r``
+mi_dep ``o_hrf_ready``          OR3 of the window queue count,       The window and the result credit       not yet timed
+                                AND2 with the inverted credit bit    are both needed
+Delay line and header-result    OR3 of the staging count             Valid follows the count register       not yet timed
+FIFO ``o_pop_valid``
+mi_top ``i_hrf_pop`` of mi_rx   AND2 of the header-result FIFO       The credit returns on the pop          not yet timed
+                                ``o_pop_valid`` and ``o_hrf_ready``
+mi_top ``i_tx_beat`` of mi_tmd  AND2 of ``o_m_tvalid`` and the       Utilization counts accepted beats      not yet timed
+                                block input ``i_m_tready``
+mi_top ``i_tx_lport`` of        MUX2 of ``o_m_eg_port`` and          The port is sampled on the first       not yet timed
+mi_tmd                          ``tx_lport_r`` on ``o_m_sof``        beat
+mi_top ``i_events`` of mi_csr   OR4 of the four event registers      mi_csr registers it on entry           not yet timed
+==============================  ===================================  =====================================  ==============

@@ -311,8 +311,10 @@ mi_csr must reach mi_rpt by 1,880.4 ps because mi_rpt takes 897.6 ps of
 setup behind its port. In all 24 unit output pins were required before the
 2,222 ps that the budget leaves. The worst path of mi_rx before buffering
 ends at its slot output, so the mi_rx to mi_prs boundary will pass the
-budget too. None of these boundaries has been registered yet (known
-issues).
+budget too. These figures are from before the register bus was registered
+in mi_top once each way (doc/microarchitecture.rst, section 5.1). The
+maintenance ready of mi_rx and the slot output of mi_rx have not been
+changed (known issues).
 
 ## Place and route
 
@@ -437,7 +439,7 @@ Each line gives an open item and its reason.
 | make synth, whole top | The mi_top timing run against the unit boundary models has not finished, because the mi_dep run that writes its model was stopped after its buffering. A run without the models of mi_prs, mi_stage and mi_dep gave +1,395.6 ps. A flat link of every unit netlist (about 5.6 million cells) needs about 26 GB in OpenSTA and was not tried. |
 | make synth, one invocation | `make synth` has not run to its end in one invocation. Every unit figure is from the current RTL (mi_csr from just before the RAM 30 map of the reduced build, the same logic at full size), built over several invocations after runs that passed their caps. |
 | make synth, part link memory | mi_dep's unit run peaks at 8.1 GB, most of it in reading the part netlists to link them, and its flatten for statistics needs a cap of 10.5 GB. |
-| Unit boundaries past the port budget | The partial mi_top timing found the maintenance ready of mi_rx arriving at mi_csr 863.3 ps after the edge and 24 unit outputs required before 2,222 ps, against the 556 ps budget that the layouts assume for every port. The mi_rx slot output to mi_prs is expected to pass it too. These boundaries must be registered in the RTL, which has not been done, so the port delays of the layouts are not yet met at the top. |
+| Unit boundaries past the port budget | The partial mi_top timing found the maintenance ready of mi_rx arriving at mi_csr 863.3 ps after the edge and 24 unit outputs required before 2,222 ps, against the 556 ps budget that the layouts assume for every port. The mi_rx slot output to mi_prs is expected to pass it too. The register bus, the returning maintenance slot and the byte count of an output beat have since been registered (doc/microarchitecture.rst, section 8), and the top has not been timed again. The maintenance ready of mi_rx, which depends on its maintenance valid input, and the slot output of mi_rx are unchanged, so the port delays of the layouts are not yet met at the top. |
 | make synth, flow-record read | The flow record decodes and compares the RAM word in one cycle, after the row select across 128 tile rows, with +378.4 ps before placement. Its timing after global placement has not been run, and wire delay across the 640 tiles will take part of that margin. |
 | make synth, figures before placement | Every figure of the synthesis table is before placement and without wire load. |
 | Port delay model | Port delays are taken from one register's clock arrival. In the mi_csr layout that register is within the 31.8 ps skew of the unit's own tree. The skew of the top-level tree is not known, so hold across unit boundaries under this model is not proven. With ideal port clocks instead, mi_csr missed hold at clock tree synthesis (-74.7 ps after 3,914 buffers). |
