@@ -178,10 +178,13 @@ request every RB_LAT + 1 cycles at most.
 
 A write takes effect at the edge that ends the response cycle of its unit.
 With the AXI4-Lite write complete in cycle *h* and the bus free, the
-request leaves mi_csr in cycle *h* + 2, the unit answers in cycle *h* + 4, the register holds the
-new value from cycle *h* + 5, and ``o_axil_bvalid`` rises in cycle *h* + 6.
-A read is answered in the same way, with ``o_axil_rvalid`` rising in cycle
-*h* + 6 after the read address is accepted in cycle *h*.
+request leaves mi_csr in cycle *h* + 2, the unit answers in cycle *h* + 4,
+the register holds the new value from cycle *h* + 5, and
+``o_axil_bvalid`` rises in cycle *h* + 6. A read is answered in the same
+way, with ``o_axil_rvalid`` rising in cycle *h* + 6 after the read address
+is accepted in cycle *h*. The next request leaves mi_csr after the answer,
+so a write has taken effect in its unit before the next access reaches
+any unit.
 
 The receive, telemetry, flow watch and report registers answer through
 mi_rb_slave. It matches the request against a list of register addresses,
