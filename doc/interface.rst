@@ -125,7 +125,7 @@ RX_RUNT only.
 ``o_s_tready`` is low while ``i_rst_n`` is low, during the reset sweep
 (section 12), while the delay line is full, and while 128 frames have
 started and their header results have not yet been taken by the deparser.
-It can also be low for up to three cycles to make room for a maintenance
+It can also be low for up to four cycles to make room for a maintenance
 slot (section 10.3), and for one cycle after a one-beat frame is aborted by
 a one-beat frame, to make room for the second header slot.
 
@@ -821,11 +821,19 @@ the slot left it.
 ----------------------
 
 A maintenance slot is placed in a cycle that carries no frame slot, so it
-never delays a frame's slot or egress time sample. When a slot has waited
-16 cycles, ``o_s_tready`` is held low for one cycle (three for a scrub of a
-lookup-only table) to make room. A three-cycle scrub slot also holds
-``o_s_tready`` low for the two cycles after it is taken. Table commands and scrub slots are
-served in request order. Maintenance slots take no header-result FIFO entry.
+never delays a frame's slot or egress time sample. The receive unit holds
+one table command or scrub at a time and places it in the first such cycle,
+at least two cycles after it took the request. When a request has been held
+16 cycles without a free cycle, ``o_s_tready`` is held low for one cycle,
+or two when a one-beat frame aborted by a one-beat frame claims the first,
+to make room. A slot therefore enters the header path at most 20 cycles
+after its request was taken.
+
+A three-cycle scrub slot (a scrub of a lookup-only table) also needs the
+two cycles behind it empty. ``o_s_tready`` is low from the cycle after the
+scrub is taken until its slot enters the header path, which is two to four
+cycles after it was taken. Table commands and scrub slots are served in
+request order. Maintenance slots take no header-result FIFO entry.
 
 10.4 Cuckoo insert
 ------------------

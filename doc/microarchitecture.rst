@@ -186,12 +186,36 @@ depth. The header path carries no frame and no maintenance slot meanwhile.
 5.3 Maintenance requests
 ------------------------
 
-mi_csr offers one maintenance slot at a time to mi_rx (``maint_valid``,
-``maint``, ``maint_long`` for a three-cycle scrub slot). mi_rx raises
-``maint_ready`` in the cycle it takes the request, and the slot enters
-mi_prs RX_LAT cycles later. The slot comes back to mi_csr from the end of
-the header path with ``done`` set. A bank switch is a slot with table
-TBL_BANK, which mi_prs acts on at its input.
+mi_csr offers one maintenance request at a time to mi_rx (``maint_valid``,
+``maint``, ``maint_long`` for a three-cycle scrub slot) and holds it until
+it is taken. A request moves in a cycle in which ``maint_valid`` and
+``maint_ready`` are both high. mi_rx drives ``maint_ready`` from a register
+and never from its inputs of the same cycle. It is high in every cycle in
+which mi_rx holds no request, except in the first cycle after reset and in
+the cycles that follow a cycle of the reset sweep, whether or not a request
+is shown.
+
+mi_rx holds the request it takes and places it in the first cycle with no
+frame slot, RX_LAT or more cycles after the take. A long request also needs
+the two cycles behind it free of slots, so mi_rx holds ``o_s_tready`` low
+from the cycle after the take until the slot, and places the slot once no
+accepted beat or deferred slot can claim those two cycles. ``maint_ready``
+is high again in the cycle in which the held slot enters mi_prs, so mi_rx
+takes at most one request every second cycle. The latency and input cost
+of each kind of request are given in the following table.
+
+==============================  ============  ==========================================
+Request                         Take to slot  Input held low
+==============================  ============  ==========================================
+One-cycle slot                  2 to 20       One cycle, or two behind a deferred frame
+                                              slot, once the request has been held 16
+                                              cycles
+Three-cycle scrub slot          2 to 4        From the cycle after the take to the slot
+==============================  ============  ==========================================
+
+The slot comes back to mi_csr from the end of the header path with
+``done`` set. A bank switch is a slot with table TBL_BANK, which mi_prs
+acts on at its input.
 
 5.4 Header-result FIFO and credits
 ----------------------------------

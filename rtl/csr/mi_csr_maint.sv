@@ -87,7 +87,9 @@ module mi_csr_maint
   // ===========================================================================
   // Request port
   // ===========================================================================
-  // The header path carries no maintenance slot while the sweep runs.
+  // The header path carries no maintenance slot while the sweep runs. mi_rx
+  // offers ready from a register whether or not a request is shown, and a
+  // request moves on valid and ready.
   always_comb begin
     o_maint_valid = (count_r != '0) && !i_sweep_active;
     o_maint       = '0;
@@ -153,8 +155,6 @@ module mi_csr_maint
   ) && $stable(
       o_maint_long
   ));
-  a_ready_with_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_maint_ready |-> o_maint_valid);
   a_quiet_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_active |-> !o_maint_valid);
 `endif

@@ -35,8 +35,8 @@ module mi_rx
   localparam int MAINT_WAIT = 16;
   localparam int WAIT_MAX = 2 * MAINT_WAIT - 1;
   localparam int WAIT_W = $clog2(WAIT_MAX + 1);
-  localparam int LONG_GAP = 2;
-  localparam int GAP_W = $clog2(LONG_GAP + 1);
+  localparam int SHORT_HELD_MAX = MAINT_WAIT + 2;
+  localparam int LONG_HELD_MAX = 2;
 
   if (DL_BEATS >= (1 << DL_USED_W)) begin : g_dl_check
     $error("mi_rx: i_dl_used is too narrow for DL_BEATS");
@@ -52,7 +52,6 @@ module mi_rx
   logic port_one_r;
   logic port_zero_r;
   logic keep_zero;
-  logic slot_soon;
   logic special;
 
   // Reset gates ready in the cycle it rises, before the register clears
@@ -60,10 +59,6 @@ module mi_rx
   assign accept     = i_s_tvalid & o_s_tready;
   assign one_beat   = i_s_sof & i_s_tlast;
   assign keep_zero  = ~|i_s_tkeep;
-
-  // Beats that can issue a slot two cycles on. A beat behind a single open
-  // beat always can; a one-beat frame can wherever it starts.
-  assign slot_soon  = accept & (port_one_r | one_beat);
 
   // One-beat frame aborting a one-beat frame, its slot goes three cycles on
   assign special    = accept & port_one_r & one_beat & ~keep_zero;
@@ -136,6 +131,9 @@ module mi_rx
   // Frames, slots and delay line
   // ===========================================================================
   logic maint_take;
+  logic maint_held;
+  logic maint_held_long;
+  logic maint_issue;
   logic slot_long;
   logic held_valid;
   logic void_close;
@@ -155,6 +153,10 @@ module mi_rx
       .i_maint_take (maint_take),
       .i_maint      (i_maint),
       .i_maint_long (i_maint_long),
+      .i_port_closed(~tready_r),
+      .o_maint_held (maint_held),
+      .o_maint_long (maint_held_long),
+      .o_maint_issue(maint_issue),
       .o_slot       (o_slot),
       .o_slot_long  (slot_long),
       .o_dl_push    (o_dl_push),
@@ -166,41 +168,41 @@ module mi_rx
   );
 
   // ===========================================================================
-  // Maintenance scheduling
+  // Maintenance handshake
   // ===========================================================================
-  // A request taken in cycle t fills the slot of t + 2, so it is taken only
-  // when neither the beat accepted now nor a deferred slot claims that cycle.
-  // A long request also needs t + 3 and t + 4, so o_s_tready drops for two
-  // cycles.
-  logic [WAIT_W-1:0] wait_r;
-  logic [ GAP_W-1:0] gap_r;
-  logic              long_hold_r;
+  // Ready is a registered offer of the one-entry request buffer in
+  // mi_rx_frame, so no input reaches o_maint_ready. The buffer places the
+  // request in the first free slot cycle. A request held MAINT_WAIT cycles
+  // closes the input for a cycle to make that cycle, unless the input is
+  // already closed and no deferred slot claims the next one. A long request
+  // closes the input from the cycle after it is taken until its slot.
+  logic              maint_ready_r;
+  logic              maint_held_nxt;
   logic              long_take;
+  logic              long_close;
+  logic [WAIT_W-1:0] wait_r;
+  logic              waiting;
   logic              starve;
 
-  assign o_maint_ready = i_maint_valid & i_rst_n & ~i_sweep_active & (gap_r == '0) & ~slot_soon &
-      ~deferred;
-  assign maint_take = i_maint_valid & o_maint_ready;
-  assign long_take = maint_take & i_maint_long;
-  assign starve = i_maint_valid & ~maint_take & (32'(wait_r) >= MAINT_WAIT - 1);
+  assign o_maint_ready  = maint_ready_r;
+  assign maint_take     = i_maint_valid & maint_ready_r;
+  assign maint_held_nxt = maint_take | (maint_held & ~maint_issue);
+  assign long_take      = maint_take & i_maint_long;
+  assign long_close     = long_take | maint_held_long;
+  assign waiting        = maint_held & ~maint_issue;
+  assign starve         = waiting & (32'(wait_r) >= MAINT_WAIT - 1) & (tready_r | deferred);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wait_r      <= '0;
-      gap_r       <= '0;
-      long_hold_r <= 1'b0;
+      maint_ready_r <= 1'b0;
+      wait_r        <= '0;
     end else begin
-      if (i_maint_valid && !maint_take) begin
+      maint_ready_r <= ~i_sweep_active & ~maint_held_nxt;
+      if (waiting) begin
         wait_r <= (32'(wait_r) == WAIT_MAX) ? wait_r : wait_r + 1'b1;
       end else begin
         wait_r <= '0;
       end
-      if (long_take) begin
-        gap_r <= GAP_W'(LONG_GAP);
-      end else if (gap_r != '0) begin
-        gap_r <= gap_r - 1'b1;
-      end
-      long_hold_r <= long_take;
     end
   end
 
@@ -223,8 +225,7 @@ module mi_rx
       CREDIT_W'(void_close);
   assign credit_room = 32'(frames_nxt) < HRF_DEPTH;
 
-  assign tready_nxt = ~i_sweep_active & dl_room & credit_room & ~special & ~long_take &
-      ~long_hold_r & ~starve;
+  assign tready_nxt = ~i_sweep_active & dl_room & credit_room & ~special & ~long_close & ~starve;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -267,16 +268,6 @@ module mi_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_slot.kind == SLOT_FRAME) == due_now_r)
   else $error("mi_rx: frame slot not at RX_LAT after its deciding beat");
 
-  a_maint_timing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      maint_take |-> ##2 o_slot.kind == SLOT_MAINT)
-  else $error("mi_rx: maintenance slot not at RX_LAT after it was taken");
-
-  a_maint_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_long |-> !o_s_tready && $past(
-      !o_s_tready
-  ))
-  else $error("mi_rx: input open during a long maintenance slot");
 
   a_credit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(frames_r) <= HRF_DEPTH)
@@ -304,12 +295,48 @@ module mi_rx
   else $error("mi_rx: input open during the reset sweep");
 
   a_sweep_no_maint :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_active |-> !o_maint_ready)
-  else $error("mi_rx: maintenance taken during the reset sweep");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_active |=> !o_maint_ready)
+  else $error("mi_rx: maintenance offered during the reset sweep");
 
-  a_starve_bound :
+  // Maintenance handshake
+  a_maint_take_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_take |-> !maint_held)
+  else $error("mi_rx: maintenance request taken with the buffer full");
+
+  a_maint_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_ready == ($past(
+      i_rst_n && !i_sweep_active
+  ) && !maint_held))
+  else $error("mi_rx: maintenance ready not the registered offer of a free buffer");
+
+  a_maint_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_take |=> maint_held)
+  else $error("mi_rx: maintenance request not held after it was taken");
+
+  a_maint_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(wait_r) <= MAINT_WAIT + 1 || i_sweep_active)
-  else $error("mi_rx: maintenance request starved");
+      maint_issue |=> o_slot.kind == SLOT_MAINT)
+  else $error("mi_rx: maintenance slot missing after its issue");
+
+  a_maint_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slot.kind == SLOT_MAINT |-> $past(
+      maint_issue
+  ))
+  else $error("mi_rx: maintenance slot without a held request");
+
+  a_maint_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      maint_held |-> 32'(wait_r) <= (maint_held_long ? LONG_HELD_MAX : SHORT_HELD_MAX))
+  else $error("mi_rx: maintenance request held %0d cycles", wait_r);
+
+  a_maint_long_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_held_long |-> !o_s_tready)
+  else $error("mi_rx: input open while a long maintenance request is held");
+
+  a_maint_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_long |-> !o_s_tready && $past(
+      !o_s_tready
+  ))
+  else $error("mi_rx: input open during a long maintenance slot");
 
 endmodule

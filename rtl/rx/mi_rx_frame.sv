@@ -18,6 +18,10 @@ module mi_rx_frame
     input  logic                       i_maint_take,
     input  maint_t                     i_maint,
     input  logic                       i_maint_long,
+    input  logic                       i_port_closed,
+    output logic                       o_maint_held,
+    output logic                       o_maint_long,
+    output logic                       o_maint_issue,
     output rx_slot_t                   o_slot,
     output logic                       o_slot_long,
     output logic                       o_dl_push,
@@ -36,6 +40,8 @@ module mi_rx_frame
   localparam logic [INDEX_W-1:0] INDEX_LATER = INDEX_W'(3);
   localparam logic [LEN_W-1:0] LEN_MAX = '1;
   localparam int HALF_W = WIN_W / 2;
+  localparam int LONG_GAP = 2;
+  localparam int GAP_W = $clog2(LONG_GAP + 1);
 
   if (KEEP_W != 128 || WIN_BEATS != 2) begin : g_size_check
     $error("mi_rx_frame: the keep count tree and the window assume 128-byte beats");
@@ -318,19 +324,40 @@ module mi_rx_frame
   end
 
   // ===========================================================================
-  // Maintenance stage
+  // Maintenance buffer
   // ===========================================================================
-  logic   maint_valid_r;
-  logic   maint_long_r;
-  maint_t maint_r;
+  // A taken request waits here for a cycle with no frame slot. A long one
+  // also needs the next two cycles empty, so it goes only while the input is
+  // closed (no beat now or in the next cycle) and no deferred slot is due,
+  // and no request follows it for two cycles.
+  logic               maint_valid_r;
+  logic               maint_long_r;
+  maint_t             maint_r;
+  logic   [GAP_W-1:0] gap_r;
+  logic               maint_issue;
+  logic               long_room;
+
+  assign long_room   = i_port_closed & ~deferred;
+  assign maint_issue = maint_valid_r & ~frame_slot & (gap_r == '0) & (~maint_long_r | long_room);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       maint_valid_r <= 1'b0;
       maint_long_r  <= 1'b0;
+      gap_r         <= '0;
     end else begin
-      maint_valid_r <= i_maint_take;
-      maint_long_r  <= i_maint_take & i_maint_long;
+      if (i_maint_take) begin
+        maint_valid_r <= 1'b1;
+        maint_long_r  <= i_maint_long;
+      end else if (maint_issue) begin
+        maint_valid_r <= 1'b0;
+        maint_long_r  <= 1'b0;
+      end
+      if (maint_issue && maint_long_r) begin
+        gap_r <= GAP_W'(LONG_GAP);
+      end else if (gap_r != '0) begin
+        gap_r <= gap_r - 1'b1;
+      end
     end
   end
 
@@ -339,6 +366,10 @@ module mi_rx_frame
       maint_r <= i_maint;
     end
   end
+
+  assign o_maint_held  = maint_valid_r;
+  assign o_maint_long  = maint_valid_r & maint_long_r;
+  assign o_maint_issue = maint_issue;
 
   // ===========================================================================
   // Slot register
@@ -357,7 +388,7 @@ module mi_rx_frame
       if (frame_slot) begin
         slot_r.kind <= SLOT_FRAME;
         tag_r       <= tag_r + 1'b1;
-      end else if (maint_valid_r) begin
+      end else if (maint_issue) begin
         slot_r.kind <= SLOT_MAINT;
         slot_long_r <= maint_long_r;
       end else begin
@@ -367,7 +398,7 @@ module mi_rx_frame
   end
 
   always_ff @(posedge i_clk) begin
-    if (maint_valid_r) begin
+    if (maint_issue) begin
       slot_r.maint <= maint_r;
     end
     if (frame_slot) begin
@@ -464,9 +495,18 @@ module mi_rx_frame
 
   a_one_slot_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {slot_pair, slot_held, slot_single, maint_valid_r & ~frame_slot}
-  ) && !(frame_slot && maint_valid_r))
+      {slot_pair, slot_held, slot_single, maint_issue}
+  ))
   else $error("mi_rx_frame: two slots claim one cycle");
+
+  a_maint_one_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_maint_take |-> !maint_valid_r)
+  else $error("mi_rx_frame: maintenance request taken over a held one");
+
+  a_long_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      maint_issue && maint_long_r |=> i_port_closed)
+  else $error("mi_rx_frame: input open behind a long maintenance slot");
 
   a_defer_hole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_defer_r |-> !i_in_valid)

@@ -98,7 +98,8 @@ module tb_csr;
     forever #5 clk = ~clk;
   end
 
-  assign maint_ready = maint_valid && maint_ready_en;
+  // mi_rx offers ready from a register, with or without a request shown
+  assign maint_ready = maint_ready_en;
 
   mi_csr u_dut (
       .i_clk           (clk),

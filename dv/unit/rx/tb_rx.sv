@@ -8,7 +8,9 @@ module tb_rx;
   import mi_tb_pkg::*;
   import mi_rx_ref_pkg::*;
 
-  localparam longint MAINT_BOUND = 18;
+  localparam longint MAINT_WAIT = 16;
+  localparam longint MAINT_SHORT_MAX = 20;
+  localparam longint MAINT_LONG_MAX = 4;
   localparam longint EVENT_EARLY = 1;
   localparam longint EVENT_LATE = 4;
   localparam longint SLOT_LAT = longint'(RX_LAT);
@@ -391,15 +393,15 @@ module tb_rx;
   int      hrf_pop_now;
   int      dl_pop_now;
 
-  // Maintenance source
+  // Maintenance source and the requests mi_rx holds, in order
   bit      maint_pending;
-  longint  maint_offered_at;
-  maint_t  maint_taken       [longint];
-  bit      maint_long_at     [longint];
-  longint  long_take_at;
+  longint  held_cycle        [         $];
+  maint_t  held_maint        [         $];
+  bit      held_long         [         $];
+  longint  long_slot_at;
   int      maint_short_count;
   int      maint_long_count;
-  int      maint_wait_max;
+  int      maint_lat_max;
 
   // Register bus
   int      model_runt;
@@ -435,6 +437,12 @@ module tb_rx;
     errors++;
     $display("ERROR cycle %0d: %s", cycle, text);
   endtask
+
+  function automatic void drop_held();
+    void'(held_cycle.pop_front());
+    void'(held_maint.pop_front());
+    void'(held_long.pop_front());
+  endfunction
 
   // ===========================================================================
   // Drive, half a cycle before each rising edge
@@ -489,10 +497,9 @@ module tb_rx;
     if (!rst_n) begin
       maint_pending = 1'b0;
     end else if (!maint_pending && !sweep_active && rng.chance(maint_pct)) begin
-      maint_pending    = 1'b1;
-      maint_offered_at = cycle;
-      maint            = random_maint();
-      maint_long       = rng.chance(long_pct);
+      maint_pending = 1'b1;
+      maint         = random_maint();
+      maint_long    = rng.chance(long_pct);
     end
     maint_valid = maint_pending;
     if (!maint_pending) begin
@@ -565,6 +572,7 @@ module tb_rx;
   bit       sweep_past;
   bit       special_past;
   bit       starve_past;
+  bit       long_past;
   bit       rst_past;
   int       dl_past;
   int       hrf_claim_past;
@@ -587,7 +595,7 @@ module tb_rx;
     bit     accepted;
     bit     take;
     bit     tready_free;
-    longint waited;
+    longint latency;
 
     accepted = s_tvalid && s_tready;
     take     = maint_valid && maint_ready;
@@ -595,7 +603,7 @@ module tb_rx;
     if (!rst_n) begin
       // Nothing is accepted while reset is low
       if (s_tready) fail("o_s_tready high during reset");
-      if (maint_ready) fail("o_maint_ready high during reset");
+      if (maint_ready && !rst_past) fail("o_maint_ready high after the first reset edge");
       if (rb_rsp.ack && !rst_past) fail("register response during reset");
       ref_model.reset();
       dl_count = 0;
@@ -607,9 +615,10 @@ module tb_rx;
       model_runt  = RUNT_RESET;
       model_giant = GIANT_RESET;
       rb_expect   = 1'b0;
-      maint_taken.delete();
-      maint_long_at.delete();
-      long_take_at = -10;
+      held_cycle.delete();
+      held_maint.delete();
+      held_long.delete();
+      long_slot_at = -10;
       for (int i = 0; i < NUM_EVENTS; i++) begin
         dut_events[i] = 0;
         lo_index[i]   = 0;
@@ -620,7 +629,6 @@ module tb_rx;
       // Input flow control
       // ---------------------------------------------------------------------
       if (sweep_past && s_tready) fail("o_s_tready high during the reset sweep");
-      if (sweep_active && maint_ready) fail("o_maint_ready high during the reset sweep");
       if (!rst_past && s_tready) fail("o_s_tready high in the first cycle after reset");
 
       hrf_claim = ref_model.frames_started - hrf_popped;
@@ -629,8 +637,8 @@ module tb_rx;
       end
 
       // Ready must be high when nothing explains a low
-      tready_free = rst_past && !sweep_past && !special_past && !starve_past &&
-          (cycle - long_take_at > 2) && (dl_past + DL_SLACK < DL_BEATS) &&
+      tready_free = rst_past && !sweep_past && !special_past && !starve_past && !long_past &&
+          (dl_past + DL_SLACK < DL_BEATS) &&
           (hrf_claim_past + HRF_SLACK < HRF_DEPTH);
       if (tready_free && !s_tready) fail("o_s_tready low with no reason");
 
@@ -674,34 +682,43 @@ module tb_rx;
         break;
       end
 
-      // Maintenance slots: RX_LAT after the handshake, never on a frame slot
-      if (maint_taken.exists(cycle - SLOT_LAT)) begin
-        if (slot.kind != SLOT_MAINT) begin
-          fail($sformatf("maintenance slot missing, got kind %0d", slot.kind));
-        end else if (slot.maint != maint_taken[cycle-SLOT_LAT]) begin
-          fail("maintenance slot content differs");
+      // Maintenance slots: in request order, RX_LAT or more cycles after the
+      // handshake, within the bound, and never on a frame slot
+      if (slot.kind == SLOT_MAINT) begin
+        if (held_cycle.size() == 0) begin
+          fail("maintenance slot without a request");
+        end else begin
+          latency = cycle - held_cycle[0];
+          if (slot.maint != held_maint[0]) fail("maintenance slot content differs");
+          if (latency < SLOT_LAT)
+            fail($sformatf("maintenance slot %0d cycles after it was taken", latency));
+          if (latency > longint'(maint_lat_max)) maint_lat_max = int'(latency);
+          if (held_long[0]) long_slot_at = cycle;
+          drop_held();
         end
-        maint_taken.delete(cycle - SLOT_LAT);
-      end else if (slot.kind == SLOT_MAINT) begin
-        fail("maintenance slot without a request");
       end
-      if ((maint_long_at.exists(
-              cycle - SLOT_LAT - 1
-          ) || maint_long_at.exists(
-              cycle - SLOT_LAT - 2
-          )) && slot.kind != SLOT_EMPTY) begin
+      if (held_cycle.size() != 0) begin
+        latency = cycle - held_cycle[0];
+        if (latency >= (held_long[0] ? MAINT_LONG_MAX : MAINT_SHORT_MAX)) begin
+          fail($sformatf("maintenance slot not placed %0d cycles after it was taken", latency));
+          drop_held();
+        end
+      end
+      if ((cycle - long_slot_at == 1 || cycle - long_slot_at == 2) && slot.kind != SLOT_EMPTY) begin
         fail($sformatf("slot of kind %0d inside a long maintenance slot", slot.kind));
       end
-      if (maint_long_at.exists(cycle - SLOT_LAT - 3)) maint_long_at.delete(cycle - SLOT_LAT - 3);
+
+      // Ready is offered while no request is held, from the cycle after the
+      // sweep and reset, whatever the request port shows
+      if (maint_ready != (rst_past && !sweep_past && held_cycle.size() == 0)) begin
+        fail($sformatf("o_maint_ready %0d with %0d requests held", maint_ready, held_cycle.size()));
+      end
 
       if (take) begin
-        maint_taken[cycle] = maint;
-        waited = cycle - maint_offered_at;
-        if (waited > longint'(maint_wait_max)) maint_wait_max = int'(waited);
-        if (waited > MAINT_BOUND) fail($sformatf("maintenance request waited %0d cycles", waited));
+        held_cycle.push_back(cycle);
+        held_maint.push_back(maint);
+        held_long.push_back(maint_long);
         if (maint_long) begin
-          maint_long_at[cycle] = 1'b1;
-          long_take_at         = cycle;
           maint_long_count++;
         end else begin
           maint_short_count++;
@@ -815,7 +832,12 @@ module tb_rx;
     if (ref_model.special_at.size() != 0 && ref_model.special_at[$] == cycle) begin
       special_past = 1'b1;
     end
-    starve_past    = maint_pending && (cycle + 1 - maint_offered_at >= 16);
+    starve_past = 1'b0;
+    long_past   = 1'b0;
+    foreach (held_cycle[i]) begin
+      if (held_long[i]) long_past = 1'b1;
+      if (cycle + 1 - held_cycle[i] >= MAINT_WAIT + 1) starve_past = 1'b1;
+    end
     sweep_past     = sweep_active;
     rst_past       = rst_n;
     dl_past        = dl_count;
@@ -947,7 +969,7 @@ module tb_rx;
     beat_shown    = 1'b0;
     frame_open_tx = 1'b0;
     maint_pending = 1'b0;
-    long_take_at  = -10;
+    long_slot_at  = -10;
     rst_past      = 1'b1;
     model_runt    = RUNT_RESET;
     model_giant   = GIANT_RESET;
@@ -1009,7 +1031,7 @@ module tb_rx;
              ));
       end
     end
-    if (maint_pending || maint_taken.size() != 0) fail("maintenance request left over");
+    if (maint_pending || held_cycle.size() != 0) fail("maintenance request left over");
     if (hrf_ready_at.size() != 0 || dl_count != 0) fail("results or beats left over");
 
     // The run must have met the cases it exists for
@@ -1033,7 +1055,7 @@ module tb_rx;
       end
       MODE_FULLRATE: begin
         require(maint_long_count > 0 && maint_short_count > 0, "maintenance slots");
-        require(maint_wait_max >= 16, "a starved maintenance request");
+        require(longint'(maint_lat_max) >= MAINT_WAIT + SLOT_LAT, "a starved maintenance request");
       end
       MODE_RESET: begin
         require(reset_count > 2 && resets_mid_frame > 0, "resets in mid-frame");
@@ -1054,8 +1076,9 @@ module tb_rx;
     $display("tb_rx: aborts %0d early %0d late, %0d deferred, %0d empty, %0d empty last",
              ref_model.count_abort_early, ref_model.count_abort_late, ref_model.count_special,
              ref_model.count_empty, ref_model.count_zero_end);
-    $display("tb_rx: maintenance %0d short %0d long, longest wait %0d, resets %0d (%0d mid-frame)",
-             maint_short_count, maint_long_count, maint_wait_max, reset_count, resets_mid_frame);
+    $display(
+        "tb_rx: maintenance %0d short %0d long, longest latency %0d, resets %0d (%0d mid-frame)",
+        maint_short_count, maint_long_count, maint_lat_max, reset_count, resets_mid_frame);
     $display("tb_rx: input accepted %0d of %0d offered cycles (%0.2f%%)", accepted_beats,
              offered_cycles,
              (offered_cycles == 0) ? 0.0 : 100.0 * real'(accepted_beats) / real'(offered_cycles));

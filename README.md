@@ -287,7 +287,7 @@ watch after placement.
 
 | Unit | Cells | Flops | RAM macros | Area (um2) | Worst setup slack (ps) | Before buffering (ps) | Worst path before buffering | Yosys time | Peak memory (MB) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mi_rx | 24,149 | 7,071 | none | 4,110.7 | +878.9 | +1,012.1 | input keep register to o_slot, 35 cells | 0:38 | 189 |
+| mi_rx | 23,317 | 7,072 | none | 4,110.1 | +855.2 | +968.3 | input keep register to the slot register, 36 cells | 1:41 | 189 |
 | mi_prs, by parts | 973,222 | 90,102 | none | 120,006.0 | +1,396.9 | +1,433.8 | step 0 key to step 0 context, 27 cells | 42:51 over 3 runs | 4,423 |
 | mi_stage | 427,988 | 54,579 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 194,440.0 | +767.0 | +913.7 | stateful ALU execute register to RAM write data, 38 cells | 29:21 | 1,634 |
 | mi_tmd | 45,204 | 17,375 | none | 9,064.9 | +1,139.5 | +1,214.6 | interval close register to port average, 31 cells | 0:54 | 221 |
@@ -309,10 +309,12 @@ two boundaries past the 556 ps port budget. The maintenance ready of mi_rx
 reaches mi_csr 863.3 ps after the edge, and the register-bus request of
 mi_csr must reach mi_rpt by 1,880.4 ps because mi_rpt takes 897.6 ps of
 setup behind its port. In all 24 unit output pins were required before the
-2,222 ps that the budget leaves. The worst path of mi_rx before buffering
-ends at its slot output, so the mi_rx to mi_prs boundary will pass the
-budget too. None of these boundaries has been registered yet (known
-issues).
+2,222 ps that the budget leaves. The maintenance ready of mi_rx has since
+been made a register, and that run has not been repeated. Every output of
+mi_rx but o_s_tready is now driven straight by a flop, including the slot
+output to mi_prs, whose worst path ends at the input of the slot register,
+and the mi_rx timing model has no arc from an input to an output. The
+other boundaries have not been registered yet (known issues).
 
 ## Place and route
 
@@ -437,7 +439,7 @@ Each line gives an open item and its reason.
 | make synth, whole top | The mi_top timing run against the unit boundary models has not finished, because the mi_dep run that writes its model was stopped after its buffering. A run without the models of mi_prs, mi_stage and mi_dep gave +1,395.6 ps. A flat link of every unit netlist (about 5.6 million cells) needs about 26 GB in OpenSTA and was not tried. |
 | make synth, one invocation | `make synth` has not run to its end in one invocation. Every unit figure is from the current RTL (mi_csr from just before the RAM 30 map of the reduced build, the same logic at full size), built over several invocations after runs that passed their caps. |
 | make synth, part link memory | mi_dep's unit run peaks at 8.1 GB, most of it in reading the part netlists to link them, and its flatten for statistics needs a cap of 10.5 GB. |
-| Unit boundaries past the port budget | The partial mi_top timing found the maintenance ready of mi_rx arriving at mi_csr 863.3 ps after the edge and 24 unit outputs required before 2,222 ps, against the 556 ps budget that the layouts assume for every port. The mi_rx slot output to mi_prs is expected to pass it too. These boundaries must be registered in the RTL, which has not been done, so the port delays of the layouts are not yet met at the top. |
+| Unit boundaries past the port budget | The partial mi_top timing found 24 unit outputs required before 2,222 ps, against the 556 ps budget that the layouts assume for every port. These boundaries must be registered in the RTL, which has not been done, so the port delays of the layouts are not yet met at the top. The maintenance ready of mi_rx, which that run found at mi_csr 863.3 ps after the edge, is now a register, and the run has not been repeated. |
 | make synth, flow-record read | The flow record decodes and compares the RAM word in one cycle, after the row select across 128 tile rows, with +378.4 ps before placement. Its timing after global placement has not been run, and wire delay across the 640 tiles will take part of that margin. |
 | make synth, figures before placement | Every figure of the synthesis table is before placement and without wire load. |
 | Port delay model | Port delays are taken from one register's clock arrival. In the mi_csr layout that register is within the 31.8 ps skew of the unit's own tree. The skew of the top-level tree is not known, so hold across unit boundaries under this model is not proven. With ideal port clocks instead, mi_csr missed hold at clock tree synthesis (-74.7 ps after 3,914 buffers). |
@@ -448,7 +450,7 @@ Each line gives an open item and its reason.
 | Sweep with maintenance | top_sweep_maint sends its table writes to stages that no frame uses, so it tests throughput with maintenance slots, not ordering. The output is the bottleneck, so the input cycles that maintenance takes do not show in its figure. |
 | Proof scope | The credit proof covers mi_rx and the three FIFOs of mi_top with a 40-cycle delay line in place of the header path, in the reduced configuration only, and takes that path as fixed-length and drop-free. The flow-record proof covers mi_fw_rec at 8 records of 11 bits on an error-free array. The hash, buckets and output register of mi_fw are covered by simulation only. |
 | Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em, mi_sal, mi_fw and mi_rpt check against references written by the same engineer as the unit. The top-level tests and the deparser and stage tests use the C reference model. |
-| Long scrub slots | A three-cycle scrub slot holds the input ready low for two cycles. |
+| Long scrub slots | A three-cycle scrub slot holds the input ready low for two to four cycles. |
 | Waived mutant | Row 15 of the mutant table survives its tests and is waived as equivalent, with the bounded proof named in the table. |
 | Model frame size | The reference model takes frames of at most 10,240 bytes. |
 | Receive slot width | mi_rx still carries the maintenance request beside the header window in its own slot. |
