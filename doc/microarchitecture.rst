@@ -261,7 +261,7 @@ i_sweep_active      in   logic           Hold o_s_tready low
 i_maint_valid       in   logic           Maintenance request
 i_maint             in   maint_t
 i_maint_long        in   logic           Three header-path cycles
-o_maint_ready       out  logic
+o_maint_ready       out  logic           Registered offer (section 5.3)
 o_slot              out  rx_slot_t       To mi_prs
 o_dl_push           out  logic           Delay line write
 o_dl_beat           out  dl_beat_t
