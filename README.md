@@ -287,7 +287,7 @@ watch after placement.
 
 | Unit | Cells | Flops | RAM macros | Area (um2) | Worst setup slack (ps) | Before buffering (ps) | Worst path before buffering | Yosys time | Peak memory (MB) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mi_rx | 23,317 | 7,072 | none | 4,110.1 | +855.2 | +968.3 | input keep register to the slot register, 36 cells | 1:41 | 189 |
+| mi_rx | 23,317 | 7,072 | none | 4,110.1 | +855.2 | +968.3 | input keep register to the slot register, 36 cells | 0:57 | 189 |
 | mi_prs, by parts | 973,222 | 90,102 | none | 120,006.0 | +1,396.9 | +1,433.8 | step 0 key to step 0 context, 27 cells | 42:51 over 3 runs | 4,423 |
 | mi_stage | 427,988 | 54,579 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 194,440.0 | +767.0 | +913.7 | stateful ALU execute register to RAM write data, 38 cells | 29:21 | 1,634 |
 | mi_tmd | 45,204 | 17,375 | none | 9,064.9 | +1,139.5 | +1,214.6 | interval close register to port average, 31 cells | 0:54 | 221 |
