@@ -405,7 +405,10 @@ registered in mi_top or moved into the unit that takes it.
 The register bus (section 5.1), the returning maintenance slot (section
 5.3) and the byte count of an output beat (section 6.5) are registered for
 this rule. The header path needs no register, because every header-path
-output is a register.
+output is a register. The input ready of mi_rx is its ``tready_r``
+register, and mi_top gates it with ``i_rst_n`` at the block port, so that
+the ready is low in the first cycle of reset without a path from an input
+of mi_rx to one of its outputs.
 
 8.2 Exceptions
 --------------
@@ -417,8 +420,6 @@ edge, taken from synthesis.
 ==============================  ===================================  =====================================  ==============
 Output                          Gates                                Reason                                 Arrival
 ==============================  ===================================  =====================================  ==============
-mi_rx ``o_s_tready``            AND2 of ``tready_r`` and             No beat is taken in a cycle with       not yet timed
-                                ``i_rst_n``                          ``i_rst_n`` low
 mi_csr ``o_maint_valid``        OR2 of the queue count, AND2 with    Valid follows the queue count          not yet timed
                                 the inverted sweep flag              register
 mi_csr ``o_maint``,             Select of the command, bank or       The head of the queue names the        not yet timed

@@ -74,6 +74,7 @@ module mi_top
 
   sideband_t                           s_sb;
 
+  logic                                rx_tready;
   rb_req_t                             rb_req;
   rb_req_t                             rb_req_r;
   rb_rsp_t                             rb_rsp;
@@ -243,11 +244,16 @@ module mi_top
           err: i_s_err
       };
 
+  // The input ready is low in every cycle of reset, the first included,
+  // which the register in mi_rx cannot give. The gate sits at the block port,
+  // so no path runs from an input of mi_rx to one of its outputs.
+  assign o_s_tready = rx_tready & i_rst_n;
+
   mi_rx u_rx (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_s_tvalid    (i_s_tvalid),
-      .o_s_tready    (o_s_tready),
+      .o_s_tready    (rx_tready),
       .i_s_tdata     (i_s_tdata),
       .i_s_tkeep     (i_s_tkeep),
       .i_s_tlast     (i_s_tlast),

@@ -168,6 +168,9 @@ class tb_env;
     end
 
     if (!rst_n) begin
+      if (s_ready) begin
+        tb_error("o_s_tready high while i_rst_n is low");
+      end
       enter_reset(c);
     end else begin
       if (in_reset) begin

@@ -54,9 +54,10 @@ module mi_rx
   logic keep_zero;
   logic special;
 
-  // Reset gates ready in the cycle it rises, before the register clears
-  assign o_s_tready = tready_r & i_rst_n;
-  assign accept     = i_s_tvalid & o_s_tready;
+  // The block port gates ready with the reset in mi_top, so a beat shown in
+  // the first reset cycle, before tready_r clears, is refused here as well
+  assign o_s_tready = tready_r;
+  assign accept     = i_s_tvalid & tready_r & i_rst_n;
   assign one_beat   = i_s_sof & i_s_tlast;
   assign keep_zero  = ~|i_s_tkeep;
 

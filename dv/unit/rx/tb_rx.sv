@@ -597,12 +597,12 @@ module tb_rx;
     bit     tready_free;
     longint latency;
 
-    accepted = s_tvalid && s_tready;
+    accepted = s_tvalid && s_tready && rst_n;
     take     = maint_valid && maint_ready;
 
     if (!rst_n) begin
       // Nothing is accepted while reset is low
-      if (s_tready) fail("o_s_tready high during reset");
+      if (s_tready && !rst_past) fail("o_s_tready high after the first reset edge");
       if (maint_ready && !rst_past) fail("o_maint_ready high after the first reset edge");
       if (rb_rsp.ack && !rst_past) fail("register response during reset");
       ref_model.reset();

@@ -312,10 +312,10 @@ setup behind its port. In all 24 unit output pins were required before the
 2,222 ps that the budget leaves. These figures are from before the
 register bus and the returning maintenance slot were registered in mi_top
 once each way (doc/microarchitecture.rst, section 5.1), and before the
-maintenance ready of mi_rx was made a register. Every output of mi_rx but
-o_s_tready is driven straight by a flop, including the slot output to
-mi_prs, whose worst path ends at the input of the slot register, and the
-mi_rx timing model has no arc from an input to an output.
+maintenance ready of mi_rx was made a register. Every output of mi_rx is
+driven straight by a flop, including the slot output to mi_prs, whose
+worst path ends at the input of the slot register, and the input ready,
+which mi_top gates with the reset at the block port.
 
 ## Place and route
 
