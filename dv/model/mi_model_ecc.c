@@ -112,28 +112,37 @@ int mi_ecc_read(int ram, uint32_t loc, uint32_t addr, uint64_t *raw_xor)
   return f->flips;
 }
 
-/* A lookup reads the five ways of a row as one event. Returns the ways with
- * an uncorrectable error. Only one faulty way per row is supported. */
+/* A lookup reads the five ways of a row as one event, shown by the first
+ * uncorrectable way, or else by the first corrected one. Nothing is written
+ * back. Returns the ways with an uncorrectable error. */
 uint32_t mi_ecc_em_row(int stage, int bank, uint32_t row)
 {
-  int      ram    = MI_RAM_EM(stage, bank);
-  uint32_t bad    = 0;
-  int      events = 0;
-  uint32_t way;
+  int               ram         = MI_RAM_EM(stage, bank);
+  uint32_t          bad         = 0;
+  const mi_fault_t *corrected   = 0;
+  const mi_fault_t *uncorrected = 0;
+  uint32_t          way;
 
   for (way = 0; way < MI_EM_WAYS; way++) {
-    uint32_t loc = (row << 7) | way;
+    const mi_fault_t *f = find_fault(ram, (row << 7) | way);
 
-    if (find_fault(ram, loc) != 0) {
-      if (mi_ecc_read(ram, loc, loc, 0) == 2) {
-        bad |= 1u << way;
+    if (f == 0) {
+      continue;
+    }
+    if (f->flips == 2) {
+      bad |= 1u << way;
+      if (uncorrected == 0) {
+        uncorrected = f;
       }
-      events++;
+    } else if (corrected == 0) {
+      corrected = f;
     }
   }
-  if (events > 1) {
-    mi_model_error("more than one faulty way in a row");
+  if (corrected == 0 && uncorrected == 0) {
+    return 0;
   }
+  log_word(ram, corrected != 0, uncorrected != 0, uncorrected != 0 ? uncorrected : corrected,
+           uncorrected != 0 ? uncorrected->loc : corrected->loc);
   return bad;
 }
 

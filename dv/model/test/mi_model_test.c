@@ -785,6 +785,147 @@ static void test_stage(void)
 }
 
 /* ========================================================================= */
+/* Exact-match rows with errors in two ways                                  */
+/* ========================================================================= */
+
+/* The key of test_stage and a copy with other action data in a second way
+ * of its row. A hit on the original gives user word 0x205, on the copy
+ * 0x705. */
+static const uint32_t em_row_key[4] = {0, 0, 0x0A000002u, 0x0A000001u};
+
+static void em_row_write(uint32_t index, uint32_t data1)
+{
+  uint32_t words[9] = {0, 0, 0x0A000002u, 0x0A000001u, 0x100, 0, 0x300, 0x400, 0x80000001u};
+
+  words[5] = data1;
+  mi_drv_table_write(&bus, MI_DRV_TBL_EM, 0, index, words, 9);
+}
+
+static uint32_t em_row_frame(void)
+{
+  frame_start();
+  frame_hex(frame_bitmap12);
+  frame_in.data[48] = 0x01;
+  frame_in.data[50] = 0x00;
+  frame_in.data[51] = 0x40;
+  mi_model_frame(&frame_in, &frame_out);
+  return mi_be32(&frame_out.bytes[54]);
+}
+
+static void em_row_clear_logs(void)
+{
+  set(MI_REG_COUNTER_CLEAR, 1);
+  set(MI_REG_IRQ_STATUS, 0x3Fu);
+  set(MI_REG_ECC_UNCORR, 0x7FFFFFFFu);
+}
+
+/* Runs after test_stage. One lookup is one event per bank: each count
+ * rises by one at most, and the log shows the first uncorrectable way, or
+ * else the first corrected one. A table read logs its own way alone. */
+static void test_em_row(void)
+{
+  int      index = mi_model_em_locate(0, em_row_key);
+  uint32_t base;
+  uint32_t way;
+  uint32_t copy;
+  uint32_t low;
+  uint32_t high;
+  uint32_t low_word;
+  uint32_t high_word;
+  uint32_t clean;
+  uint32_t log;
+  int      ram;
+
+  check("stage 0 holds the key", (uint64_t)(index >= 0), 1);
+  if (index < 0) {
+    return;
+  }
+  base      = (uint32_t)index & ~7u;
+  way       = (uint32_t)index & 7u;
+  copy      = way == 0 ? 3u : way - 1u;
+  low       = way < copy ? way : copy;
+  high      = way < copy ? copy : way;
+  low_word  = low == way ? 0x205u : 0x705u;
+  high_word = high == way ? 0x205u : 0x705u;
+  ram       = MI_RAM_EM(0, index >> 16);
+  log       = MI_REG_ECC_LOG + 16u * (uint32_t)ram;
+  em_row_write(base | copy, 0x700);
+  em_row_clear_logs();
+  check("two copies, lower way hits", em_row_frame(), low_word);
+
+  /* single and single: two lookups, one corrected count each */
+  mi_model_ecc_inject(ram, (base & 0xFFFFu) | low, 1, 0x011u, 0);
+  mi_model_ecc_inject(ram, (base & 0xFFFFu) | high, 1, 0x022u, 0);
+  check("single, single: lower way hits", em_row_frame(), low_word);
+  check("single, single: second lookup", em_row_frame(), low_word);
+  check("single, single: corrected count", reg(log), 2);
+  check("single, single: uncorrected count", reg(log + 4u), 0);
+  check("single, single: address of the lower way", reg(log + 8u), (base & 0xFFFFu) | low);
+  check("single, single: info", reg(log + 12u), 0x011u);
+  check("single, single: interrupts", reg(MI_REG_IRQ_STATUS) & 0x3u, MI_IRQ_ECC_CORR);
+  check("single, single: lookup writes nothing back", (uint64_t)mi_model_ecc_faults(), 2);
+
+  /* single below a double: the corrected lower way hits, the log shows
+   * the uncorrectable one */
+  em_row_write(base | high, high == way ? 0x200u : 0x700u);
+  mi_model_ecc_inject(ram, (base & 0xFFFFu) | high, 2, 0x133u, 0);
+  em_row_clear_logs();
+  check("single, double: lower way hits", em_row_frame(), low_word);
+  check("single, double: corrected count", reg(log), 1);
+  check("single, double: uncorrected count", reg(log + 4u), 1);
+  check("single, double: address of the double", reg(log + 8u), (base & 0xFFFFu) | high);
+  check("single, double: info", reg(log + 12u), 0x10133u);
+  check("single, double: ECC_UNCORR", reg(MI_REG_ECC_UNCORR), 1u << ram);
+  check("single, double: interrupts", reg(MI_REG_IRQ_STATUS) & 0x3u, 0x3u);
+  check("single, double: EM_HIT", reg(MI_REG_STAGE_COUNTERS), 1);
+
+  /* double below a single: the lower way is dropped, the corrected upper
+   * way hits */
+  em_row_write(base | low, low == way ? 0x200u : 0x700u);
+  em_row_write(base | high, high == way ? 0x200u : 0x700u);
+  mi_model_ecc_inject(ram, (base & 0xFFFFu) | low, 2, 0x144u, 0);
+  mi_model_ecc_inject(ram, (base & 0xFFFFu) | high, 1, 0x055u, 0);
+  em_row_clear_logs();
+  check("double, single: upper way hits", em_row_frame(), high_word);
+  check("double, single: corrected count", reg(log), 1);
+  check("double, single: uncorrected count", reg(log + 4u), 1);
+  check("double, single: address of the double", reg(log + 8u), (base & 0xFFFFu) | low);
+  check("double, single: info", reg(log + 12u), 0x10144u);
+
+  /* double and double: a miss, one uncorrected count */
+  em_row_write(base | high, high == way ? 0x200u : 0x700u);
+  mi_model_ecc_inject(ram, (base & 0xFFFFu) | high, 2, 0x166u, 0);
+  em_row_clear_logs();
+  em_row_frame();
+  check("double, double: EM_MISS", reg(MI_REG_STAGE_COUNTERS + 4u), 1);
+  check("double, double: EM_HIT", reg(MI_REG_STAGE_COUNTERS), 0);
+  check("double, double: corrected count", reg(log), 0);
+  check("double, double: uncorrected count", reg(log + 4u), 1);
+  check("double, double: address of the lower way", reg(log + 8u), (base & 0xFFFFu) | low);
+  check("double, double: info", reg(log + 12u), 0x10144u);
+
+  /* table reads name one way each */
+  set(MI_REG_TBL_INDEX, base | high);
+  set(MI_REG_TBL_CMD, 0x00u);
+  check("read of the upper way status", reg(MI_REG_TBL_STATUS), 0x0Au);
+  check("read of the upper way count", reg(log + 4u), 2);
+  check("read of the upper way address", reg(log + 8u), (base & 0xFFFFu) | high);
+  check("read of the upper way info", reg(log + 12u), 0x10166u);
+  for (clean = 0; clean == low || clean == high; clean++) {
+  }
+  set(MI_REG_TBL_INDEX, base | clean);
+  set(MI_REG_TBL_CMD, 0x00u);
+  check("read of a clean way status", reg(MI_REG_TBL_STATUS), 0x02u);
+  check("read of a clean way logs nothing", reg(log) + reg(log + 4u), 2);
+
+  /* rewritten clean, the copy removed */
+  em_row_write(base | way, 0x200u);
+  mi_drv_table_write(&bus, MI_DRV_TBL_EM, 0, base | copy, (const uint32_t[9]){0}, 9);
+  check("row clean again", (uint64_t)mi_model_ecc_faults(), 0);
+  check("original hits again", em_row_frame(), 0x205u);
+}
+
+/* ========================================================================= */
 /* Cuckoo insert                                                             */
 /* ========================================================================= */
 
@@ -981,6 +1122,38 @@ static void test_flow_word(void)
   mi_model_frame(&frame_in, &frame_out);
   check("frame after the read logs the word", reg(ram30), 3);
   check("frame after the read writes back", (uint64_t)mi_model_ecc_faults(), 0);
+
+  /* two uncorrectable neighbours met by a table write, then by a scrub */
+  for (k = 0; k < 2u; k++) {
+    set(MI_REG_TBL_WDATA, 0x100u + other[k]);
+    set(MI_REG_TBL_WDATA + 4u, 0x80000000u);
+    set(MI_REG_TBL_INDEX, other[k]);
+    set(MI_REG_TBL_CMD, 0x51u);
+  }
+  set(MI_REG_COUNTER_CLEAR, 1);
+  mi_model_ecc_inject(MI_RAM_FLOW, other[0], 2, 0x035u, 0);
+  mi_model_ecc_inject(MI_RAM_FLOW, other[1], 2, 0x027u, 0);
+  set(MI_REG_TBL_WDATA, 0x200u);
+  set(MI_REG_TBL_WDATA + 4u, 0x80000000u);
+  set(MI_REG_TBL_INDEX, other[2]);
+  set(MI_REG_TBL_CMD, 0x51u);
+  check("write over two doubles, uncorrected count", reg(ram30 + 4u), 1);
+  check("write over two doubles, corrected count", reg(ram30), 0);
+  check("write over two doubles, info", reg(ram30 + 12u), 0x10000u | (other[0] < other[1] ? 0x035u : 0x027u));
+  check("write over two doubles, words left", (uint64_t)mi_model_ecc_faults(), 0);
+  for (k = 0; k < 2u; k++) {
+    set(MI_REG_TBL_INDEX, other[k]);
+    set(MI_REG_TBL_CMD, 0x50u);
+    check("double neighbour stored invalid", reg(MI_REG_TBL_RDATA + 4u), 0);
+  }
+  set(MI_REG_TBL_INDEX, other[2]);
+  set(MI_REG_TBL_CMD, 0x50u);
+  check("record written", reg(MI_REG_TBL_RDATA), 0x200u);
+  mi_model_ecc_inject(MI_RAM_FLOW, other[0], 2, 0x035u, 0);
+  mi_model_ecc_inject(MI_RAM_FLOW, other[2], 2, 0x027u, 0);
+  mi_model_ecc_scrub(MI_RAM_FLOW, first, first / 4u);
+  check("scrub over two doubles, uncorrected count", reg(ram30 + 4u), 2);
+  check("scrub over two doubles, words left", (uint64_t)mi_model_ecc_faults(), 0);
 }
 
 /* ========================================================================= */
@@ -1052,6 +1225,7 @@ int main(void)
   test_jumbo();
   test_dscp();
   test_stage();
+  test_em_row();
   test_cuckoo();
   test_report();
   test_flow_word();
