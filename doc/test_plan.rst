@@ -266,8 +266,24 @@ kind of error, both kinds, and the frame's own record among them) and
 checks the same registers, the frame's report and an indirect read of all
 four records. Two more sets of flips are met first by an indirect read of
 one record, which must log the word and leave it, and then by that
-record's frame. It samples no cover point. The points are listed in the
-following table.
+record's frame. It samples no cover point.
+
+``ecc_em_row`` holds the race key in ways 1 and 3 of one exact-match row,
+each copy with its own action data, so the way that hits shows in the
+frames. It flips both ways (single and single, single and double, double
+and double, and a double below a single), sends frames that look the row
+up and reads each of the five ways of the row indirectly. The frames, the
+stage's hit and miss counters and the registers above are compared with
+the model after the frames and after each read, and the pair of flip
+counts is then sampled. On the reduced build, ``fw_word_race`` flips
+record 2 of flow-record word 0 in the cycle at whose end a flow-watched
+frame of record 1, or a table write of record 1, stores the word, and in
+the cycle after, while double flips wait in records 0 and 3. The ports do
+not show the store cycle, so the test measures it from the table RAM word
+with no flip, as ``ecc_race`` does for a table write. The access, the
+records of the word read indirectly and a frame that writes the word back
+are each followed by the same checks, and the point is sampled at the end
+of the step. The points are listed in the following table.
 
 =================================  ==========================  ==================================  ==============================
 Point                              Samples                     Bins                                Hit by
@@ -286,6 +302,12 @@ Point                              Samples                     Bins             
                                                                flip
 ``cg_ecc_flow_word.cp_flips``      Flip in another record of   Single, double                      ecc_race_tables
                                    a flow-record write's word
+``cg_ecc_em_row.cx_low_high``      Flips in two ways of one    Single and double flip in the       ecc_em_row
+                                   exact-match row             lower way, each with a single and
+                                                               a double flip in the upper way
+``cg_ecc_flow_race.cx_meeting``    Flip in another record of   Frame and table write, each in the  fw_word_race_reduced
+                                   a flow-record word, and     store cycle and the cycle after,
+                                   the access that met it      with a single and a double flip
 =================================  ==========================  ==================================  ==============================
 
 7. Tests Added for the Plan

@@ -119,6 +119,10 @@ class tb_cover;
   bit          flip_on_write;
   int          flip_bits;
   int          flip_table;
+  int          row_low_bits;
+  int          row_high_bits;
+  bit          flow_by_write;
+  bit          flow_after_store;
 
   // ==========================================================================
   // Covergroups
@@ -389,6 +393,22 @@ class tb_cover;
     cp_flips: coverpoint flip_bits {bins single = {1}; bins double = {2};}
   endgroup
 
+  // Flips in two ways of one exact-match row, by the lower and the upper way
+  covergroup cg_ecc_em_row;
+    cp_low: coverpoint row_low_bits {bins single = {1}; bins double = {2};}
+    cp_high: coverpoint row_high_bits {bins single = {1}; bins double = {2};}
+    cx_low_high: cross cp_low, cp_high;
+  endgroup
+
+  // Flip in another record of a flow-record word, in the cycle in which a
+  // frame or a table write stores the word or in the cycle after
+  covergroup cg_ecc_flow_race;
+    cp_access: coverpoint flow_by_write {bins frame = {0}; bins table_write = {1};}
+    cp_cycle: coverpoint flow_after_store {bins store = {0}; bins after = {1};}
+    cp_flips: coverpoint flip_bits {bins single = {1}; bins double = {2};}
+    cx_meeting: cross cp_access, cp_cycle, cp_flips;
+  endgroup
+
   // What the header path held when a reset arrived
   covergroup cg_reset;
     cp_slot: coverpoint slot_kind {
@@ -448,6 +468,8 @@ class tb_cover;
     cg_ecc_race      = new();
     cg_ecc_table     = new();
     cg_ecc_flow_word = new();
+    cg_ecc_em_row    = new();
+    cg_ecc_flow_race = new();
     scrub_interval   = SCRUB_DEFAULT;
     if (mi_dpi_cov_parse_edges() != PARSE_EDGES) begin
       tb_error($sformatf("cover: default parse graph has %0d entries, the plan %0d",
@@ -676,6 +698,19 @@ class tb_cover;
     flip_bits  = flips;
     if (on_write) cg_ecc_table.sample();
     else cg_ecc_flow_word.sample();
+  endfunction
+
+  function void sample_ecc_em_row(int low_flips, int high_flips);
+    row_low_bits  = low_flips;
+    row_high_bits = high_flips;
+    cg_ecc_em_row.sample();
+  endfunction
+
+  function void sample_ecc_flow_race(bit by_write, bit after_store, int flips);
+    flow_by_write    = by_write;
+    flow_after_store = after_store;
+    flip_bits        = flips;
+    cg_ecc_flow_race.sample();
   endfunction
 
   function void sample_drop(drop_cause_e cause);

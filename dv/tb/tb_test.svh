@@ -81,6 +81,8 @@ class tb_test;
       "ecc_race":         test_ecc_race();
       "ecc_race_tables":  test_ecc_race_tables();
       "fw_word_errors":   test_fw_word_errors();
+      "ecc_em_row":       test_ecc_em_row();
+      "fw_word_race":     test_fw_word_race();
       "stage_map":        test_stage_map();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
@@ -1069,5 +1071,6 @@ class tb_test;
   `include "tb_test_map.svh"
   `include "tb_test_refuse.svh"
   `include "tb_test_ecc_race.svh"
+  `include "tb_test_ecc_meet.svh"
 
 endclass

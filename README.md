@@ -79,8 +79,9 @@ reduced configuration with the reference model compiled for the same
 sizes, which the testbench checks against the RTL package at start. It
 runs the tests whose names end in `_reduced`: the two walk tests, whose
 walk reaches the flow records after 240 scrub slots instead of 129,600,
-the register map of absent stages, and the bit flips in the records of a
-flow-watched frame's word.
+the register map of absent stages, the bit flips in the records of a
+flow-watched frame's word, and flips in another record of that word in
+and after the cycle in which a frame or a table write stores it.
 
 Every test build carries Verilator line and user coverage, so `make test`
 also leaves one coverage file per test in `build/coverage`. `make coverage`
@@ -443,8 +444,7 @@ Each line gives an open item and its reason.
 | Port delay model | Port delays are taken from one register's clock arrival. In the mi_csr layout that register is within the 31.8 ps skew of the unit's own tree. The skew of the top-level tree is not known, so hold across unit boundaries under this model is not proven. With ideal port clocks instead, mi_csr missed hold at clock tree synthesis (-74.7 ps after 3,914 buffers). |
 | Full-size walk tests | top_fw_ageing and top_fw_scrub_frames at full size take about 19 CPU minutes each, because the walk reaches the flow records only after 2,073,600 cycles at the shortest SCRUB_INTERVAL, so they run by name outside `make test` and are not counted by make coverage. Their reduced versions (top_fw_ageing_reduced, top_fw_scrub_frames_reduced) run in `make test`. Both were last run by name on the current testbench and model (`build/tb/Vtb +TEST=fw_ageing +SEED=803 +verilator+seed+803`, and `fw_scrub_frames` with 804) and pass, in 1,142 and 1,134 CPU seconds. |
 | Refusal of a table command during a bank switch | The specification accepts a table command written while a parse bank switch is pending, because the two change different state, and top_refuse checks that. Only BANK_SWITCH and bank writes are refused during a switch. |
-| Error injection at the top level | top_ecc_race and top_ecc_race_tables flip words of every table type in and after the cycle in which a table write stores them, with frame and indirect reads after each flip. top_fw_word_errors_reduced flips the other records of a flow-watched frame's word, and its own, while no frame or command is in flight, and meets two of these sets with an indirect read of one record before its frame. The mi_fw unit testbench also places its flips only where no access of the word is in flight, so a flip in another record of a flow-record word that meets a write or a frame in flight is not tested. A read of a flow-record word counts once in ECC_CORR and once in ECC_UNCORR however many of its records have errors, so two uncorrectable records of one word, both stored invalid, add one to ECC_UNCORR. |
-| Exact-match errors in the model | The reference model logs a read of an exact-match row one way at a time and holds at most one faulty way a row, so errors in two ways of one row at once are neither modelled nor tested, and the specification does not say how such a read counts in ECC_LOG. |
+| Error injection at the top level | top_ecc_race and top_ecc_race_tables flip words of every table type in and after the cycle in which a table write stores them, with frame and indirect reads after each flip. top_fw_word_errors_reduced flips the other records of a flow-watched frame's word, and its own, while no frame or command is in flight, and meets two of these sets with an indirect read of one record before its frame. top_fw_word_race_reduced flips another record of the word in and after the cycle in which a frame or a table write stores it. The specification does not give the cycle in which a frame or a table write reads a flow-record word, so the tests find the store cycle from the RAM word, and no test places a flip in the read cycle or between it and the store cycle. The mi_fw unit testbench places its flips only where no access of the word is in flight. |
 | Sweep with maintenance | top_sweep_maint sends its table writes to stages that no frame uses, so it tests throughput with maintenance slots, not ordering. The output is the bottleneck, so the input cycles that maintenance takes do not show in its figure. |
 | Proof scope | The credit proof covers mi_rx and the three FIFOs of mi_top with a 40-cycle delay line in place of the header path, in the reduced configuration only, and takes that path as fixed-length and drop-free. The flow-record proof covers mi_fw_rec at 8 records of 11 bits on an error-free array. The hash, buckets and output register of mi_fw are covered by simulation only. |
 | Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em, mi_sal, mi_fw and mi_rpt check against references written by the same engineer as the unit. The top-level tests and the deparser and stage tests use the C reference model. |
