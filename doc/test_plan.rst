@@ -417,4 +417,7 @@ bins of ``cg_maintenance``, ``cg_refuse``, ``cg_ecc_race``,
 measurement, and the column names the one test that samples each. The 16
 bins of the last two are not in the count above. They were measured from
 the coverage file of one run of ``ecc_race_tables``, which hits all of
-them. The three reduced tests of section 7 sample no bin.
+them. The three reduced tests of section 7 sample no bin. The 22 bins of
+``cg_ecc_em_row`` and ``cg_ecc_flow_race`` were added later and are not in
+these counts either. They were measured from the coverage files of one run
+each of ``ecc_em_row`` and ``fw_word_race_reduced``, which hit all of them.
