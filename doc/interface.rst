@@ -26,6 +26,43 @@ clock domain.
 Frame lengths in this document are bus bytes, that is the bytes carried on
 the stream with the FCS excluded, because the MAC appends it.
 
+The block is built in one of two configurations, chosen at compile time.
+The full-size configuration is the product. The reduced configuration
+(define ``MI_REDUCED``) is a smaller build of the same logic for layout and
+formal proofs. This document gives full-size figures unless it names the
+reduced configuration. The sizes of both are listed in the following table,
+and every other size is the same in both, including the 1,024-bit streams,
+the 256-byte header window, the twelve metadata words and the latency of
+each unit.
+
+================  ==========================================  =========  =======
+Package name      Size                                        Full size  Reduced
+================  ==========================================  =========  =======
+NUM_STAGES        Match-action stages                         6          1
+NUM_CONT          Header vector containers                    64         16
+NUM_OPS           Operations per action program               16         4
+EM_ROWS           Exact-match rows per bank                   512        16
+TCM_ENTRIES       Ternary entries per stage                   64         8
+ACT_PROGS         Action programs per stage                   32         8
+SAL_WORDS         Stateful ALU words per stage                16,384     64
+FW_RECORDS        Flow records                                65,536     256
+PG_ENTRIES        Parse graph entries per bank                64         16
+PRS_STEPS         Parse steps                                 12         6
+NUM_INST          Header instances                            16         8
+RPT_FIFO_DEPTH    Report FIFO entries                         16         4
+DL_BEATS          Delay line beats                            256        64
+HRF_DEPTH         Header-result FIFO entries                  128        64
+================  ==========================================  =========  =======
+
+In the reduced configuration the parser keeps its full-size latency, so a
+frame spends the same cycles in the parser with six steps as with twelve.
+A frame that needs a seventh step has a parse error. Instances 8 to 15 do
+not exist, so the instance fields of PG_NEXT and CMAP hold three bits (bit
+27 of PG_NEXT and bit 13 of CMAP are ignored on a write and read as zero),
+MD_HDR_VALID bits 15:8 and the words MD_HDR_OFF2 and MD_HDR_OFF3 read as
+zero. Parse graph entries 16 to 63 and containers 16 to 63 are outside the
+register map.
+
 2. Ports
 ========
 
@@ -758,7 +795,7 @@ There are four collectors. Each has a template, a sequence number and a
 token bucket. A reported frame takes one token from its collector's bucket
 and its report is placed in the report FIFO with the collector's next
 sequence number, which then increments. When the bucket has no whole token,
-the report FIFO (16 reports) is full, or CTRL.rpt_enable is low, the report
+the report FIFO (RPT_FIFO_DEPTH reports) is full, or CTRL.rpt_enable is low, the report
 is dropped and counted by cause. The main path never waits for the report path. Each
 bucket gains RPT_RATE x 2^-32 tokens per nanosecond of ``i_time_ns`` and
 holds at most RPT_BURST tokens. Which reports a bucket or a full FIFO drops
@@ -1211,5 +1248,6 @@ Offset             Name            Type  Reset   Fields
 0x908              PRS_SHIM_DSCP   RW    0x0     5:0 value, 13:8 mask
 =================  ==============  ====  ======  ===================================================
 
-Entry *e* runs from 0 to 63 and container *c* from 0 to 63. Offsets 0x018
+Entry *e* runs from 0 to 63 and container *c* from 0 to 63 (both from 0 to
+15 in the reduced configuration). Offsets 0x018
 and 0x01C of an entry read as zero.
