@@ -56,7 +56,7 @@ module mi_prs_bank
 
   assign req_bank    = i_rb_req.addr[OFF_W];
   assign offset      = i_rb_req.addr[OFF_W-1:0];
-  assign graph_index = offset[10:5];
+  assign graph_index = offset[5+:PG_IDX_W];
   assign graph_reg   = offset[4:2];
   assign cmap_index  = offset[2+:CMAP_IDX_W];
 
@@ -64,7 +64,7 @@ module mi_prs_bank
   logic unused_lanes;
   assign unused_lanes = ^offset[1:0];
 
-  assign is_graph = !offset[11];
+  assign is_graph = !offset[11] && (32'(offset[10:5]) < PG_ENTRIES);
   assign is_cmap = (offset[11:8] == CMAP_PAGE) && (32'(offset[7:2]) < NUM_CONT);
   assign is_init = (offset[OFF_W-1:2] == WORD_INIT);
   assign is_port = (offset[OFF_W-1:2] == WORD_SHIM_PORT);
@@ -144,7 +144,7 @@ module mi_prs_bank
                 bank_r[b].graph[e].next_state   <= i_rb_req.wdata[7:0];
                 bank_r[b].graph[e].next_key_off <= i_rb_req.wdata[15:8];
                 bank_r[b].graph[e].next_len_off <= i_rb_req.wdata[23:16];
-                bank_r[b].graph[e].inst         <= i_rb_req.wdata[27:24];
+                bank_r[b].graph[e].inst         <= i_rb_req.wdata[24+:INST_W];
                 bank_r[b].graph[e].hclass       <= hdr_class_e'(i_rb_req.wdata[30:28]);
               end
               REG_LEN: begin
@@ -163,7 +163,7 @@ module mi_prs_bank
           if (bank_write[b] && is_cmap && cmap_hit[c]) begin
             bank_r[b].cmap[c].byte_mask <= i_rb_req.wdata[3:0];
             bank_r[b].cmap[c].word      <= i_rb_req.wdata[9:4];
-            bank_r[b].cmap[c].inst      <= i_rb_req.wdata[13:10];
+            bank_r[b].cmap[c].inst      <= i_rb_req.wdata[10+:INST_W];
             bank_r[b].cmap[c].valid     <= i_rb_req.wdata[31];
           end
         end
@@ -236,10 +236,10 @@ module mi_prs_bank
         end
         REG_NEXT: begin
           rdata[30:28] = read_entry.hclass;
-          rdata[27:24] = read_entry.inst;
+          rdata[24+:INST_W] = read_entry.inst;
           rdata[23:16] = read_entry.next_len_off;
-          rdata[15:8]  = read_entry.next_key_off;
-          rdata[7:0]   = read_entry.next_state;
+          rdata[15:8] = read_entry.next_key_off;
+          rdata[7:0] = read_entry.next_state;
         end
         REG_LEN: begin
           rdata[22:20] = read_entry.len_scale;
@@ -251,7 +251,7 @@ module mi_prs_bank
       endcase
     end else if (is_cmap) begin
       rdata[31] = read_cmap.valid;
-      rdata[13:10] = read_cmap.inst;
+      rdata[10+:INST_W] = read_cmap.inst;
       rdata[9:4] = read_cmap.word;
       rdata[3:0] = read_cmap.byte_mask;
     end else if (is_init) begin
