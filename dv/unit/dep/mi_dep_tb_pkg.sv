@@ -229,6 +229,20 @@ package mi_dep_tb_pkg;
     hdrs.push_back(hdr);
   endfunction
 
+  // The reduced build has fewer instances than a tunnelled stack has
+  // headers, so headers without edits give up their instance first.
+  function automatic void fit_instances(ref tb_hdr_t hdrs[$]);
+    int count;
+    count = 0;
+    foreach (hdrs[h]) count += int'(hdrs[h].recorded);
+    foreach (hdrs[h]) begin
+      if (count > NUM_INST && hdrs[h].recorded && hdrs[h].hclass == HC_OTHER) begin
+        hdrs[h].recorded = 1'b0;
+        count--;
+      end
+    end
+  endfunction
+
   // Headers from the front of the frame, and the bytes the telemetry block
   // needs behind them
   function automatic int lay_out(mi_tb_pkg::mi_tb_random rng, input tb_mix_t mix, tb_frame frame,
@@ -250,6 +264,7 @@ package mi_dep_tb_pkg;
       offset += VLAN_BYTES;
     end
     if (rng.chance(mix.pct_no_ip)) begin
+      fit_instances(hdrs);
       frame.hdrs = hdrs;
       return offset;
     end
@@ -292,6 +307,7 @@ package mi_dep_tb_pkg;
       offset += TEL_BYTES;
       stack_words = rng.below(8);
     end
+    fit_instances(hdrs);
     frame.hdrs = hdrs;
     return offset;
   endfunction

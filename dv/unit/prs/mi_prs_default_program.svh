@@ -30,6 +30,26 @@ localparam int unsigned PS_TEL = 18;
 // =============================================================================
 // Header instances
 // =============================================================================
+// The reduced build has eight instances, so the headers that its program
+// leaves out share instance 6.
+`ifdef MI_REDUCED
+localparam int unsigned PI_ETH = 0;
+localparam int unsigned PI_IPV4 = 1;
+localparam int unsigned PI_IPV6 = 2;
+localparam int unsigned PI_L4 = 3;
+localparam int unsigned PI_SHIM = 4;
+localparam int unsigned PI_TEL = 5;
+localparam int unsigned PI_VLAN1 = 6;
+localparam int unsigned PI_VLAN2 = 6;
+localparam int unsigned PI_HBH = 6;
+localparam int unsigned PI_RT = 6;
+localparam int unsigned PI_TUNNEL = 6;
+localparam int unsigned PI_IETH = 6;
+localparam int unsigned PI_IIPV4 = 6;
+localparam int unsigned PI_IIPV6 = 6;
+localparam int unsigned PI_IL4 = 6;
+localparam int unsigned PI_NONE = 7;
+`else
 localparam int unsigned PI_ETH = 0;
 localparam int unsigned PI_VLAN1 = 1;
 localparam int unsigned PI_VLAN2 = 2;
@@ -46,6 +66,7 @@ localparam int unsigned PI_IL4 = 12;
 localparam int unsigned PI_SHIM = 13;
 localparam int unsigned PI_TEL = 14;
 localparam int unsigned PI_NONE = 15;
+`endif
 
 // =============================================================================
 // Bank registers
@@ -55,7 +76,7 @@ localparam int unsigned PRS_REG_SHIM_PORT = 32'h904;
 localparam int unsigned PRS_REG_SHIM_DSCP = 32'h908;
 localparam int unsigned PRS_REG_CMAP = 32'h800;
 localparam int unsigned PRS_ENTRY_BYTES = 32;
-localparam int unsigned PRS_GRAPH_ENTRIES = 64;
+localparam int unsigned PRS_GRAPH_ENTRIES = PG_ENTRIES;
 
 localparam int unsigned PRS_DEFAULT_SHIM_PORT = 5001;
 localparam int unsigned PRS_DEFAULT_DSCP_VALUE = 'h04;
@@ -144,6 +165,24 @@ function automatic void prs_default_graph(output prs_graph_row_t rows[$]);
   // Ethertype in bits 31:16, IP protocol in 23:16 (IPv4) or 15:8 (IPv6)
   // state     value          mask           port  dscp  next
   rows = {};
+`ifdef MI_REDUCED
+  // Ethernet, IPv4 or IPv6, UDP or TCP and the telemetry block in 15 entries
+  rows.push_back('{PS_ETH, 32'h0800_0000, 32'hFFFF_0000, 0, 0, PS_IPV4});
+  rows.push_back('{PS_ETH, 32'h86DD_0000, 32'hFFFF_0000, 0, 0, PS_IPV6});
+  rows.push_back('{PS_ETH, 32'h0000_0000, 32'h0000_0000, 0, 0, PS_ACCEPT});
+  rows.push_back('{PS_IPV4, 32'h0011_0000, 32'h00FF_0000, 0, 0, PS_UDP});
+  rows.push_back('{PS_IPV4, 32'h0006_0000, 32'h00FF_0000, 0, 0, PS_TCP});
+  rows.push_back('{PS_IPV4, 32'h0000_0000, 32'h0000_0000, 0, 0, PS_ACCEPT});
+  rows.push_back('{PS_IPV6, 32'h0000_1100, 32'h0000_FF00, 0, 0, PS_UDP});
+  rows.push_back('{PS_IPV6, 32'h0000_0600, 32'h0000_FF00, 0, 0, PS_TCP});
+  rows.push_back('{PS_IPV6, 32'h0000_0000, 32'h0000_0000, 0, 0, PS_ACCEPT});
+  rows.push_back('{PS_UDP, 32'h0000_0000, 32'h0000_0000, 1, 0, PS_SHIM});
+  rows.push_back('{PS_UDP, 32'h0000_0000, 32'h0000_0000, 0, 0, PS_ACCEPT});
+  rows.push_back('{PS_TCP, 32'h0000_0000, 32'h0000_0000, 0, 1, PS_SHIM});
+  rows.push_back('{PS_TCP, 32'h0000_0000, 32'h0000_0000, 0, 0, PS_ACCEPT});
+  rows.push_back('{PS_SHIM, 32'h0000_0000, 32'h0000_0000, 0, 0, PS_TEL});
+  rows.push_back('{PS_TEL, 32'h0000_0000, 32'h0000_0000, 0, 0, PS_ACCEPT});
+`else
   rows.push_back('{PS_ETH, 32'h8100_0000, 32'hFFFF_0000, 0, 0, PS_VLAN1});
   rows.push_back('{PS_ETH, 32'h88A8_0000, 32'hFFFF_0000, 0, 0, PS_VLAN1});
   rows.push_back('{PS_ETH, 32'h0800_0000, 32'hFFFF_0000, 0, 0, PS_IPV4});
@@ -203,6 +242,7 @@ function automatic void prs_default_graph(output prs_graph_row_t rows[$]);
   // Telemetry block
   rows.push_back('{PS_SHIM, 32'h0000_0000, 32'h0000_0000, 0, 0, PS_TEL});
   rows.push_back('{PS_TEL, 32'h0000_0000, 32'h0000_0000, 0, 0, PS_ACCEPT});
+`endif
 endfunction
 
 // =============================================================================
@@ -210,6 +250,17 @@ endfunction
 // =============================================================================
 function automatic void prs_default_cmap(output prs_cmap_row_t rows[$]);
   rows = {};
+`ifdef MI_REDUCED
+  for (int w = 0; w < 4; w++) rows.push_back('{1, PI_ETH, w, (w == 3) ? 'hC : 'hF});
+  rows.push_back('{1, PI_IPV4, 0, 'h5});
+  for (int w = 1; w < 5; w++) rows.push_back('{1, PI_IPV4, w, 'hF});
+  rows.push_back('{1, PI_IPV6, 2, 'hF});
+  for (int w = 0; w < 2; w++) rows.push_back('{1, PI_L4, w, 'hF});
+  rows.push_back('{1, PI_SHIM, 0, 'hF});
+  rows.push_back('{1, PI_TEL, 0, 'hF});
+  rows.push_back('{1, PI_TEL, 1, 'hF});
+  rows.push_back('{1, PI_IPV4, 63, 'hF});
+`else
   for (int w = 0; w < 4; w++) rows.push_back('{1, PI_ETH, w, (w == 3) ? 'hC : 'hF});
   rows.push_back('{1, PI_VLAN1, 0, 'hF});
   rows.push_back('{1, PI_VLAN2, 0, 'hF});
@@ -235,7 +286,8 @@ function automatic void prs_default_cmap(output prs_cmap_row_t rows[$]);
   rows.push_back('{1, PI_NONE, 0, 'hF});
   rows.push_back('{1, PI_L4, 4, 'h3});
   rows.push_back('{1, PI_IL4, 2, 'hF});
-  while (rows.size() < 64) rows.push_back('{0, PI_ETH, 0, 'hF});
+`endif
+  while (rows.size() < NUM_CONT) rows.push_back('{0, PI_ETH, 0, 'hF});
 endfunction
 
 // =============================================================================

@@ -20,10 +20,10 @@ package mi_prs_tb_pkg;
       32'h8000_03FF,
       32'hFFFF_FFFF,
       32'h0000_03FF,
-      32'h7FFF_FFFF,
+      32'h70FF_FFFF | ((NUM_INST - 1) << 24),
       32'h0077_FFFF
   };
-  localparam bit [31:0] CMAP_BITS = 32'h8000_3FFF;
+  localparam bit [31:0] CMAP_BITS = 32'h8000_03FF | ((NUM_INST - 1) << 10);
   localparam bit [31:0] INIT_BITS = 32'h00FF_FFFF;
   localparam bit [31:0] PORT_BITS = 32'h0000_FFFF;
   localparam bit [31:0] DSCP_BITS = 32'h0000_3F3F;
@@ -55,7 +55,7 @@ package mi_prs_tb_pkg;
 
   // Offsets within one bank that answer the register bus
   function automatic bit bank_mapped(input int unsigned offset);
-    if (offset < 'h800) return 1'b1;
+    if (offset < PG_ENTRIES * PRS_ENTRY_BYTES) return 1'b1;
     if (offset >= PRS_REG_CMAP && offset < PRS_REG_CMAP + 4 * NUM_CONT) return 1'b1;
     return offset == PRS_REG_INIT || offset == PRS_REG_SHIM_PORT || offset == PRS_REG_SHIM_DSCP;
   endfunction
@@ -63,7 +63,7 @@ package mi_prs_tb_pkg;
   function automatic void bank_write(ref tb_bank_t bank, input int unsigned offset,
                                      input bit [31:0] data);
     int unsigned word;
-    if (offset < 'h800) begin
+    if (offset < PG_ENTRIES * PRS_ENTRY_BYTES) begin
       word = (offset % PRS_ENTRY_BYTES) / 4;
       if (word < GRAPH_WORDS) begin
         bank.graph[offset/PRS_ENTRY_BYTES][word] = data & GRAPH_BITS[word];
@@ -81,7 +81,7 @@ package mi_prs_tb_pkg;
 
   function automatic bit [31:0] bank_read(ref tb_bank_t bank, input int unsigned offset);
     int unsigned word;
-    if (offset < 'h800) begin
+    if (offset < PG_ENTRIES * PRS_ENTRY_BYTES) begin
       word = (offset % PRS_ENTRY_BYTES) / 4;
       return (word < GRAPH_WORDS) ? bank.graph[offset/PRS_ENTRY_BYTES][word] : '0;
     end

@@ -498,6 +498,10 @@ module tb_prs;
       int             catch_all;
 
       prs_default_graph(graph);
+`ifdef MI_REDUCED
+      // Room for the test entries in the reduced graph
+      graph = graph.find(row) with (row.state != PS_IPV6 && row.state != PS_TCP);
+`endif
       catch_all = -1;
       foreach (graph[e]) begin
         if (graph[e].state == PS_ETH && graph[e].mask == 0 && catch_all < 0) catch_all = e;
@@ -770,6 +774,28 @@ module tb_prs;
       return frame;
     endfunction
 
+    function tb_frame stack_udp_shim();
+      tb_frame frame;
+      frame = new(rng);
+      frame.eth('h0800);
+      frame.ipv4(15, 0, 17);
+      frame.udp(PRS_DEFAULT_SHIM_PORT);
+      frame.shim(1, 5, 'h0004);
+      frame.tel(1, 4, 'h8000, 1);
+      return frame;
+    endfunction
+
+    function tb_frame stack_tcp_shim();
+      tb_frame frame;
+      frame = new(rng);
+      frame.eth('h86DD);
+      frame.ipv6(PRS_DEFAULT_DSCP_VALUE | 'h21, 6);
+      frame.tcp(15);
+      frame.shim(1, 3, 'h0000);
+      frame.tel(0, 1, 0, 0);
+      return frame;
+    endfunction
+
     function tb_frame stack_vlan_tcp();
       tb_frame frame;
       frame = new(rng);
@@ -878,6 +904,7 @@ module tb_prs;
           'h6000,
           'h2F00
       };
+      if (PG_ENTRIES < 64) unmapped.push_back('h2000 + PG_ENTRIES * PRS_ENTRY_BYTES);
       foreach (unmapped[i]) begin
         rb_req_t req;
         req = '{valid: 1'b1, write: 1'b0, addr: 16'(unmapped[i]), wdata: '0};
@@ -961,6 +988,15 @@ module tb_prs;
       default_bank = model_bank;
 
       // Whole stacks
+`ifdef MI_REDUCED
+      send_expect(stack_udp_shim(), 400, "IPv4, UDP and telemetry block", 0, 0, 1, 0);
+      send_expect(stack_udp_shim(), 120, "IPv4, UDP and telemetry block, short", 0, 0, 1, 0);
+      send_expect(stack_tcp_shim(), 300, "IPv6, TCP options, DSCP", 0, 0, 1, 0);
+      send_expect(stack_vlan_tcp(), 300, "VLAN tag outside the reduced program", 0, 0, 0, 0);
+
+      // Truncated at every byte of the stacks, so at every header boundary
+      stacks = '{stack_udp_shim(), stack_tcp_shim()};
+`else
       send_expect(stack_twelve(1'b0), 400, "twelve headers", 0, 0, 1, 0);
       send_expect(stack_twelve(1'b1), 400, "thirteen headers", 0, 1, 0, PS_TEL);
       send_expect(stack_twelve(1'b0), 230, "twelve headers, short", 0, 0, 1, 0);
@@ -974,6 +1010,7 @@ module tb_prs;
 
       // Truncated at every byte of the stacks, so at every header boundary
       stacks = '{stack_twelve(1'b0), stack_twelve(1'b1), stack_vlan_tcp(), stack_vxlan()};
+`endif
       foreach (stacks[s]) begin
         int unsigned full;
         full = stacks[s].header_bytes();
