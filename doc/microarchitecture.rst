@@ -258,6 +258,11 @@ flags and tag copied from the receive slot), ``ctrl`` zero and ``dirty``
 zero. ``o_side`` carries the container locations and the tag of a frame
 slot and means nothing for other slots.
 
+The walk takes two cycles for each of the PRS_STEPS steps and extraction
+takes three. The rest of PRS_LAT is a register pipeline behind extraction,
+none at full size and twelve cycles in the reduced configuration, which
+has six steps, so PRS_LAT is 27 in both.
+
 6.3 mi_stage
 ------------
 
