@@ -9,35 +9,37 @@ package mi_pkg;
   // ===========================================================================
   // MI_REDUCED selects the small configuration used for layout and formal.
 `ifdef MI_REDUCED
-  localparam int NUM_STAGES  = 1;
-  localparam int NUM_CONT    = 16;
-  localparam int NUM_OPS     = 4;
-  localparam int EM_ROWS     = 16;
-  localparam int TCM_ENTRIES = 8;
-  localparam int ACT_PROGS   = 8;
-  localparam int SAL_WORDS   = 64;
-  localparam int FW_RECORDS  = 256;
-  localparam int DL_BEATS    = 64;
-  localparam int HRF_DEPTH   = 64;
-  localparam int SIDE_DEPTH  = 16;
-  localparam int PG_ENTRIES  = 16;
-  localparam int PRS_STEPS   = 6;
-  localparam int NUM_INST    = 8;
+  localparam int NUM_STAGES     = 1;
+  localparam int NUM_CONT       = 16;
+  localparam int NUM_OPS        = 4;
+  localparam int EM_ROWS        = 16;
+  localparam int TCM_ENTRIES    = 8;
+  localparam int ACT_PROGS      = 8;
+  localparam int SAL_WORDS      = 64;
+  localparam int FW_RECORDS     = 256;
+  localparam int DL_BEATS       = 64;
+  localparam int HRF_DEPTH      = 64;
+  localparam int SIDE_DEPTH     = 16;
+  localparam int PG_ENTRIES     = 16;
+  localparam int PRS_STEPS      = 6;
+  localparam int NUM_INST       = 8;
+  localparam int RPT_FIFO_DEPTH = 4;
 `else
-  localparam int NUM_STAGES  = 6;
-  localparam int NUM_CONT    = 64;
-  localparam int NUM_OPS     = 16;
-  localparam int EM_ROWS     = 512;
-  localparam int TCM_ENTRIES = 64;
-  localparam int ACT_PROGS   = 32;
-  localparam int SAL_WORDS   = 16384;
-  localparam int FW_RECORDS  = 65536;
-  localparam int DL_BEATS    = 256;
-  localparam int HRF_DEPTH   = 128;
-  localparam int SIDE_DEPTH  = 64;
-  localparam int PG_ENTRIES  = 64;
-  localparam int PRS_STEPS   = 12;
-  localparam int NUM_INST    = 16;
+  localparam int NUM_STAGES     = 6;
+  localparam int NUM_CONT       = 64;
+  localparam int NUM_OPS        = 16;
+  localparam int EM_ROWS        = 512;
+  localparam int TCM_ENTRIES    = 64;
+  localparam int ACT_PROGS      = 32;
+  localparam int SAL_WORDS      = 16384;
+  localparam int FW_RECORDS     = 65536;
+  localparam int DL_BEATS       = 256;
+  localparam int HRF_DEPTH      = 128;
+  localparam int SIDE_DEPTH     = 64;
+  localparam int PG_ENTRIES     = 64;
+  localparam int PRS_STEPS      = 12;
+  localparam int NUM_INST       = 16;
+  localparam int RPT_FIFO_DEPTH = 16;
 `endif
 
   // ===========================================================================

@@ -43,8 +43,6 @@ package mi_rpt_pkg;
   // ===========================================================================
   // Report queue
   // ===========================================================================
-  localparam int RPT_FIFO_DEPTH = 16;
-
   typedef struct packed {
     logic [RPT_CLONE_BYTES*8-1:0]  clone;
     logic [7:0]                    clone_bytes;
