@@ -281,12 +281,26 @@ void mi_dpi_rpt_dropped(int collector, int cause, unsigned int count)
   mi_model_rpt_dropped(collector, cause, count);
 }
 
-int mi_dpi_sizes_match(int stages, int containers, int operations, int em_rows, int tcm_entries,
-                       int programs, int sal_words, int flow_records)
+/* Number of the first argument that differs from the model's size, or 0 */
+int mi_dpi_size_mismatch(int stages, int containers, int operations, int em_rows,
+                         int tcm_entries, int programs, int sal_words, int flow_records,
+                         int pg_entries, int parse_steps, int instances, int rpt_fifo,
+                         int dl_beats, int hrf_depth)
 {
-  return stages == MI_STAGES && containers == MI_CONTS && operations == MI_OPS &&
-         em_rows == MI_EM_ROWS && tcm_entries == MI_TCM_ENTRIES && programs == MI_PROGS &&
-         sal_words == MI_SAL_REGS && flow_records == MI_FW_RECORDS;
+  const int given[]  = {stages,      containers,  operations,   em_rows,     tcm_entries,
+                        programs,    sal_words,   flow_records, pg_entries,  parse_steps,
+                        instances,   rpt_fifo,    dl_beats,     hrf_depth};
+  const int model[]  = {MI_STAGES,   MI_CONTS,    MI_OPS,       MI_EM_ROWS,  MI_TCM_ENTRIES,
+                        MI_PROGS,    MI_SAL_REGS, MI_FW_RECORDS, MI_PG_ENTRIES, MI_PARSE_STEPS,
+                        MI_HDRS,     MI_RPT_FIFO, MI_DL_BEATS,  MI_HRF_DEPTH};
+  int       i;
+
+  for (i = 0; i < (int)(sizeof(model) / sizeof(model[0])); i++) {
+    if (given[i] != model[i]) {
+      return i + 1;
+    }
+  }
+  return 0;
 }
 
 int mi_dpi_irq(void)

@@ -3,7 +3,7 @@
 // ---------------------------------------------------------------------------
 
 // Model state
-import "DPI-C" function int mi_dpi_sizes_match(
+import "DPI-C" function int mi_dpi_size_mismatch(
   input int stages,
   input int containers,
   input int operations,
@@ -11,7 +11,13 @@ import "DPI-C" function int mi_dpi_sizes_match(
   input int tcm_entries,
   input int programs,
   input int sal_words,
-  input int flow_records
+  input int flow_records,
+  input int pg_entries,
+  input int parse_steps,
+  input int instances,
+  input int rpt_fifo,
+  input int dl_beats,
+  input int hrf_depth
 );
 import "DPI-C" function void mi_dpi_reset();
 import "DPI-C" function int mi_dpi_reg_write(

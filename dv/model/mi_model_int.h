@@ -26,6 +26,12 @@ extern "C" {
 #define MI_OPS          4
 #define MI_SAL_REGS     64
 #define MI_FW_RECORDS   256
+#define MI_PG_ENTRIES   16
+#define MI_PARSE_STEPS  6
+#define MI_HDRS         8
+#define MI_RPT_FIFO     4
+#define MI_DL_BEATS     64
+#define MI_HRF_DEPTH    64
 #else
 #define MI_STAGES       6
 #define MI_CONTS        64
@@ -35,14 +41,20 @@ extern "C" {
 #define MI_OPS          16
 #define MI_SAL_REGS     16384
 #define MI_FW_RECORDS   65536
+#define MI_PG_ENTRIES   64
+#define MI_PARSE_STEPS  12
+#define MI_HDRS         16
+#define MI_RPT_FIFO     16
+#define MI_DL_BEATS     256
+#define MI_HRF_DEPTH    128
 #endif
+
+/* The last three sizes are not modelled and serve the testbench's check of
+ * the model against mi_pkg */
 
 /* Container numbers at and above MI_CONTS read as zero */
 #define MI_MD_BASE      64
-#define MI_HDRS         16
 #define MI_WINDOW       256
-#define MI_PARSE_STEPS  12
-#define MI_PG_ENTRIES   64
 #define MI_EM_BANKS     2
 #define MI_EM_WAYS      5
 #define MI_SAL_INSTRS   8
@@ -122,6 +134,16 @@ extern "C" {
 #define MI_BNK_PRS_INIT       0x900u
 #define MI_BNK_SHIM_PORT      0x904u
 #define MI_BNK_SHIM_DSCP      0x908u
+
+/* Writable bits of PG_NEXT and CMAP, whose instance fields have one bit
+ * less in the reduced build */
+#ifdef MI_REDUCED
+#define MI_PG_NEXT_MASK       0x77FFFFFFu
+#define MI_CMAP_MASK          0x80001FFFu
+#else
+#define MI_PG_NEXT_MASK       0x7FFFFFFFu
+#define MI_CMAP_MASK          0x80003FFFu
+#endif
 
 #define MI_ID_VALUE      0x4D494E54u
 #define MI_VERSION_VALUE 0x00010000u

@@ -252,7 +252,7 @@ void mi_parse(const uint8_t *window, int ended, int len, mi_parse_t *p)
 
     /* record */
     next                   = bank->pg[entry].next;
-    instance               = (int)((next >> 24) & 0xFu);
+    instance               = (int)((next >> 24) & (MI_HDRS - 1u));
     p->hdr_valid[instance] = 1;
     p->hdr_off[instance]   = hdr_off;
     p->hdr_class[instance] = (int)((next >> 28) & 7u);
@@ -292,7 +292,7 @@ void mi_parse(const uint8_t *window, int ended, int len, mi_parse_t *p)
   /* container map */
   for (c = 0; c < MI_CONTS; c++) {
     uint32_t map      = bank->cmap[c];
-    int      instance = (int)((map >> 10) & 0xFu);
+    int      instance = (int)((map >> 10) & (MI_HDRS - 1u));
     int      offset;
     uint32_t byte_mask;
     uint32_t value;

@@ -446,7 +446,7 @@ static decode_t decode_bank(uint32_t addr)
   mi_bank_t  *bank   = &m->bank[b];
   decode_t    d      = special(ACC_NONE);
 
-  if (offset < MI_BNK_CMAP) {
+  if (offset < 32u * MI_PG_ENTRIES) {
     mi_pg_entry_t *e = &bank->pg[offset / 32u];
 
     switch (offset % 32u) {
@@ -454,12 +454,12 @@ static decode_t decode_bank(uint32_t addr)
       case 0x04: d = rw(&e->keyx, 0x800003FFu); break;
       case 0x08: d = rw(&e->mask, 0xFFFFFFFFu); break;
       case 0x0C: d = rw(&e->maskx, 0x000003FFu); break;
-      case 0x10: d = rw(&e->next, 0x7FFFFFFFu); break;
+      case 0x10: d = rw(&e->next, MI_PG_NEXT_MASK); break;
       case 0x14: d = rw(&e->len, 0x0077FFFFu); break;
       default:   d = rw(0, 0); break;
     }
-  } else if (offset < MI_BNK_CMAP + 4u * MI_CONTS) {
-    d = rw(&bank->cmap[(offset - MI_BNK_CMAP) / 4u], 0x80003FFFu);
+  } else if (offset >= MI_BNK_CMAP && offset < MI_BNK_CMAP + 4u * MI_CONTS) {
+    d = rw(&bank->cmap[(offset - MI_BNK_CMAP) / 4u], MI_CMAP_MASK);
   } else if (offset == MI_BNK_PRS_INIT) {
     d = rw(&bank->init, 0x00FFFFFFu);
   } else if (offset == MI_BNK_SHIM_PORT) {
