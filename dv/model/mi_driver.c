@@ -177,38 +177,73 @@ int mi_drv_default_edge(uint32_t keyx, uint32_t key, uint32_t mask, uint32_t nex
   return -1;
 }
 
+/* Reduced program: Ethernet, IPv4 or IPv6, UDP or TCP, shim and telemetry
+ * header, so every header class within five steps and 15 entries */
+static const graph_entry_t reduced_graph[] = {
+    {MI_DRV_ST_ETH,   0,         ETYPE(0x0800),  MI_DRV_ST_IPV4,   MI_DRV_INST_ETH,   MI_CLASS_OTHER, 14, 0,    0, 0},
+    {MI_DRV_ST_ETH,   0,         ETYPE(0x86DD),  MI_DRV_ST_IPV6,   MI_DRV_INST_ETH,   MI_CLASS_OTHER, 14, 0,    0, 0},
+    {MI_DRV_ST_ETH,   0,         ANY,            MI_DRV_ST_ACCEPT, MI_DRV_INST_ETH,   MI_CLASS_OTHER, 14, 0,    0, 0},
+    {MI_DRV_ST_IPV4,  0,         IP4PROTO(17),   MI_DRV_ST_UDP,    MI_DRV_INST_IP,    MI_CLASS_IPV4,  0,  0x0F, 0, 2},
+    {MI_DRV_ST_IPV4,  0,         IP4PROTO(6),    MI_DRV_ST_TCP,    MI_DRV_INST_IP,    MI_CLASS_IPV4,  0,  0x0F, 0, 2},
+    {MI_DRV_ST_IPV4,  0,         ANY,            MI_DRV_ST_ACCEPT, MI_DRV_INST_IP,    MI_CLASS_IPV4,  0,  0x0F, 0, 2},
+    {MI_DRV_ST_IPV6,  0,         IP6NEXT(17),    MI_DRV_ST_UDP,    MI_DRV_INST_IP,    MI_CLASS_IPV6,  40, 0,    0, 0},
+    {MI_DRV_ST_IPV6,  0,         IP6NEXT(6),     MI_DRV_ST_TCP,    MI_DRV_INST_IP,    MI_CLASS_IPV6,  40, 0,    0, 0},
+    {MI_DRV_ST_IPV6,  0,         ANY,            MI_DRV_ST_ACCEPT, MI_DRV_INST_IP,    MI_CLASS_IPV6,  40, 0,    0, 0},
+    {MI_DRV_ST_UDP,   FLAG_PORT, ANY,            MI_DRV_ST_SHIM,   MI_DRV_INST_L4,    MI_CLASS_UDP,   8,  0,    0, 0},
+    {MI_DRV_ST_UDP,   0,         ANY,            MI_DRV_ST_ACCEPT, MI_DRV_INST_L4,    MI_CLASS_UDP,   8,  0,    0, 0},
+    {MI_DRV_ST_TCP,   FLAG_DSCP, ANY,            MI_DRV_ST_SHIM,   MI_DRV_INST_L4,    MI_CLASS_TCP,   0,  0xF0, 4, 2},
+    {MI_DRV_ST_TCP,   0,         ANY,            MI_DRV_ST_ACCEPT, MI_DRV_INST_L4,    MI_CLASS_TCP,   0,  0xF0, 4, 2},
+    {MI_DRV_ST_SHIM,  0,         ANY,            MI_DRV_ST_TEL,    MI_DRV_RINST_SHIM, MI_CLASS_SHIM,  4,  0,    0, 0},
+    {MI_DRV_ST_TEL,   0,         ANY,            MI_DRV_ST_ACCEPT, MI_DRV_RINST_TEL,  MI_CLASS_TEL,   8,  0,    0, 0},
+};
+
+#define REDUCED_ENTRIES ((int)(sizeof(reduced_graph) / sizeof(reduced_graph[0])))
+
 typedef struct {
   uint8_t instance;
   uint8_t first_word;
   uint8_t words;
   uint8_t container;
+  uint8_t byte_mask;
 } map_run_t;
 
-/* Container runs: header instance, first word, word count, first container */
+/* Container runs: header instance, first word, word count, first container
+ * and byte mask. Ethernet type words are masked to their two bytes. */
 static const map_run_t default_map[] = {
-    {MI_DRV_INST_ETH,   0, 3,  MI_DRV_C_ETH},
-    {MI_DRV_INST_VLAN1, 0, 1,  MI_DRV_C_VLAN1},
-    {MI_DRV_INST_VLAN2, 0, 1,  MI_DRV_C_VLAN2},
-    {MI_DRV_INST_IP,    0, 10, MI_DRV_C_IP},
-    {MI_DRV_INST_L4,    0, 5,  MI_DRV_C_L4},
-    {MI_DRV_INST_IETH,  0, 3,  MI_DRV_C_IETH},
-    {MI_DRV_INST_IIP,   0, 10, MI_DRV_C_IIP},
-    {MI_DRV_INST_IL4,   0, 5,  MI_DRV_C_IL4},
-    {MI_DRV_INST_SHIM,  0, 1,  MI_DRV_C_SHIM},
-    {MI_DRV_INST_TEL,   0, 2,  MI_DRV_C_TEL},
-    {MI_DRV_INST_EXT1,  0, 1,  MI_DRV_C_EXT1},
-    {MI_DRV_INST_EXT2,  0, 1,  MI_DRV_C_EXT2},
+    {MI_DRV_INST_ETH,   0, 3,  MI_DRV_C_ETH,      0xF},
+    {MI_DRV_INST_ETH,   3, 1,  MI_DRV_C_ETH + 3,  0xC},
+    {MI_DRV_INST_VLAN1, 0, 1,  MI_DRV_C_VLAN1,    0xF},
+    {MI_DRV_INST_VLAN2, 0, 1,  MI_DRV_C_VLAN2,    0xF},
+    {MI_DRV_INST_IP,    0, 10, MI_DRV_C_IP,       0xF},
+    {MI_DRV_INST_L4,    0, 5,  MI_DRV_C_L4,       0xF},
+    {MI_DRV_INST_IETH,  0, 3,  MI_DRV_C_IETH,     0xF},
+    {MI_DRV_INST_IETH,  3, 1,  MI_DRV_C_IETH + 3, 0xC},
+    {MI_DRV_INST_IIP,   0, 10, MI_DRV_C_IIP,      0xF},
+    {MI_DRV_INST_IL4,   0, 5,  MI_DRV_C_IL4,      0xF},
+    {MI_DRV_INST_SHIM,  0, 1,  MI_DRV_C_SHIM,     0xF},
+    {MI_DRV_INST_TEL,   0, 2,  MI_DRV_C_TEL,      0xF},
+    {MI_DRV_INST_EXT1,  0, 1,  MI_DRV_C_EXT1,     0xF},
+    {MI_DRV_INST_EXT2,  0, 1,  MI_DRV_C_EXT2,     0xF},
 };
 
-#define MAP_RUNS ((int)(sizeof(default_map) / sizeof(default_map[0])))
+static const map_run_t reduced_map[] = {
+    {MI_DRV_INST_ETH,   0, 3,  MI_DRV_C_ETH,      0xF},
+    {MI_DRV_INST_ETH,   3, 1,  MI_DRV_C_ETH + 3,  0xC},
+    {MI_DRV_INST_L4,    0, 2,  MI_DRV_RC_L4,      0xF},
+    {MI_DRV_INST_IP,    0, 10, MI_DRV_C_IP,       0xF},
+};
+
+#define DEFAULT_RUNS ((int)(sizeof(default_map) / sizeof(default_map[0])))
+#define REDUCED_RUNS ((int)(sizeof(reduced_map) / sizeof(reduced_map[0])))
 
 static uint32_t cmap_word(int instance, int word, uint32_t byte_mask)
 {
   return 0x80000000u | ((uint32_t)instance << 10) | ((uint32_t)word << 4) | byte_mask;
 }
 
-void mi_drv_default_parse(const mi_drv_bus_t *bus, int bank, uint16_t shim_port,
-                          uint8_t dscp_value, uint8_t dscp_mask)
+static void write_parse(const mi_drv_bus_t *bus, int bank, const graph_entry_t *graph,
+                        int entries, const map_run_t *map, int runs, uint16_t shim_port,
+                        uint8_t dscp_value, uint8_t dscp_mask)
 {
   uint32_t base = MI_REG_BANK_BASE + MI_REG_BANK_STRIDE * (uint32_t)(bank & 1);
   uint32_t cmap[MI_CONTS];
@@ -219,8 +254,8 @@ void mi_drv_default_parse(const mi_drv_bus_t *bus, int bank, uint16_t shim_port,
   int      w;
 
   /* graph, leaving out the DSCP entries when no DSCP is configured */
-  for (i = 0; i < GRAPH_ENTRIES; i++) {
-    const graph_entry_t *g    = &default_graph[i];
+  for (i = 0; i < entries; i++) {
+    const graph_entry_t *g    = &graph[i];
     uint32_t             addr = base + 32u * (uint32_t)entry;
 
     if ((g->flags & FLAG_DSCP) && dscp_mask == 0) {
@@ -249,18 +284,14 @@ void mi_drv_default_parse(const mi_drv_bus_t *bus, int bank, uint16_t shim_port,
     bus_write(bus, addr + 0x14u, 0);
   }
 
-  /* container map, Ethernet type words masked to their two bytes */
+  /* container map */
   memset(cmap, 0, sizeof(cmap));
-  for (i = 0; i < MAP_RUNS; i++) {
-    const map_run_t *r = &default_map[i];
+  for (i = 0; i < runs; i++) {
+    const map_run_t *r = &map[i];
 
     for (w = 0; w < r->words && r->container + w < MI_CONTS; w++) {
-      cmap[r->container + w] = cmap_word(r->instance, r->first_word + w, 0xFu);
+      cmap[r->container + w] = cmap_word(r->instance, r->first_word + w, r->byte_mask);
     }
-  }
-  cmap[MI_DRV_C_ETH + 3] = cmap_word(MI_DRV_INST_ETH, 3, 0xCu);
-  if (MI_DRV_C_IETH + 3 < MI_CONTS) {
-    cmap[MI_DRV_C_IETH + 3] = cmap_word(MI_DRV_INST_IETH, 3, 0xCu);
   }
   for (i = 0; i < MI_CONTS; i++) {
     bus_write(bus, base + MI_BNK_CMAP + 4u * (uint32_t)i, cmap[i]);
@@ -272,6 +303,20 @@ void mi_drv_default_parse(const mi_drv_bus_t *bus, int bank, uint16_t shim_port,
   bus_write(bus, base + MI_BNK_SHIM_PORT, shim_port);
   bus_write(bus, base + MI_BNK_SHIM_DSCP,
             (uint32_t)(dscp_value & 0x3Fu) | ((uint32_t)(dscp_mask & 0x3Fu) << 8));
+}
+
+void mi_drv_default_parse(const mi_drv_bus_t *bus, int bank, uint16_t shim_port,
+                          uint8_t dscp_value, uint8_t dscp_mask)
+{
+  write_parse(bus, bank, default_graph, GRAPH_ENTRIES, default_map, DEFAULT_RUNS, shim_port,
+              dscp_value, dscp_mask);
+}
+
+void mi_drv_reduced_parse(const mi_drv_bus_t *bus, int bank, uint16_t shim_port,
+                          uint8_t dscp_value, uint8_t dscp_mask)
+{
+  write_parse(bus, bank, reduced_graph, REDUCED_ENTRIES, reduced_map, REDUCED_RUNS, shim_port,
+              dscp_value, dscp_mask);
 }
 
 void mi_drv_bank_switch(const mi_drv_bus_t *bus)

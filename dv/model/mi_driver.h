@@ -83,10 +83,25 @@ enum {
   MI_DRV_C_FREE  = 45
 };
 
+/* Header instances and containers of the reduced program that differ from
+ * the default ones. It parses Ethernet, IPv4 or IPv6, UDP or TCP and the
+ * telemetry block, and has no VLAN tags, IPv6 extension headers or tunnels. */
+enum {
+  MI_DRV_RINST_SHIM = 4,
+  MI_DRV_RINST_TEL  = 5
+};
+
+enum {
+  MI_DRV_RC_L4 = 4
+};
+
 /* Writes graph, container map and PRS registers of one bank, which must be
  * the inactive one (bank 1 after reset). A DSCP mask of zero leaves the
- * shim behind TCP out. */
+ * shim behind TCP out. The default program needs the full-size parser, and
+ * the reduced program fits 16 entries, six steps and eight instances. */
 void mi_drv_default_parse(const mi_drv_bus_t *bus, int bank, uint16_t shim_port,
+                          uint8_t dscp_value, uint8_t dscp_mask);
+void mi_drv_reduced_parse(const mi_drv_bus_t *bus, int bank, uint16_t shim_port,
                           uint8_t dscp_value, uint8_t dscp_mask);
 void mi_drv_bank_switch(const mi_drv_bus_t *bus);
 

@@ -57,9 +57,15 @@ unsigned int tb_prog_data(int index) {
 /* Program pieces                                                            */
 /* ========================================================================= */
 
+/* The reduced parser holds the driver's reduced program only */
 void tb_prog_default_parse(int bank, int shim_port, int dscp_value, int dscp_mask) {
+#ifdef MI_REDUCED
+  mi_drv_reduced_parse(&record_bus, bank, (uint16_t)shim_port, (uint8_t)dscp_value,
+                       (uint8_t)dscp_mask);
+#else
   mi_drv_default_parse(&record_bus, bank, (uint16_t)shim_port, (uint8_t)dscp_value,
                        (uint8_t)dscp_mask);
+#endif
 }
 
 void tb_prog_bank_switch(void) {

@@ -531,6 +531,86 @@ static void test_stack12(void)
 }
 
 /* ========================================================================= */
+/* Reduced parse program                                                     */
+/* ========================================================================= */
+
+static void test_reduced_program(void)
+{
+  static const struct {
+    int instance;
+    int offset;
+    int hclass;
+  } headers[] = {
+      {MI_DRV_INST_ETH, 0, MI_CLASS_OTHER},     {MI_DRV_INST_IP, 14, MI_CLASS_IPV4},
+      {MI_DRV_INST_L4, 34, MI_CLASS_UDP},       {MI_DRV_RINST_SHIM, 42, MI_CLASS_SHIM},
+      {MI_DRV_RINST_TEL, 46, MI_CLASS_TEL},
+  };
+  static mi_parse_t parse;
+  static uint8_t    window[MI_WINDOW];
+  char              what[64];
+  int               entries = 0;
+  int               len;
+  int               i;
+
+  mi_model_reset();
+  mi_drv_reduced_parse(&bus, 1, SHIM_PORT, 0x2E, 0x3F);
+  mi_drv_bank_switch(&bus);
+  set(MI_REG_NODE_ID, 0x11223344u);
+  for (i = 0; i < MI_PG_ENTRIES; i++) {
+    uint32_t next = mi_model->bank[1].pg[i].next;
+
+    if ((mi_model->bank[1].pg[i].keyx >> 31) & 1u) {
+      entries++;
+      check("reduced entry within 16", (uint64_t)(i < 16), 1);
+      check("reduced instance within 8", (uint64_t)(((next >> 24) & 0xFu) < 8), 1);
+    }
+  }
+  check("reduced program entries", (uint64_t)entries, 15);
+  for (i = 16; i < MI_CONTS; i++) {
+    check("reduced container map within 16", mi_model->bank[1].cmap[i], 0);
+  }
+
+  /* IPv4, UDP and the telemetry block in five steps */
+  memset(window, 0, sizeof(window));
+  len = hex_bytes(frame_bitmap12, window);
+  mi_parse(window, 1, len, &parse);
+  check("reduced steps", (uint64_t)parse.steps, 5);
+  check("reduced final state", (uint64_t)parse.final_state, 0);
+  check("reduced telemetry", (uint64_t)parse.tel_found, 1);
+  for (i = 0; i < (int)(sizeof(headers) / sizeof(headers[0])); i++) {
+    snprintf(what, sizeof(what), "reduced instance %d", headers[i].instance);
+    check(what, (uint64_t)parse.hdr_valid[headers[i].instance], 1);
+    check(what, (uint64_t)parse.hdr_off[headers[i].instance], (uint64_t)headers[i].offset);
+    check(what, (uint64_t)parse.hdr_class[headers[i].instance], (uint64_t)headers[i].hclass);
+  }
+  check("reduced UDP ports container", parse.cont[MI_DRV_RC_L4], 0x04D21388u);
+  check("reduced IP word 4 container", parse.cont[MI_DRV_C_IP + 4], 0x0A000002u);
+
+  /* the shim behind TCP gets the edits of the default program */
+  frame_start();
+  frame_hex("020000000001020000000002080045b8004000034000400625fb0a0000010a000002"
+            "1f9000500102030405060708501820006a760000100300b81000010580000042"
+            "303132333435363738393a3b");
+  mi_model_frame(&frame_in, &frame_out);
+  check_bytes("reduced TCP frame", frame_out.bytes, frame_out.len,
+              "020000000001020000000002080045b8004400034000400625f70a0000010a000002"
+              "1f900050010203040506070850182000260c0000100400b8100001048000004211"
+              "223344303132333435363738393a3b");
+
+  /* a VLAN tag ends the parse after Ethernet, so the shim is not found */
+  memset(window, 0, sizeof(window));
+  len = hex_bytes("02000000000102000000000281000064"
+                  "08004500003200010000401166b80a0000010a000002"
+                  "04d21388001e5dda1003123410000c05ffc00042a0a1a2a3a4a5a6a7a8a9",
+                  window);
+  mi_parse(window, 1, len, &parse);
+  check("reduced VLAN steps", (uint64_t)parse.steps, 1);
+  check("reduced VLAN final state", (uint64_t)parse.final_state, 0);
+  check("reduced VLAN telemetry", (uint64_t)parse.tel_found, 0);
+  check("reduced VLAN Ethernet", (uint64_t)parse.hdr_valid[MI_DRV_INST_ETH], 1);
+}
+
+/* ========================================================================= */
 /* Receive rules                                                             */
 /* ========================================================================= */
 
@@ -1049,6 +1129,7 @@ int main(void)
   test_udp_zero();
   test_latency();
   test_stack12();
+  test_reduced_program();
   test_jumbo();
   test_dscp();
   test_stage();
