@@ -574,10 +574,11 @@ GATE_SOURCES_mi_tmd := dv/unit/tmd/tb_tmd.vlt rtl/mi_pkg.sv $(TB_COMMON)/mi_tb_p
 # it (make pnr-synth-mi_top) does not finish in Yosys's coarse optimization,
 # so make gate always takes the netlist of the project's own synthesis by
 # units (make synth-reduced), never the flow's. Its RAM macros run on the
-# project's models. The top-level testbench runs top_smoke on it against the
-# reference model built for the reduced sizes, without the bit-flip paths,
-# which name RTL instances. Verilator takes at most 40,000 tokens on a line,
-# so the long concatenations of the netlist are broken at their commas.
+# project's models. The top-level testbench runs top_smoke_reduced on it
+# against the reference model built for the reduced sizes, without the
+# bit-flip paths, which name RTL instances. Verilator takes at most 40,000
+# tokens on a line, so the long concatenations of the netlist are broken at
+# their commas.
 #
 # The netlist has about 2.3 million cells. On unit netlists Icarus took about
 # 10 KB a cell to compile and Verilator about 17 KB a cell to verilate, so
@@ -588,7 +589,7 @@ GATE_SOURCES_mi_tmd := dv/unit/tmd/tb_tmd.vlt rtl/mi_pkg.sv $(TB_COMMON)/mi_tb_p
 # whole netlist, before any block.
 GATE_TOP_NETLIST := $(synth_reduced_netlist)
 GATE_TOP_MODELS  := $(MACRO_MODELS)
-GATE_TOP_TESTS   := top_smoke
+GATE_TOP_TESTS   := top_smoke_reduced
 GATE_TOP_DIR     := $(BUILD)/gate_test_mi_top
 GATE_TOP_MEM_KB  ?= 4718592
 gate_top_limit    = prlimit --as=$$(( $(GATE_TOP_MEM_KB) * 1024 ))

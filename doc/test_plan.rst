@@ -96,7 +96,9 @@ position and are not counted. Each way in which parsing can end is a
 second point. A thirteenth step cannot occur with the default program,
 whose longest stack takes twelve steps, and it shares the parse error bin.
 An entry miss cannot occur either, because every state has a catch-all
-entry, and it has no bin. The points are listed in the following table.
+entry, and it has no bin. The class point takes the header class of every
+parse step, whatever the program. The points are listed in the following
+table.
 
 =============================  ==============================  ==================================  ==============================
 Point                          Samples                         Bins                                Hit by
@@ -105,7 +107,24 @@ Point                          Samples                         Bins             
                                parse step                                                          and others
 ``cg_parse_end.cp_end``        How parsing ended               Accepted, truncated, parse error    stage_ops, parse_paths, parser
                                                                                                    and others
+``cg_parse_class.cp_class``    Header class of each parse      Other, IPv4, IPv6, UDP, TCP,        smoke_reduced
+                               step                            shim, telemetry
 =============================  ==============================  ==================================  ==============================
+
+The reduced build's graph of 16 entries cannot hold the default program,
+so the testbench loads the driver's reduced program there. It has 15
+entries: Ethernet to IPv4 or IPv6, IPv4 or IPv6 to UDP or TCP, UDP to the
+shim on PRS_SHIM_PORT, TCP to the shim on the DSCP match, the shim to the
+telemetry header, and a catch-all that accepts in each of the Ethernet,
+IP, UDP and TCP states. It therefore parses every header class in at most
+five of the six steps, with IPv4 options and TCP options, and records every
+header it passes, so that no entry misses. VLAN tags, IPv6 extension
+headers and tunnels end the parse at the header in front of them, so a
+shim behind them is not found and the frame leaves unchanged. Its entries
+are those of the default graph with the same states and keys, so its steps
+map to default-graph positions. The shim and telemetry header take
+instances 4 and 5, and the 16 containers hold Ethernet words 0 to 3, words 0
+and 1 of UDP or TCP, and IP words 0 to 9.
 
 3.2 Lookups and actions
 -----------------------
@@ -362,7 +381,20 @@ present one would show. Every response and read value is checked against
 the model, and the model itself must refuse every access to an absent
 stage.
 
-The points that the three reduced tests check are listed in the following
+The test ``smoke_reduced`` (seed 65) runs on the reduced build and is the
+test that ``make gate`` runs on the reduced top's netlist. Its frames carry
+the telemetry block behind UDP and TCP over IPv4 and IPv6, with IPv4 and
+TCP options, take every accepting path of the reduced program without a
+block (UDP and TCP without the shim, ICMP over IPv4 and IPv6, ARP), bring
+a shim behind a VLAN tag, an IPv6 extension header and VXLAN, which the
+reduced program does not reach, insert every hop word count from 0 to 12
+on UDP and TCP over IPv4 and IPv6 in turn, grow a frame from 125 to 129
+bytes, and end two frames inside their headers. Every frame is checked
+against the model. Because a netlist run keeps no coverage, the test
+itself fails unless a header of every class was parsed and an insertion of
+every word count from 0 to 12 was made.
+
+The points that the four reduced tests check are listed in the following
 table.
 
 ====================================================  =================================
@@ -377,6 +409,10 @@ Page, ECC_LOG and counters of an absent stage         stage_map_reduced
 refused with read data zero
 The same registers of the present stage and RAM 30    stage_map_reduced
 accepted, and unchanged by absent-stage writes
+A header of every class parsed by the reduced         smoke_reduced
+program
+An insertion of every hop word count from 0 to 12     smoke_reduced
+on the reduced build
 ====================================================  =================================
 
 8. Status
@@ -395,4 +431,7 @@ bins of ``cg_maintenance``, ``cg_refuse``, ``cg_ecc_race``,
 measurement, and the column names the one test that samples each. The 16
 bins of the last two are not in the count above. They were measured from
 the coverage file of one run of ``ecc_race_tables``, which hits all of
-them. The three reduced tests of section 7 sample no bin.
+them. The walk and stage-map tests of section 7 sample no bin. The seven
+bins of ``cg_parse_class`` were added later still and are not in the count
+above. They were measured from the coverage file of one run of
+``smoke_reduced``, which hits all of them.

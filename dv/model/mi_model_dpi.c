@@ -238,6 +238,16 @@ int mi_dpi_cov_parse_edge(int step)
                              c->parse_next[step]);
 }
 
+int mi_dpi_cov_parse_class(int step)
+{
+  const mi_cover_t *c = &frame_out.cover;
+
+  if (step < 0 || step >= c->parse_steps || step >= MI_COVER_STEPS) {
+    return -1;
+  }
+  return (int)((c->parse_next[step] >> 28) & 7u);
+}
+
 int mi_dpi_cov_stage(int stage, int field)
 {
   const mi_stage_cover_t *c;

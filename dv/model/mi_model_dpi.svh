@@ -93,6 +93,7 @@ import "DPI-C" function int mi_dpi_cov_parse_end();
 import "DPI-C" function int mi_dpi_cov_parse_steps();
 import "DPI-C" function int mi_dpi_cov_parse_edges();
 import "DPI-C" function int mi_dpi_cov_parse_edge(input int step);
+import "DPI-C" function int mi_dpi_cov_parse_class(input int step);
 import "DPI-C" function int mi_dpi_cov_stage(
   input int stage,
   input int field

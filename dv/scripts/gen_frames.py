@@ -1182,6 +1182,62 @@ def stage_ops(f):
 TESTS.update({"parse_paths": parse_paths, "stage_ops": stage_ops})
 
 
+# -----------------------------------------------------------------------------
+# Every header class and word count the reduced parse program handles
+# -----------------------------------------------------------------------------
+
+
+def smoke_reduced(f):
+    tel = f.tel(0xF000)
+    other = Raw(b"\x00" * 28)
+
+    # The telemetry block behind UDP and TCP, over IPv4 and IPv6, with
+    # IPv4 and TCP options
+    f.add(f.udp(150, tel=f.tel(0xF000, rhc=5)))
+    f.add(f.udp(200, ipv6=True, tel=f.tel(0xFFFF, rhc=3)))
+    f.add(f.tcp(120, tel=f.tel(0xC000, next_field=0x0015)))
+    f.add(f.tcp(160, ipv6=True, tel=f.tel(0x8C00)))
+    f.add(f.udp(220, tel=f.tel(0xFFFF), options=10))
+    f.add(f.tcp(200, tel=f.tel(0xFFFF), options=True))
+    f.add(f.udp(700, tel=f.tel(0xFFFF, rhc=1)))
+
+    # Every accepting path without a telemetry block
+    f.add(f.udp(100, dport=OTHER_PORT))
+    f.add(f.udp(120, ipv6=True, dport=OTHER_PORT))
+    f.add(f.tcp(64, dscp=0))
+    f.add(f.tcp(80, ipv6=True, dscp=0))
+    f.add(Frames.fill(f.ether() / f.ip() / ICMP() / other, 90, f.rng))
+    f.add(Frames.fill(f.ether() / f.ip(ipv6=True) / ICMPv6EchoRequest() / other, 110, f.rng))
+    f.add(Frames.fill(f.ether() / ARP(), 64, f.rng))
+
+    # Headers the reduced program leaves out, so the shim behind them is
+    # not found and the frame leaves unchanged
+    f.add(f.udp(200, vlans=1, tel=tel))
+    f.add(f.udp(200, ipv6=True, tel=tel, ext=(IPv6ExtHdrHopByHop,)))
+    f.add(f.vxlan(250, tel))
+
+    # Every hop word count from 0 to 12 on each carrier in turn
+    singles = (15, 14, 13, 12, 9, 8, 7, 6)
+    for words in range(13):
+        doubles = (11, 10) if words >= 11 else (11,) if words >= 9 else ()
+        chosen = singles[:words - 2 * len(doubles)] + doubles
+        bitmap = sum(1 << b for b in chosen)
+        carrier = words % 4
+        if carrier < 2:
+            f.add(f.udp(180, ipv6=carrier == 1, tel=f.tel(bitmap)))
+        else:
+            f.add(f.tcp(180, ipv6=carrier == 3, tel=f.tel(bitmap)))
+
+    # Growth from 128 to 129 bytes, and frames that end inside their headers
+    f.add(f.udp(125, tel=f.tel(0x8000)))
+    f.add(f.udp(128, tel=f.tel(0x0000)))
+    f.add(Ether(bytes(f.udp(None, ipv6=True, tel=tel))[:60]), exclude=1)
+    f.add(Ether(bytes(f.tcp(None, tel=tel, options=True))[:60]), exclude=1)
+
+
+TESTS.update({"smoke_reduced": smoke_reduced})
+
+
 def main():
     global FW_RECORDS
     parser_args = argparse.ArgumentParser(description=__doc__)

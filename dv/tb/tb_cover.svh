@@ -93,6 +93,7 @@ class tb_cover;
   bit          truncated;
   int          parse_edge;
   int          parse_end;
+  int          parse_class;
   int          em_way;
   int          tcm_matches;
   int          action_source;
@@ -192,6 +193,19 @@ class tb_cover;
       bins accepted = {0};
       bins truncated = {2};
       bins parse_error = {3, 4};
+    }
+  endgroup
+
+  // Header class of every parse step
+  covergroup cg_parse_class;
+    cp_class: coverpoint parse_class {
+      bins other = {0};
+      bins ipv4 = {1};
+      bins ipv6 = {2};
+      bins udp = {3};
+      bins tcp = {4};
+      bins shim = {5};
+      bins telemetry = {6};
     }
   endgroup
 
@@ -414,6 +428,8 @@ class tb_cover;
   // ==========================================================================
 
   longint      last_slot           [int];
+  int          classes_parsed      [8];
+  int          words_inserted      [13];
   bit          prev_rst_n;
   bit   [15:0] read_addr           [$];
   longint      table_cycle;
@@ -433,6 +449,7 @@ class tb_cover;
     cg_growth        = new();
     cg_parse_edge    = new();
     cg_parse_end     = new();
+    cg_parse_class   = new();
     cg_lookup        = new();
     cg_operation     = new();
     cg_predicate     = new();
@@ -513,6 +530,7 @@ class tb_cover;
       end
       cg_words.sample();
       cg_insertion.sample();
+      if (words >= 0 && words <= 12) words_inserted[words]++;
     end
 
     // Parse
@@ -523,6 +541,11 @@ class tb_cover;
       for (int step = 0; step < mi_dpi_cov_parse_steps(); step++) begin
         parse_edge = mi_dpi_cov_parse_edge(step);
         if (parse_edge >= 0) cg_parse_edge.sample();
+        parse_class = mi_dpi_cov_parse_class(step);
+        if (parse_class >= 0) begin
+          cg_parse_class.sample();
+          classes_parsed[parse_class]++;
+        end
       end
     end
 

@@ -82,6 +82,7 @@ class tb_test;
       "ecc_race_tables":  test_ecc_race_tables();
       "fw_word_errors":   test_fw_word_errors();
       "stage_map":        test_stage_map();
+      "smoke_reduced":    test_smoke_reduced();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -436,6 +437,23 @@ class tb_test;
     end
     send_frames(0, frame_count);
     finish();
+  endtask
+
+  // Every header class and hop word count that the reduced parse program
+  // handles, checked here too because a netlist run keeps no coverage
+  task test_smoke_reduced();
+    string class_name[7] = '{"other", "IPv4", "IPv6", "UDP", "TCP", "shim", "telemetry"};
+    test_frames("smoke_reduced", 0);
+    foreach (class_name[c]) begin
+      if (env.cover_points.classes_parsed[c] == 0) begin
+        tb_error($sformatf("no header of class %s was parsed", class_name[c]));
+      end
+    end
+    for (int words = 0; words <= 12; words++) begin
+      if (env.cover_points.words_inserted[words] == 0) begin
+        tb_error($sformatf("no insertion of %0d words", words));
+      end
+    end
   endtask
 
   task test_sweep();

@@ -76,11 +76,15 @@ verilation time (220 of 353 CPU seconds for the top level), which every
 top-level mutant row repeats. The tests write the same coverage data
 without them. The build `tb_reduced` is the top-level testbench on the
 reduced configuration with the reference model compiled for the same
-sizes, which the testbench checks against the RTL package at start. It
+sizes, which the testbench checks against every size of the RTL package at
+start. The reduced parse graph cannot hold the driver's default parse
+program, so this build loads the driver's reduced program, which parses
+every header class but no VLAN tag, IPv6 extension header or tunnel. It
 runs the tests whose names end in `_reduced`: the two walk tests, whose
 walk reaches the flow records after 240 scrub slots instead of 129,600,
-the register map of absent stages, and the bit flips in the records of a
-flow-watched frame's word.
+the register map of absent stages, the bit flips in the records of a
+flow-watched frame's word, and a smoke test of every header class and hop
+word count.
 
 Every test build carries Verilator line and user coverage, so `make test`
 also leaves one coverage file per test in `build/coverage`. `make coverage`
@@ -373,8 +377,8 @@ then runs the unit testbench on the netlist in Verilator and, for mi_csr,
 compares the netlist with the RTL cycle by cycle under random inputs. For
 the reduced top it takes the netlist of `make synth-reduced`, because the
 flow's synthesis of the reduced top does not finish, does the same reset
-check and runs top_smoke on the netlist against the reference model built
-for the reduced sizes. The Verilator runs take their flops from
+check and runs top_smoke_reduced on the netlist against the reference
+model built for the reduced sizes. The Verilator runs take their flops from
 `dv/gate/gate_cells.sv`, because Verilator compiles the table primitive of
 the platform's flops into a level-sensitive blocking assignment, with which
 one flop could take the new value of another at the same edge.
@@ -407,7 +411,7 @@ its earlier attempt, whose RTL has not changed since.
 | mi_csr | Outputs against the RTL over 200,000 cycles of random inputs (seed 11), with 38,336 register-bus requests and 514 maintenance slots | Equal in every cycle | make gate (gate-compare-mi_csr) |
 | mi_tmd | Control outputs after reset from unknown state | Known from the first reset edge | make gate (gate-reset-mi_tmd) |
 | mi_tmd | tmd_all_reduced | Passes | make gate (gate-test-mi_tmd) |
-| mi_top, reduced (2,338,376 cells, `make synth-reduced`) | Reset from unknown state, top_smoke | Not run: both fail at the 4.5 GB cap (`GATE_TOP_MEM_KB`), Icarus in its compile and Verilator in its first read of the netlist. From the unit netlists Icarus needs about 24 GB for the whole netlist. | make gate (gate-reset-mi_top, gate-test-mi_top) |
+| mi_top, reduced (2,338,376 cells, `make synth-reduced`) | Reset from unknown state, top_smoke_reduced | Not run: both fail at the 4.5 GB cap (`GATE_TOP_MEM_KB`), Icarus in its compile and Verilator in its first read of the netlist. From the unit netlists Icarus needs about 24 GB for the whole netlist. | make gate (gate-reset-mi_top, gate-test-mi_top) |
 
 ## Formal
 
@@ -432,7 +436,7 @@ Each line gives an open item and its reason.
 | --- | --- |
 | make pnr, whole units | mi_csr and mi_rx pass. mi_rx needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing needs more than the default 10 GB address-space cap (14.1 GB resident with 3 threads), so the Makefile gives it 18 GB (`PNR_MEMORY_mi_rx`). mi_tmd's second run was stopped at the start of detailed routing to free memory, and mi_fw was not started. These two are in `PNR_UNITS` but have no passing layout. |
 | make pnr, four units by parts | mi_prs, mi_stage, mi_dep and mi_rpt are past the 60,000-cell limit at reduced size, and their parts (`PNR_PARTS_<unit>`, chosen from `make synth-reduced`) leave out submodules that are past the limit alone with no smaller submodule below them: mi_prs_bank, mi_prs_extract, mi_act, mi_dep_wb, the rest of mi_dep_csum, and the FIFOs of mi_dep and mi_rpt. These need an RTL split into smaller modules, or a larger machine, before the four units can join `PNR_UNITS`. No part has been laid out. |
-| make gate, reduced top | The netlist of the reduced top from `make synth-reduced` has 2,338,376 cells. Icarus and Verilator both fail at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. From the unit netlists, Icarus needs about 10 KB a cell (about 24 GB for the top) and Verilator about 17 KB a cell, so neither fits this machine. The same top_smoke passes on the reduced RTL (`tb_reduced`). Running each unit's netlist in place of its RTL inside the reduced top, one unit at a time, is the way left to a gate-level top-level test here. |
+| make gate, reduced top | The netlist of the reduced top from `make synth-reduced` has 2,338,376 cells. Icarus and Verilator both fail at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. From the unit netlists, Icarus needs about 10 KB a cell (about 24 GB for the top) and Verilator about 17 KB a cell, so neither fits this machine. top_smoke_reduced, the test that `make gate` runs on the netlist, passes on the reduced RTL (`tb_reduced`). Running each unit's netlist in place of its RTL inside the reduced top, one unit at a time, is the way left to a gate-level top-level test here. |
 | make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
 | make synth, whole top | The mi_top timing run against the unit boundary models has not finished, because the mi_dep run that writes its model was stopped after its buffering. A run without the models of mi_prs, mi_stage and mi_dep gave +1,395.6 ps. A flat link of every unit netlist (about 5.6 million cells) needs about 26 GB in OpenSTA and was not tried. |
 | make synth, one invocation | `make synth` has not run to its end in one invocation. Every unit figure is from the current RTL (mi_csr from just before the RAM 30 map of the reduced build, the same logic at full size), built over several invocations after runs that passed their caps. |
