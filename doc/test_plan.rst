@@ -389,10 +389,16 @@ block (UDP and TCP without the shim, ICMP over IPv4 and IPv6, ARP), bring
 a shim behind a VLAN tag, an IPv6 extension header and VXLAN, which the
 reduced program does not reach, insert every hop word count from 0 to 12
 on UDP and TCP over IPv4 and IPv6 in turn, grow a frame from 125 to 129
-bytes, and end two frames inside their headers. Every frame is checked
-against the model. Because a netlist run keeps no coverage, the test
-itself fails unless a header of every class was parsed and an insertion of
-every word count from 0 to 12 was made.
+bytes, and end two frames inside their headers. The test then writes and
+reads the inactive parse bank at the edges of the map: PG_NEXT of the last
+entry and CMAP of the last container with every bit set, the first entry
+and container past them, and the last word in front of CMAP. It loads a
+program that takes one step for each VLAN tag and sends stacks of four,
+five and six tags, so that the last needs a seventh step. Every frame and
+register access is checked against the model, whose responses must also be
+the ones the specification gives for the build. Because a netlist run
+keeps no coverage, the test itself fails unless a header of every class
+was parsed and an insertion of every word count from 0 to 12 was made.
 
 The points that the four reduced tests check are listed in the following
 table.
@@ -413,6 +419,10 @@ A header of every class parsed by the reduced         smoke_reduced
 program
 An insertion of every hop word count from 0 to 12     smoke_reduced
 on the reduced build
+Graph entries and containers past 16 refused, and     smoke_reduced
+the three-bit instance fields of PG_NEXT and CMAP
+A frame of six steps parsed, and one that needs a     smoke_reduced
+seventh step counted as a parse error
 ====================================================  =================================
 
 8. Status

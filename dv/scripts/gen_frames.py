@@ -1234,6 +1234,13 @@ def smoke_reduced(f):
     f.add(Ether(bytes(f.udp(None, ipv6=True, tel=tel))[:60]), exclude=1)
     f.add(Ether(bytes(f.tcp(None, tel=tel, options=True))[:60]), exclude=1)
 
+    # Stacks of 4 to 6 VLAN tags for the step limit, parsed with a program
+    # that takes one step for each tag
+    f.settings["limit_first"] = len(f.frames)
+    for tags in (4, 5, 6):
+        for length in (100, 200):
+            f.add(f.udp(length, vlans=tags, tel=tel))
+
 
 TESTS.update({"smoke_reduced": smoke_reduced})
 

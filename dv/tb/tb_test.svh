@@ -439,23 +439,6 @@ class tb_test;
     finish();
   endtask
 
-  // Every header class and hop word count that the reduced parse program
-  // handles, checked here too because a netlist run keeps no coverage
-  task test_smoke_reduced();
-    string class_name[7] = '{"other", "IPv4", "IPv6", "UDP", "TCP", "shim", "telemetry"};
-    test_frames("smoke_reduced", 0);
-    foreach (class_name[c]) begin
-      if (env.cover_points.classes_parsed[c] == 0) begin
-        tb_error($sformatf("no header of class %s was parsed", class_name[c]));
-      end
-    end
-    for (int words = 0; words <= 12; words++) begin
-      if (env.cover_points.words_inserted[words] == 0) begin
-        tb_error($sformatf("no insertion of %0d words", words));
-      end
-    end
-  endtask
-
   task test_sweep();
     standard_setup("sweep");
     env.begin_phase("sweep");
@@ -1087,5 +1070,6 @@ class tb_test;
   `include "tb_test_map.svh"
   `include "tb_test_refuse.svh"
   `include "tb_test_ecc_race.svh"
+  `include "tb_test_reduced.svh"
 
 endclass

@@ -84,7 +84,7 @@ runs the tests whose names end in `_reduced`: the two walk tests, whose
 walk reaches the flow records after 240 scrub slots instead of 129,600,
 the register map of absent stages, the bit flips in the records of a
 flow-watched frame's word, and a smoke test of every header class and hop
-word count.
+word count, the parse bank map and the six-step limit.
 
 Every test build carries Verilator line and user coverage, so `make test`
 also leaves one coverage file per test in `build/coverage`. `make coverage`
