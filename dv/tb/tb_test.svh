@@ -82,6 +82,7 @@ class tb_test;
       "ecc_race_tables":  test_ecc_race_tables();
       "fw_word_errors":   test_fw_word_errors();
       "stage_map":        test_stage_map();
+      "smoke_reduced":    test_smoke_reduced();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1069,5 +1070,6 @@ class tb_test;
   `include "tb_test_map.svh"
   `include "tb_test_refuse.svh"
   `include "tb_test_ecc_race.svh"
+  `include "tb_test_reduced.svh"
 
 endclass
