@@ -579,13 +579,14 @@ GATE_SOURCES_mi_tmd := dv/unit/tmd/tb_tmd.vlt rtl/mi_pkg.sv $(TB_COMMON)/mi_tb_p
 # tokens on a line, so the long concatenations of the netlist are broken at
 # their commas.
 #
-# The netlist has about 2.3 million cells. On unit netlists Icarus took about
+# The netlist has about 1.5 million cells. On unit netlists Icarus took about
 # 10 KB a cell to compile and Verilator about 17 KB a cell to verilate, so
 # the units are verilated as hierarchical blocks (dv/gate/gate_mi_top.vlt)
 # rather than flat. Each tool run on the top is held under GATE_TOP_MEM_KB
-# and fails plainly past it. Both checks fail at the default cap, Icarus in
-# its compile (about 24 GB needed) and Verilator in its first read of the
-# whole netlist, before any block.
+# and fails plainly past it. On the earlier netlist of 2.3 million cells both
+# checks failed at the default cap, Icarus in its compile and Verilator in
+# its first read of the whole netlist, before any block. Icarus would need
+# about 15 GB for the current netlist.
 GATE_TOP_NETLIST := $(synth_reduced_netlist)
 GATE_TOP_MODELS  := $(MACRO_MODELS)
 GATE_TOP_TESTS   := top_smoke_reduced

@@ -219,7 +219,7 @@ stages.
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
 | Timing at 360 MHz, slow corner, full size | no negative slack | every unit positive on its current RTL, +187.0 ps worst after buffering (mi_dep) and +401.1 ps worst before buffering; whole top not finished, and two unit boundaries past the 556 ps port budget | make synth (per unit) |
 | Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +1,211.2 ps, hold +34.9 ps) and mi_rx (setup +978.3 ps, hold +16.1 ps) pass with no DRC; the other units not laid out | make pnr |
-| Gate-level netlist | one top-level test passes, known outputs after reset from X | unit tests and the reset check pass on the mi_csr and mi_tmd netlists; the reduced top's netlist (2,338,376 cells, `make synth-reduced`) does not fit the simulators in memory, so no top-level test has run on it | make gate |
+| Gate-level netlist | one top-level test passes, known outputs after reset from X | unit tests and the reset check pass on the mi_csr and mi_tmd netlists; the reduced top's netlist (1,527,434 cells, `make synth-reduced`) has not been run, and the earlier one of 2,338,376 cells did not fit the simulators in memory, so no top-level test has run on a netlist | make gate |
 
 ## Synthesis
 
@@ -323,7 +323,11 @@ issues).
 `make pnr` lays out each design of `PNR_DESIGNS` with the stock OpenROAD
 flow on ASAP7, from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, in
 the reduced configuration (`MI_REDUCED`: one stage, 16 containers, 4
-operations, small tables) with the RAM wrappers on the platform's macros.
+operations, 16 parse graph entries, six parse steps, eight header
+instances, a report FIFO of four reports and small tables, listed in the
+specification's configuration table) with the RAM wrappers on the
+platform's macros. The 1,024-bit buses, the 256-byte header window and the
+12-word insertion are the same as at full size.
 The reduced top keeps the 1,024-bit data path and is far past 40,000 cells,
 so the units are laid out alone. One layout routes about 60,000 cells on
 this machine (8 cores, 24 GB), so a unit past that after the flow's
@@ -337,26 +341,30 @@ corners, and fails on a missing report or an unparsed line.
 
 The reduced units gave the following cell counts. The project's own
 synthesis of the reduced configuration (`make synth-reduced`, section
-Synthesis) counted every unit and its submodules. The flow's synthesis
-(`make pnr-synth-<unit>`) counted the four units under the limit, and on
-five submodules it gave between 4% and 13% more or fewer cells than the
-project's. mi_rx, mi_tmd, mi_fw and mi_csr are laid out whole. The parts
-of the other four are listed in `PNR_PARTS_<unit>`, but these units are
-not yet in `PNR_UNITS`, because no layout covers their logic outside the
-parts, and several of their submodules are past the limit alone with no
-smaller submodule below them (known issues).
+Synthesis) counted every unit and the parts it links, and the other
+submodules were synthesized alone in the same way (for example `make
+build/synth_reduced/mi_act/netlist.v`). The flow's synthesis (`make
+pnr-synth-<unit>`) counted the four units under the limit before the parse
+sizes were reduced and was not run again, and on five submodules it gave
+between 4% and 13% more or fewer cells than the project's. mi_rx, mi_tmd,
+mi_fw and mi_csr are laid out whole. The parts of the other four are listed
+in `PNR_PARTS_<unit>`, but these units are not yet in `PNR_UNITS`, because
+no layout covers their logic outside the parts, and several of their
+submodules are past the limit alone with no smaller submodule below them
+(known issues). The reduced top's netlist has 1,527,434 cells, against
+2,338,376 before the parse sizes were reduced.
 
 | Unit | Cells, project's synthesis | Cells, flow's synthesis | Laid out as |
 | --- | --- | --- | --- |
-| mi_csr | 15,349 | 17,430 | whole |
+| mi_csr | 15,674 | 17,430 | whole |
 | mi_rx | 23,306 | 22,634 | whole |
-| mi_tmd | 35,710 | 40,763 | whole |
+| mi_tmd | 35,230 | 40,763 | whole |
 | mi_fw | 41,619 | 57,520 | whole |
-| mi_prs | 776,833 | not run | mi_prs_step (47,182, twelve instances); mi_prs_bank (119,502, counted before its banks were written entry by entry, not counted since) and mi_prs_extract (87,370) past the limit |
-| mi_stage | 126,118 | not run | mi_em (42,786), mi_tcm (21,480), mi_sal (5,128), mi_stage_regs (5,239); mi_act (71,354) past the limit |
-| mi_dep | 1,031,435 | not run | mi_dep_ins (28,576), mi_dep_csum_tree (11,916, sixteen instances); mi_dep_wb (164,126) and the rest of mi_dep_csum (about 367,000) past the limit |
-| mi_rpt | 133,933 | not run | mi_rpt_build (30,979), mi_rpt_regs (10,168), mi_rpt_bucket (3,697, four instances); its report FIFO (76,913) past the limit |
-| Glue of mi_top | 154,073 | not run | not planned |
+| mi_prs | 262,817 | not run | mi_prs_step (23,220, six instances), mi_prs_bank (20,993); mi_prs_extract (84,573) past the limit, and about 17,900 cells of latency padding and glue in mi_prs itself |
+| mi_stage | 121,553 | not run | mi_em (42,786), mi_tcm (21,480), mi_sal (5,128), mi_stage_regs (5,239); mi_act (71,354) past the limit |
+| mi_dep | 748,243 | not run | mi_dep_ins (28,576), mi_dep_csum_tree (11,916, eight instances); mi_dep_wb (164,126), the rest of mi_dep_csum (184,200) and mi_dep outside its parts (276,016, its header pipeline, three FIFOs and output slice) past the limit |
+| mi_rpt | 134,633 | not run | mi_rpt_build (30,979), mi_rpt_regs (10,168), mi_rpt_bucket (3,697, four instances); its report FIFO (about 77,600 from the difference, 76,913 when counted alone at 16 reports) past the limit |
+| Glue of mi_top | 144,367 | not run | not planned |
 
 Every port but the clock has its own minimum and maximum delay at 360 MHz,
 taken from the clock arrival at one register of the unit. The partner flop
@@ -435,8 +443,8 @@ Each line gives an open item and its reason.
 | Item | Reason |
 | --- | --- |
 | make pnr, whole units | mi_csr and mi_rx pass. mi_rx needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing needs more than the default 10 GB address-space cap (14.1 GB resident with 3 threads), so the Makefile gives it 18 GB (`PNR_MEMORY_mi_rx`). mi_tmd's second run was stopped at the start of detailed routing to free memory, and mi_fw was not started. These two are in `PNR_UNITS` but have no passing layout. |
-| make pnr, four units by parts | mi_prs, mi_stage, mi_dep and mi_rpt are past the 60,000-cell limit at reduced size, and their parts (`PNR_PARTS_<unit>`, chosen from `make synth-reduced`) leave out submodules that are past the limit alone with no smaller submodule below them: mi_prs_bank, mi_prs_extract, mi_act, mi_dep_wb, the rest of mi_dep_csum, and the FIFOs of mi_dep and mi_rpt. These need an RTL split into smaller modules, or a larger machine, before the four units can join `PNR_UNITS`. No part has been laid out. |
-| make gate, reduced top | The netlist of the reduced top from `make synth-reduced` has 2,338,376 cells. Icarus and Verilator both fail at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. From the unit netlists, Icarus needs about 10 KB a cell (about 24 GB for the top) and Verilator about 17 KB a cell, so neither fits this machine. top_smoke_reduced, the test that `make gate` runs on the netlist, passes on the reduced RTL (`tb_reduced`). Running each unit's netlist in place of its RTL inside the reduced top, one unit at a time, is the way left to a gate-level top-level test here. |
+| make pnr, four units by parts | mi_prs, mi_stage, mi_dep and mi_rpt are past the 60,000-cell limit at reduced size, and their parts (`PNR_PARTS_<unit>`, chosen from `make synth-reduced`) leave out submodules that are past the limit alone with no smaller submodule below them: mi_prs_extract (84,573 cells), mi_act (71,354), mi_dep_wb (164,126), the rest of mi_dep_csum (184,200), mi_dep outside its parts (276,016), and the FIFOs of mi_dep and mi_rpt. The reduced parse sizes brought mi_prs_step and mi_prs_bank under the limit. mi_prs_extract and mi_dep_wb are byte selects between the 16 containers and the 256-byte window, and mi_dep_csum compares every header instance with every halfword of the window, so they shrink only with fewer containers, instances or window bytes, or with an RTL split into smaller modules. The split, or a larger machine, is needed before the four units can join `PNR_UNITS`. No part has been laid out. |
+| make gate, reduced top | The netlist of the reduced top from `make synth-reduced` has 1,527,434 cells, and `make gate` has not been run on it. On the earlier netlist of 2,338,376 cells Icarus and Verilator both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. From the unit netlists, Icarus needs about 10 KB a cell (about 15 GB for the current top) and Verilator about 17 KB a cell, so neither fits this machine beside a layout and a full-size synthesis. top_smoke_reduced, the test that `make gate` runs on the netlist, passes on the reduced RTL (`tb_reduced`). Running each unit's netlist in place of its RTL inside the reduced top, one unit at a time, is the way left to a gate-level top-level test here. |
 | make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
 | make synth, whole top | The mi_top timing run against the unit boundary models has not finished, because the mi_dep run that writes its model was stopped after its buffering. A run without the models of mi_prs, mi_stage and mi_dep gave +1,395.6 ps. A flat link of every unit netlist (about 5.6 million cells) needs about 26 GB in OpenSTA and was not tried. |
 | make synth, one invocation | `make synth` has not run to its end in one invocation. Every unit figure is from the current RTL (mi_csr from just before the RAM 30 map of the reduced build, the same logic at full size), built over several invocations after runs that passed their caps. |
