@@ -440,9 +440,10 @@ $(SYNTH_DIR)/%/timing.txt: $(SYNTH_DIR)/%/netlist.v $(SYNTH_SDC) syn/synth/sta.t
 #
 # The designs of SYNTH_REDUCED_CONCAT are not linked in Yosys but by
 # concatenating their own netlist with those of their parts into linked.v.
-# Reading the part netlists back would pass the memory cap, for mi_dep
-# because mi_dep_csum alone is about 560,000 cells. The cell count of such a
-# design is its own count with each box replaced by the count of its part.
+# Reading the part netlists back passed the memory cap for mi_dep when
+# mi_dep_csum alone was about 560,000 cells, and its parts are still about
+# 470,000. The cell count of such a design is its own count with each box
+# replaced by the count of its part.
 SYNTH_REDUCED_DIR    := $(BUILD)/synth_reduced
 SYNTH_REDUCED_MEM_KB ?= 4718592
 SYNTH_REDUCED_DEPS   := $(shell find rtl -type f \( -name '*.sv' -o -name '*.f' \))

@@ -419,7 +419,7 @@ its earlier attempt, whose RTL has not changed since.
 | mi_csr | Outputs against the RTL over 200,000 cycles of random inputs (seed 11), with 38,336 register-bus requests and 514 maintenance slots | Equal in every cycle | make gate (gate-compare-mi_csr) |
 | mi_tmd | Control outputs after reset from unknown state | Known from the first reset edge | make gate (gate-reset-mi_tmd) |
 | mi_tmd | tmd_all_reduced | Passes | make gate (gate-test-mi_tmd) |
-| mi_top, reduced (2,338,376 cells, `make synth-reduced`) | Reset from unknown state, top_smoke_reduced | Not run: both fail at the 4.5 GB cap (`GATE_TOP_MEM_KB`), Icarus in its compile and Verilator in its first read of the netlist. From the unit netlists Icarus needs about 24 GB for the whole netlist. | make gate (gate-reset-mi_top, gate-test-mi_top) |
+| mi_top, reduced (1,527,434 cells, `make synth-reduced`) | Reset from unknown state, top_smoke_reduced | Not run on this netlist. On the earlier netlist of 2,338,376 cells both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`), Icarus in its compile and Verilator in its first read of the netlist. From the unit netlists Icarus needs about 15 GB for the current netlist. | make gate (gate-reset-mi_top, gate-test-mi_top) |
 
 ## Formal
 
