@@ -795,7 +795,7 @@ There are four collectors. Each has a template, a sequence number and a
 token bucket. A reported frame takes one token from its collector's bucket
 and its report is placed in the report FIFO with the collector's next
 sequence number, which then increments. When the bucket has no whole token,
-the report FIFO (RPT_FIFO_DEPTH reports) is full, or CTRL.rpt_enable is low, the report
+the report FIFO (16 reports) is full, or CTRL.rpt_enable is low, the report
 is dropped and counted by cause. The main path never waits for the report path. Each
 bucket gains RPT_RATE x 2^-32 tokens per nanosecond of ``i_time_ns`` and
 holds at most RPT_BURST tokens. Which reports a bucket or a full FIFO drops
