@@ -440,9 +440,10 @@ $(SYNTH_DIR)/%/timing.txt: $(SYNTH_DIR)/%/netlist.v $(SYNTH_SDC) syn/synth/sta.t
 #
 # The designs of SYNTH_REDUCED_CONCAT are not linked in Yosys but by
 # concatenating their own netlist with those of their parts into linked.v.
-# Reading the part netlists back would pass the memory cap, for mi_dep
-# because mi_dep_csum alone is about 560,000 cells. The cell count of such a
-# design is its own count with each box replaced by the count of its part.
+# Reading the part netlists back passed the memory cap for mi_dep when
+# mi_dep_csum alone was about 560,000 cells, and its parts are still about
+# 470,000. The cell count of such a design is its own count with each box
+# replaced by the count of its part.
 SYNTH_REDUCED_DIR    := $(BUILD)/synth_reduced
 SYNTH_REDUCED_MEM_KB ?= 4718592
 SYNTH_REDUCED_DEPS   := $(shell find rtl -type f \( -name '*.sv' -o -name '*.f' \))
@@ -516,13 +517,12 @@ PNR_DESIGNS ?= $(foreach unit,$(PNR_UNITS),$(or $(PNR_PARTS_$(unit)),$(unit)))
 # part serves all of its instances. These units are not in PNR_UNITS, because
 # no layout yet covers the logic of a unit outside its parts, and because the
 # following submodules are past the limit, with no submodule below them that
-# would bring a part under it: mi_prs_bank (119,502 cells), mi_prs_extract
-# (87,370), mi_act (71,354), mi_dep_wb (164,126) and mi_dep_csum outside its
-# trees (about 367,000). The FIFOs and skid buffers of mi_dep and mi_rpt are
-# left out as well. Their instances differ in parameters, which config.mk
-# selects by module name, and three of the four FIFOs are past the limit
-# alone (the mi_rpt FIFO has 76,913 cells).
-PNR_PARTS_mi_prs   := mi_prs_step
+# would bring a part under it: mi_prs_extract (84,573 cells), mi_act (71,354),
+# mi_dep_wb (164,126) and mi_dep_csum outside its trees (184,200). The FIFOs
+# and skid buffers of mi_dep and mi_rpt are left out as well. Their instances
+# differ in parameters, which config.mk selects by module name, and three of
+# the four FIFOs are past the limit alone (the mi_rpt FIFO has 76,913 cells).
+PNR_PARTS_mi_prs   := mi_prs_step mi_prs_bank
 PNR_PARTS_mi_stage := mi_em mi_tcm mi_sal mi_stage_regs
 PNR_PARTS_mi_dep   := mi_dep_ins mi_dep_csum_tree
 PNR_PARTS_mi_rpt   := mi_rpt_build mi_rpt_regs mi_rpt_bucket
@@ -574,21 +574,23 @@ GATE_SOURCES_mi_tmd := dv/unit/tmd/tb_tmd.vlt rtl/mi_pkg.sv $(TB_COMMON)/mi_tb_p
 # it (make pnr-synth-mi_top) does not finish in Yosys's coarse optimization,
 # so make gate always takes the netlist of the project's own synthesis by
 # units (make synth-reduced), never the flow's. Its RAM macros run on the
-# project's models. The top-level testbench runs top_smoke on it against the
-# reference model built for the reduced sizes, without the bit-flip paths,
-# which name RTL instances. Verilator takes at most 40,000 tokens on a line,
-# so the long concatenations of the netlist are broken at their commas.
+# project's models. The top-level testbench runs top_smoke_reduced on it
+# against the reference model built for the reduced sizes, without the
+# bit-flip paths, which name RTL instances. Verilator takes at most 40,000
+# tokens on a line, so the long concatenations of the netlist are broken at
+# their commas.
 #
-# The netlist has about 2.3 million cells. On unit netlists Icarus took about
+# The netlist has about 1.5 million cells. On unit netlists Icarus took about
 # 10 KB a cell to compile and Verilator about 17 KB a cell to verilate, so
 # the units are verilated as hierarchical blocks (dv/gate/gate_mi_top.vlt)
 # rather than flat. Each tool run on the top is held under GATE_TOP_MEM_KB
-# and fails plainly past it. Both checks fail at the default cap, Icarus in
-# its compile (about 24 GB needed) and Verilator in its first read of the
-# whole netlist, before any block.
+# and fails plainly past it. On the earlier netlist of 2.3 million cells both
+# checks failed at the default cap, Icarus in its compile and Verilator in
+# its first read of the whole netlist, before any block. Icarus would need
+# about 15 GB for the current netlist.
 GATE_TOP_NETLIST := $(synth_reduced_netlist)
 GATE_TOP_MODELS  := $(MACRO_MODELS)
-GATE_TOP_TESTS   := top_smoke
+GATE_TOP_TESTS   := top_smoke_reduced
 GATE_TOP_DIR     := $(BUILD)/gate_test_mi_top
 GATE_TOP_MEM_KB  ?= 4718592
 gate_top_limit    = prlimit --as=$$(( $(GATE_TOP_MEM_KB) * 1024 ))

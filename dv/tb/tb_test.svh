@@ -84,6 +84,7 @@ class tb_test;
       "ecc_em_row":       test_ecc_em_row();
       "fw_word_race":     test_fw_word_race();
       "stage_map":        test_stage_map();
+      "smoke_reduced":    test_smoke_reduced();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1072,5 +1073,6 @@ class tb_test;
   `include "tb_test_refuse.svh"
   `include "tb_test_ecc_race.svh"
   `include "tb_test_ecc_meet.svh"
+  `include "tb_test_reduced.svh"
 
 endclass
