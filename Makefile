@@ -330,6 +330,10 @@ SYNTH_DEPS     := $(SYNTH_RTL) $(SYNTH_LIBS) $(MACRO_LIBS) $(FLOW_HOME)/platform
 SYNTH_PARTS_mi_prs      := mi_prs_step mi_prs_extract
 SYNTH_PARTS_mi_dep      := mi_dep_ins mi_dep_wb mi_dep_csum
 SYNTH_PARTS_mi_dep_csum := mi_dep_csum_tree
+
+# mi_act is synthesized alone only for its reduced cell count, with one
+# operation synthesized once for its four instances
+SYNTH_PARTS_mi_act      := mi_act_op
 SYNTH_PARTS_mi_top      := $(SYNTH_BOXES)
 
 # Inserter head width is SB_HEAD_W, the egress port and queue ID bits
@@ -517,13 +521,13 @@ PNR_DESIGNS ?= $(foreach unit,$(PNR_UNITS),$(or $(PNR_PARTS_$(unit)),$(unit)))
 # part serves all of its instances. These units are not in PNR_UNITS, because
 # no layout yet covers the logic of a unit outside its parts, and because the
 # following submodules are past the limit, with no submodule below them that
-# would bring a part under it: mi_prs_extract (84,573 cells), mi_act (71,354),
-# mi_dep_wb (164,126) and mi_dep_csum outside its trees (184,200). The FIFOs
+# would bring a part under it: mi_prs_extract (84,573 cells), mi_dep_wb
+# (164,126) and mi_dep_csum outside its trees (184,200). The FIFOs
 # and skid buffers of mi_dep and mi_rpt are left out as well. Their instances
 # differ in parameters, which config.mk selects by module name, and three of
 # the four FIFOs are past the limit alone (the mi_rpt FIFO has 76,913 cells).
 PNR_PARTS_mi_prs   := mi_prs_step mi_prs_bank
-PNR_PARTS_mi_stage := mi_em mi_tcm mi_sal mi_stage_regs
+PNR_PARTS_mi_stage := mi_em mi_tcm mi_sal mi_stage_regs mi_act_op
 PNR_PARTS_mi_dep   := mi_dep_ins mi_dep_csum_tree
 PNR_PARTS_mi_rpt   := mi_rpt_build mi_rpt_regs mi_rpt_bucket
 PNR_PLANNED        := $(foreach unit,mi_prs mi_stage mi_dep mi_rpt,$(PNR_PARTS_$(unit)))

@@ -37,7 +37,7 @@ Unit       Files                             Role
 mi_top     rtl/mi_top.sv                     Ports, delay line, side FIFO, header-result FIFO
 mi_rx      rtl/rx/                           Input register, sideband, errors, slots, credits
 mi_prs     rtl/prs/                          Parse graph, twelve steps, container extraction
-mi_stage   rtl/stage/                        mi_em, mi_tcm, mi_act and mi_sal of one stage
+mi_stage   rtl/stage/                        mi_em, mi_tcm, mi_act with mi_act_op, mi_sal
 mi_tmd     rtl/tmd/                          Latency, averages, metadata words, insertion
 mi_fw      rtl/fw/                           Flow records and report reasons
 mi_dep     rtl/dep/                          Writeback, insertion, lengths, checksums

@@ -36,27 +36,8 @@ module mi_act
   localparam int PROG_W = $bits(act_prog_t);
   localparam int CODE_W = mi_secded_pkg::secded_code_width(PROG_W);
   localparam int CHECK_W = mi_secded_pkg::secded_check_width(PROG_W);
-  localparam int SHIFT_W = $clog2(CONT_W);
   localparam int ECC_ADDR_W = $bits(o_ecc.addr);
   localparam int ECC_SYNDROME_W = $bits(o_ecc.syndrome);
-  localparam logic [3:0] PRED_ALWAYS = 4'd0;
-  localparam logic [3:0] PRED_HIT = 4'd1;
-  localparam logic [3:0] PRED_MISS = 4'd2;
-  localparam int PRED_BIT_FLAG = 3;
-  localparam logic [3:0] OP_CTRL = 4'd9;
-
-  function automatic logic op_enabled(input logic [3:0] pred, input logic hit,
-                                      input logic [7:0] pred_bits);
-    if (pred == PRED_ALWAYS) return 1'b1;
-    if (pred == PRED_HIT) return hit;
-    if (pred == PRED_MISS) return !hit;
-    if (pred[PRED_BIT_FLAG]) return pred_bits[pred[2:0]];
-    return 1'b0;
-  endfunction
-
-  function automatic logic writes_container(input logic [3:0] code);
-    return (code >= OP_SET) && (code <= OP_MAX);
-  endfunction
 
   // ===========================================================================
   // Program RAM, cycle 5
@@ -169,68 +150,42 @@ module mi_act
   assign o_sal_instr  = prog.sal_instr;
 
   // ===========================================================================
-  // Operand select, cycle 6
+  // Operations, cycle 6 to 7
   // ===========================================================================
-  logic     [NUM_OPS-1:0]                 op_write_nxt;
-  logic     [NUM_OPS-1:0]                 op_ctrl_nxt;
-  logic     [NUM_OPS-1:0]                 op_write_r;
-  logic     [NUM_OPS-1:0]                 op_ctrl_r;
-  op_code_e [NUM_OPS-1:0]                 op_code_r;
-  logic     [NUM_OPS-1:0][CONT_IDX_W-1:0] op_dst_r;
-  logic     [NUM_OPS-1:0][    CONT_W-1:0] op_a_r;
-  logic     [NUM_OPS-1:0][    CONT_W-1:0] op_b_r;
-  ctrl_t                                  ctrl_in_r;
+  logic  [NUM_OPS-1:0]                 op_write_r;
+  logic  [NUM_OPS-1:0]                 op_ctrl_r;
+  logic  [NUM_OPS-1:0][CONT_IDX_W-1:0] op_dst_r;
+  logic  [NUM_OPS-1:0][    CONT_W-1:0] op_result;
+  logic  [NUM_OPS-1:0][    CTRL_W-1:0] op_ctrl_mask;
+  logic  [NUM_OPS-1:0][    CTRL_W-1:0] op_ctrl_value;
+  ctrl_t                               ctrl_in_r;
 
-  always_comb begin
-    for (int i = 0; i < NUM_OPS; i++) begin
-      op_write_nxt[i] = prog_ok && op_enabled(prog.ops[i].pred, i_hit, pred_bits) &&
-          writes_container(prog.ops[i].code) && (32'(prog.ops[i].dst) < NUM_CONT);
-      op_ctrl_nxt[i] = prog_ok && op_enabled(prog.ops[i].pred, i_hit, pred_bits) &&
-          (prog.ops[i].code == OP_CTRL);
-    end
+  for (genvar i = 0; i < NUM_OPS; i++) begin : g_op
+    mi_act_op u_op (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_prog_ok   (prog_ok),
+        .i_op        (prog.ops[i]),
+        .i_hit       (i_hit),
+        .i_pred_bits (pred_bits),
+        .i_src       (i_src),
+        .i_data      (i_data),
+        .o_write     (op_write_r[i]),
+        .o_ctrl      (op_ctrl_r[i]),
+        .o_dst       (op_dst_r[i]),
+        .o_result    (op_result[i]),
+        .o_ctrl_mask (op_ctrl_mask[i]),
+        .o_ctrl_value(op_ctrl_value[i])
+    );
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      op_write_r <= '0;
-      op_ctrl_r  <= '0;
-    end else begin
-      op_write_r <= op_write_nxt;
-      op_ctrl_r  <= op_ctrl_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < NUM_OPS; i++) begin
-      op_code_r[i] <= prog.ops[i].code;
-      op_dst_r[i]  <= prog.ops[i].dst;
-      op_a_r[i]    <= operand_value(i_src, i_data, prog.ops[i].a);
-      op_b_r[i]    <= operand_value(i_src, i_data, prog.ops[i].b);
-    end
     ctrl_in_r <= ctrl_in;
   end
 
   // ===========================================================================
-  // Operations, cycle 7
+  // Write-back merge, cycle 7
   // ===========================================================================
-  logic [NUM_OPS-1:0][CONT_W-1:0] op_result;
-
-  always_comb begin
-    for (int i = 0; i < NUM_OPS; i++) begin
-      case (op_code_r[i])
-        OP_SET:  op_result[i] = op_b_r[i];
-        OP_COPY: op_result[i] = op_a_r[i];
-        OP_ADD:  op_result[i] = op_a_r[i] + op_b_r[i];
-        OP_SUB:  op_result[i] = op_a_r[i] - op_b_r[i];
-        OP_SHL:  op_result[i] = op_a_r[i] << op_b_r[i][SHIFT_W-1:0];
-        OP_SHR:  op_result[i] = op_a_r[i] >> op_b_r[i][SHIFT_W-1:0];
-        OP_MIN:  op_result[i] = (op_a_r[i] < op_b_r[i]) ? op_a_r[i] : op_b_r[i];
-        OP_MAX:  op_result[i] = (op_a_r[i] > op_b_r[i]) ? op_a_r[i] : op_b_r[i];
-        default: op_result[i] = '0;
-      endcase
-    end
-  end
-
   // Higher-numbered operation wins, as a one-hot select per container
   logic [NUM_CONT-1:0][NUM_OPS-1:0] targets;
   logic [NUM_CONT-1:0][NUM_OPS-1:0] winner;
@@ -264,8 +219,8 @@ module mi_act
     ctrl_value = '0;
     for (int i = 0; i < NUM_OPS; i++) begin
       ctrl_winner[i] = op_ctrl_r[i] && ((op_ctrl_r >> (i + 1)) == '0);
-      ctrl_value = ctrl_value | (((ctrl_in_r & ~op_a_r[i][CTRL_W-1:0]) |
-                                  (op_b_r[i][CTRL_W-1:0] & op_a_r[i][CTRL_W-1:0])) &
+      ctrl_value = ctrl_value | (((ctrl_in_r & ~op_ctrl_mask[i]) |
+                                  (op_ctrl_value[i] & op_ctrl_mask[i])) &
                                  {CTRL_W{ctrl_winner[i]}});
     end
   end
