@@ -523,9 +523,10 @@ PNR_DESIGNS ?= $(foreach unit,$(PNR_UNITS),$(or $(PNR_PARTS_$(unit)),$(unit)))
 # following submodules are past the limit, with no submodule below them that
 # would bring a part under it: mi_prs_extract (84,573 cells), mi_dep_wb
 # (164,126) and mi_dep_csum outside its trees (184,200). The FIFOs
-# and skid buffers of mi_dep and mi_rpt are left out as well. Their instances
-# differ in parameters, which config.mk selects by module name, and three of
-# the four FIFOs are past the limit alone (the mi_rpt FIFO has 76,913 cells).
+# and skid buffers of mi_dep and mi_rpt are left out as well. Each FIFO is
+# mi_fifo_sliced, whose mi_fifo_dw slices are under the limit (at most
+# 34,098 cells), but their widths differ, and config.mk selects parameters
+# by module name.
 PNR_PARTS_mi_prs   := mi_prs_step mi_prs_bank
 PNR_PARTS_mi_stage := mi_em mi_tcm mi_sal mi_stage_regs mi_act_op
 PNR_PARTS_mi_dep   := mi_dep_ins mi_dep_csum_tree

@@ -382,7 +382,12 @@ fewer, and the flow record decodes the word in its select cycle, so neither
 latency changes. The
 delay line, the side FIFO and the header-result FIFO are mi_fifo_dw, a FIFO on one
 one-port RAM of twice the entry width that writes two entries on one cycle
-and reads two on another. Every table RAM stores SECDED code words from
+and reads two on another. The window, body and result FIFOs of mi_dep and
+the report FIFO of mi_rpt are mi_fifo_sliced, which places several
+mi_fifo_dw side by side on bit slices of the entry, so that each slice can
+be laid out as a block of its own. Every slice sees the same push and pop,
+slice 0 gives the handshake and fill count, and an assertion checks that
+all slices agree. Every table RAM stores SECDED code words from
 mi_secded_enc and checks them with mi_secded_dec. The exact-match banks
 are one RAM per way, so an entry write never needs a read. Each bank takes
 the slot in the first cycle of the stage, hashes the key there and

@@ -9,5 +9,6 @@ rtl/common/mi_ram_tiles.sv
 rtl/common/mi_ram_1p.sv
 rtl/common/mi_ram_2p.sv
 rtl/common/mi_fifo_dw.sv
+rtl/common/mi_fifo_sliced.sv
 rtl/common/mi_skid.sv
 rtl/common/mi_rb_slave.sv

@@ -150,9 +150,10 @@ module mi_dep
     body_push_data.late_err = fetch_beat_r.last && fetch_beat_r.late_err;
   end
 
-  mi_fifo_dw #(
-      .DEPTH(WIN_DEPTH),
-      .WIDTH($bits(dep_win_t))
+  mi_fifo_sliced #(
+      .DEPTH (WIN_DEPTH),
+      .WIDTH ($bits(dep_win_t)),
+      .SLICES(WIN_SLICES)
   ) u_win_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -165,9 +166,10 @@ module mi_dep
       .o_used      (win_used)
   );
 
-  mi_fifo_dw #(
-      .DEPTH(BODY_DEPTH),
-      .WIDTH($bits(dep_beat_t))
+  mi_fifo_sliced #(
+      .DEPTH (BODY_DEPTH),
+      .WIDTH ($bits(dep_beat_t)),
+      .SLICES(BODY_SLICES)
   ) u_body_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -221,9 +223,10 @@ module mi_dep
       .o_rpt      (o_rpt)
   );
 
-  mi_fifo_dw #(
-      .DEPTH(RES_DEPTH),
-      .WIDTH($bits(dep_res_t))
+  mi_fifo_sliced #(
+      .DEPTH (RES_DEPTH),
+      .WIDTH ($bits(dep_res_t)),
+      .SLICES(RES_SLICES)
   ) u_res_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

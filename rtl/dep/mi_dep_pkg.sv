@@ -30,6 +30,12 @@ package mi_dep_pkg;
   localparam int WIN_DEPTH = 4;
   localparam int BODY_DEPTH = 16;
 
+  // Bit slices of the three FIFOs, each a block of under 60,000 cells in the
+  // reduced layout
+  localparam int WIN_SLICES = 4;
+  localparam int BODY_SLICES = 2;
+  localparam int RES_SLICES = 4;
+
   // ===========================================================================
   // Field positions in halfwords from the header start
   // ===========================================================================

@@ -162,9 +162,10 @@ module mi_rpt
   rpt_entry_t              head;
   logic       [USED_W-1:0] used;
 
-  mi_fifo_dw #(
-      .DEPTH(RPT_FIFO_DEPTH),
-      .WIDTH($bits(rpt_entry_t))
+  mi_fifo_sliced #(
+      .DEPTH (RPT_FIFO_DEPTH),
+      .WIDTH ($bits(rpt_entry_t)),
+      .SLICES(RPT_FIFO_SLICES)
   ) u_queue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

@@ -56,6 +56,10 @@ package mi_rpt_pkg;
     logic [31:0]                   node_id;
   } rpt_entry_t;
 
+  // Bit slices of the report FIFO, each a block of under 60,000 cells in
+  // the reduced layout
+  localparam int RPT_FIFO_SLICES = 3;
+
   // Report stream beat
   typedef struct packed {
     logic [DATA_W-1:0] data;

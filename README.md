@@ -282,7 +282,12 @@ The following table gives the results per unit, read from the reports by
 `syn/synth/report.py`, each from its own make target (`make
 build/synth/<unit>/timing.txt`), all on the current RTL except mi_csr,
 which was run just before the reduced build's RAM 30 map, whose logic at
-full size is the same. `make synth` did not run to its end in one
+full size is the same, and mi_stage, mi_dep and mi_rpt, which were run
+before mi_act was split into operations and the wide FIFOs into bit
+slices. These units have not been synthesized at full size since. The
+slices change the RAM mapping of the FIFOs (the window FIFO slices fall
+below the macro threshold and are built from flops), so their cell, flop
+and macro counts here are those of the earlier RTL. `make synth` did not run to its end in one
 invocation: the first stopped when mi_fw passed its cap of 1.5 GB (slang
 and abc reserve about 1 GB of address space that they never use), the
 mi_dep link run passed its 9 GB cap and was rerun at 10.5 GB, and later
@@ -348,7 +353,8 @@ The reduced units gave the following cell counts. The project's own
 synthesis of the reduced configuration (`make synth-reduced`, section
 Synthesis) counted every unit and the parts it links, and the other
 submodules were synthesized alone in the same way (for example `make
-build/synth_reduced/mi_act/netlist.v`). The flow's synthesis (`make
+build/synth_reduced/mi_act/netlist.v`, or with `SYNTH_PARAMS_mi_fifo_dw`
+set to the depth and width of a FIFO slice). The flow's synthesis (`make
 pnr-synth-<unit>`) counted the four units under the limit before the parse
 sizes were reduced and was not run again, and on five submodules it gave
 between 4% and 13% more or fewer cells than the project's. mi_rx, mi_tmd,
@@ -367,8 +373,8 @@ submodules are past the limit alone with no smaller submodule below them
 | mi_fw | 41,619 | 57,520 | whole |
 | mi_prs | 262,817 | not run | mi_prs_step (23,220, six instances), mi_prs_bank (20,993); mi_prs_extract (84,573) past the limit, and about 17,900 cells of latency padding and glue in mi_prs itself |
 | mi_stage | 122,009 | not run | mi_em (42,786), mi_tcm (21,480), mi_sal (5,128), mi_stage_regs (5,239), mi_act_op (16,021, four instances); mi_act outside its operations (about 8,400 cells, from its 72,507 less its four operations) stays in mi_stage outside its parts |
-| mi_dep | 748,243 | not run | mi_dep_ins (28,576), mi_dep_csum_tree (11,916, eight instances); mi_dep_wb (164,126), the rest of mi_dep_csum (184,200) and mi_dep outside its parts (276,016, its header pipeline, three FIFOs and output slice) past the limit |
-| mi_rpt | 134,633 | not run | mi_rpt_build (30,979), mi_rpt_regs (10,168), mi_rpt_bucket (3,697, four instances); its report FIFO (about 77,600 from the difference, 76,913 when counted alone at 16 reports) past the limit |
+| mi_dep | 748,243 before the FIFO split, not counted since | not run | mi_dep_ins (28,576), mi_dep_csum_tree (11,916, eight instances), the mi_fifo_dw slices of its three FIFOs (window 34,098, four instances, with a RAM of flops, body 24,758, two instances, result 31,250, four instances); mi_dep_wb (164,126) and the rest of mi_dep_csum (184,200) past the limit, and mi_dep outside its parts and FIFOs (its header pipeline and output slice) not counted since the split |
+| mi_rpt | 156,894 | not run | mi_rpt_build (30,979), mi_rpt_regs (10,168), mi_rpt_bucket (3,697, four instances), the mi_fifo_dw slices of its report FIFO (33,082, three instances), whose RAM of 2,020 bits is built from flops where the unsliced FIFO had a macro (134,633 cells for mi_rpt before the split) |
 | Glue of mi_top | 144,367 | not run | not planned |
 
 Every port but the clock has its own minimum and maximum delay at 360 MHz,
@@ -454,7 +460,7 @@ Each line gives an open item and its reason.
 | Item | Reason |
 | --- | --- |
 | make pnr, whole units | mi_csr and mi_rx pass. mi_rx needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing needs more than the default 10 GB address-space cap (14.1 GB resident with 3 threads), so the Makefile gives it 18 GB (`PNR_MEMORY_mi_rx`). mi_tmd's second run was stopped at the start of detailed routing to free memory, and mi_fw was not started. These two are in `PNR_UNITS` but have no passing layout. |
-| make pnr, four units by parts | mi_prs, mi_stage, mi_dep and mi_rpt are past the 60,000-cell limit at reduced size, and their parts (`PNR_PARTS_<unit>`, chosen from `make synth-reduced`) leave out submodules that are past the limit alone with no smaller submodule below them: mi_prs_extract (84,573 cells), mi_dep_wb (164,126), the rest of mi_dep_csum (184,200), mi_dep outside its parts (276,016), and the FIFOs of mi_dep and mi_rpt. The reduced parse sizes brought mi_prs_step and mi_prs_bank under the limit. mi_prs_extract and mi_dep_wb are byte selects between the 16 containers and the 256-byte window, and mi_dep_csum compares every header instance with every halfword of the window, so they shrink only with fewer containers, instances or window bytes, or with an RTL split into smaller modules. mi_dep outside its parts and the mi_rpt FIFO are mostly the output stages of mi_fifo_dw, five entries as wide as a window or a report, which a FIFO split into bit slices under one control would bring under the limit. The split, or a larger machine, is needed before the four units can join `PNR_UNITS`. No part has been laid out. |
+| make pnr, four units by parts | mi_prs, mi_stage, mi_dep and mi_rpt are past the 60,000-cell limit at reduced size, and their parts (`PNR_PARTS_<unit>`, chosen from `make synth-reduced`) leave out submodules that are past the limit alone with no smaller submodule below them: mi_prs_extract (84,573 cells), mi_dep_wb (164,126) and the rest of mi_dep_csum (184,200). The FIFOs of mi_dep and mi_rpt are mi_fifo_sliced, whose mi_fifo_dw slices are each under the limit, but a slice of each FIFO has its own width, and config.mk selects parameters by module name only, so they are not yet in `PNR_PARTS_<unit>`. mi_dep outside its parts and FIFOs has not been counted since the split. The reduced parse sizes brought mi_prs_step and mi_prs_bank under the limit. mi_prs_extract and mi_dep_wb are byte selects between the 16 containers and the 256-byte window, and mi_dep_csum compares every header instance with every halfword of the window, so they shrink only with fewer containers, instances or window bytes, or with an RTL split into smaller modules. The split, or a larger machine, is needed before the four units can join `PNR_UNITS`. No part has been laid out. |
 | make gate, reduced top | The netlist of the reduced top from `make synth-reduced` has 1,527,434 cells, and `make gate` has not been run on it. On the earlier netlist of 2,338,376 cells Icarus and Verilator both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. From the unit netlists, Icarus needs about 10 KB a cell (about 15 GB for the current top) and Verilator about 17 KB a cell, so neither fits this machine beside a layout and a full-size synthesis. top_smoke_reduced, the test that `make gate` runs on the netlist, passes on the reduced RTL (`tb_reduced`). Running each unit's netlist in place of its RTL inside the reduced top, one unit at a time, is the way left to a gate-level top-level test here. |
 | make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
 | make synth, whole top | The mi_top timing run against the unit boundary models has not finished, because the mi_dep run that writes its model was stopped after its buffering. A run without the models of mi_prs, mi_stage and mi_dep gave +1,395.6 ps. A flat link of every unit netlist (about 5.6 million cells) needs about 26 GB in OpenSTA and was not tried. |
