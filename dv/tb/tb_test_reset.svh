@@ -20,6 +20,7 @@
   int     resets_cutting_frame;
   int     resets_cutting_report;
   bit     switch_pending_seen;
+  int     reset_rounds;
 
   // Activity found in flight at each reset, summed over the rounds
   int     resets_with_input;
@@ -39,6 +40,7 @@
     sweep_expected = env.sweep_end - env.reset_end;
     $display("MEASURE power_on_sweep_cycles=%0d", sweep_expected);
     if (!$value$plusargs("RESETS=%d", rounds)) rounds = RESET_ROUNDS;
+    reset_rounds = rounds;
     load_reset_program();
     send_frames(0, CHECK_FRAMES);
     next_traffic = CHECK_FRAMES;
@@ -121,6 +123,13 @@
     watch_switch(reset_delay);
     if (cut_round) begin
       wait_both_stalled();
+    end
+
+    // A table command spends most of its time in register writes, each
+    // four register-bus cycles long, so the last round aims its reset at an
+    // open command when no earlier reset met one
+    if (round == reset_rounds - 1 && resets_with_table == 0) begin
+      wait_table_command(RESET_WINDOW);
     end
 
     // Reset, with the input held from starting another frame
@@ -368,6 +377,12 @@
   endtask
 
   // STATUS is read until the reset, to learn whether the switch was pending
+  // Up to the given number of cycles, until a table command is in flight
+  task wait_table_command(int cycles);
+    longint stop_cycle = cycle + longint'(cycles);
+    while (!table_command_open && cycle < stop_cycle && !stop_request) @(tick);
+  endtask
+
   task watch_switch(int cycles);
     tb_axil_req req;
     longint     stop_cycle = cycle + longint'(cycles);
