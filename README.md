@@ -123,10 +123,11 @@ until the test run has built its testbench, so that its copy compiles from
 the cache. Each check has its own log in `build/ci`. The run prints each
 check's result, minutes and CPU minutes, and ends with `N passed, N failed`.
 
-The following figures are from two `.ci/run` of commit 27e097f, after
-which only this README changed and the repeated lines of two tasks of
-`dv/tb/tb_test_ecc_race.svh` moved into two shared tasks, with the same
-stimulus and checks. They ran on clean clones with an empty HOME, one after
+The following figures are from two `.ci/run` of commit 27e097f. Since
+then the register boundaries, the reduced parse sizes, the FIFO and action
+splits and four tests have been added (146 tests in `dv/tests.txt`), and
+the CI time has not been measured again on an idle machine. The figures
+below are those of commit 27e097f. They ran on clean clones with an empty HOME, one after
 the other on an otherwise idle
 8-core machine with 23 GB free. The 2-core run was held to cores 0 and 1
 with `taskset -c 0,1`, so that `nproc` gave 2. Both ended `148 passed, 0
@@ -412,8 +413,12 @@ The layouts of `make pnr` gave the following results. Slack is the worst
 path over the WC and BC corners after detailed routing, with the corner
 that sets it. Run time is summed over the flow steps, on a machine shared
 with other builds (load 10 to 26). Each run had an address-space cap
-(`PNR_MEMORY`, or `PNR_MEMORY_<unit>` where the Makefile sets one) of 16 or 18 GB. mi_csr was laid out from the start on its
-current RTL with 2 cores, and mi_rx with 3, resumed at detailed routing
+(`PNR_MEMORY`, or `PNR_MEMORY_<unit>` where the Makefile sets one) of 16 or 18 GB. Every row is of earlier RTL: mi_csr
+and mi_rx before the register bus and the maintenance ready were
+registered, and mi_tmd before the reduced parse sizes changed the width of
+the header slot. mi_csr and mi_rx were also laid out under the earlier SDC
+of the port-delay paragraph above, so neither pass stands for the current
+RTL and SDC. mi_csr was laid out from the start with 2 cores, and mi_rx with 3, resumed at detailed routing
 from its own global route after its first detailed routing passed a 10 GB
 cap, and stopped for about 55 minutes during the CI measurement. The mi_tmd row is from its earlier attempt,
 before the hold margin. A second mi_tmd run was stopped at the start of
@@ -427,7 +432,8 @@ detailed routing to free memory for the CI measurement.
 
 The gate-level checks gave the following results. The mi_csr checks ran on
 the netlist of the layout above, and the mi_tmd checks on the netlist of
-its earlier attempt, whose RTL has not changed since.
+its first attempt, both of RTL that has changed since, so they were not
+run on the current RTL.
 
 | Netlist | Check | Result | Make target |
 | --- | --- | --- | --- |
