@@ -309,7 +309,7 @@ elab-macro: elab-rtl
 # models in place of the units. The six stages differ only in the STAGE
 # constant, so one mi_stage model serves all of them.
 SYNTH_DIR      := $(BUILD)/synth
-SYNTH_UNITS    := mi_dep mi_prs mi_stage mi_top mi_fw mi_rpt mi_tmd mi_csr mi_rx
+SYNTH_UNITS    := mi_rx mi_csr mi_tmd mi_rpt mi_fw mi_stage mi_prs mi_dep mi_top
 SYNTH_BOXES    := mi_rx mi_prs mi_stage mi_tmd mi_fw mi_dep mi_rpt mi_csr
 SYNTH_MEM_KB   ?= 9437184
 STA_MEM_KB     ?= 10485760
@@ -340,32 +340,27 @@ synth_parts    = $(foreach part,$(SYNTH_PARTS_$(1)),$(SYNTH_DIR)/$(part)/netlist
 # =============================================================================
 # Memory caps
 # =============================================================================
-# make -j counts runs, not memory. Every Yosys or OpenROAD run is therefore
-# started through syn/synth/reserve.sh, which waits for one of SYNTH_CORES
-# and for its cap to fit in what is left of SYNTH_BUDGET_KB, so the caps of
-# the runs at once stay within the budget. make -j only bounds the runs that
-# wait, and can be larger than SYNTH_CORES. The caps are set from the peaks
-# of earlier runs plus about 1 GB of address space that slang and abc
-# reserve without using, and a run without its own cap gets SYNTH_MEM_KB or
-# STA_MEM_KB.
-SYNTH_CORES     ?= 3
-SYNTH_BUDGET_KB ?= 11534336
-
+# The runs of make synth go one at a time in plain make order (no -j), so the
+# peak of the whole invocation is that of its largest run. Each Yosys or
+# OpenROAD run has its own address-space cap, set from its measured peak plus
+# about 1 GB that slang and abc reserve without using, so that a runaway run
+# dies. A run without its own cap gets SYNTH_MEM_KB or STA_MEM_KB. The mi_dep
+# link run and its flatten for statistics need the largest cap, 10.5 GB.
 SYNTH_MEM_KB_mi_dep           := 11010048
-SYNTH_MEM_KB_mi_dep_ins       := 1048576
+SYNTH_MEM_KB_mi_dep_ins       := 1572864
 SYNTH_MEM_KB_mi_dep_wb        := 4194304
 SYNTH_MEM_KB_mi_dep_csum      := 6291456
-SYNTH_MEM_KB_mi_dep_csum_tree := 1048576
+SYNTH_MEM_KB_mi_dep_csum_tree := 1572864
 SYNTH_MEM_KB_mi_prs           := 6291456
-SYNTH_MEM_KB_mi_prs_step      := 2097152
-SYNTH_MEM_KB_mi_prs_extract   := 2097152
+SYNTH_MEM_KB_mi_prs_step      := 2621440
+SYNTH_MEM_KB_mi_prs_extract   := 2621440
 SYNTH_MEM_KB_mi_stage         := 3145728
 SYNTH_MEM_KB_mi_top           := 3145728
 SYNTH_MEM_KB_mi_fw            := 2621440
-SYNTH_MEM_KB_mi_rpt           := 2621440
-SYNTH_MEM_KB_mi_tmd           := 1048576
-SYNTH_MEM_KB_mi_csr           := 1048576
-SYNTH_MEM_KB_mi_rx            := 1048576
+SYNTH_MEM_KB_mi_rpt           := 2097152
+SYNTH_MEM_KB_mi_tmd           := 1572864
+SYNTH_MEM_KB_mi_csr           := 1572864
+SYNTH_MEM_KB_mi_rx            := 1572864
 
 STA_MEM_KB_mi_dep   := 9437184
 STA_MEM_KB_mi_prs   := 6815744
@@ -380,7 +375,7 @@ STA_MEM_KB_mi_rx    := 1572864
 synth_cap      = $(or $(SYNTH_MEM_KB_$(1)),$(SYNTH_MEM_KB))
 sta_cap        = $(or $(STA_MEM_KB_$(1)),$(STA_MEM_KB))
 
-synth_run      = syn/synth/reserve.sh $(SYNTH_DIR)/slots $(SYNTH_CORES) $(SYNTH_BUDGET_KB) $(1) $(2)
+synth_run      = /usr/bin/time -v -o $(2) prlimit --as=$$(( $(1) * 1024 ))
 
 export SYNTH_FILE_LIST  := $(TOP_LIST)
 export SYNTH_CELL_LIBS  := $(SYNTH_LIBS)

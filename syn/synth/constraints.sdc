@@ -11,11 +11,21 @@ create_clock -name clk -period $clock_period [get_ports i_clk]
 # =============================================================================
 # Ports
 # =============================================================================
-# Unit ports are timed with no external delay, so a path that crosses into a
-# neighbouring unit is seen as two halves, one in each unit's report.
+# Every unit boundary follows the rule of the layouts (syn/pnr/constraint.sdc):
+# an output is valid within a fifth of the period after the clock edge, and
+# an input reaches its first register in the rest of the period. A port path
+# that breaks the rule therefore has negative slack in the unit's own report.
+set port_budget      556.0
+set input_delay_max  $port_budget
+set input_delay_min  30.0
+set output_delay_max [expr {$clock_period - $port_budget}]
+set output_delay_min 0.0
+
 set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
-set_input_delay  0.0 -clock clk $data_inputs
-set_output_delay 0.0 -clock clk [all_outputs]
+set_input_delay  -max $input_delay_max  -clock clk $data_inputs
+set_input_delay  -min $input_delay_min  -clock clk $data_inputs
+set_output_delay -max $output_delay_max -clock clk [all_outputs]
+set_output_delay -min $output_delay_min -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.898 [all_outputs]
 

@@ -136,6 +136,8 @@ def parse_paths(path):
             paths.append(current)
             current = None
         elif current and ARRIVAL_LINE.match(line):
+            if not current["arrived"]:
+                current["arrival"] = float(line.split()[0])
             current["arrived"] = True
         elif not (not line.strip() or PATH_OTHER.match(line) or SUM_LINE.match(line)):
             unparsed(path, number, line)
@@ -254,6 +256,7 @@ def main():
         row["raw_slack"] = parse_slack(folder / "timing_raw.txt")
         row["paths"] = parse_paths(folder / "paths.txt")
         row["raw_paths"] = parse_paths(folder / "paths_raw.txt")
+        row["ports"] = parse_paths(folder / "ports.txt")
         row["elapsed"], row["memory"] = parse_time(folder / "time.txt")
         row["sta_elapsed"], row["sta_memory"] = parse_time(folder / "sta_time.txt")
 
@@ -320,6 +323,14 @@ def main():
     for unit, row in rows.items():
         for path in distinct(row["paths"], 3):
             print(f"{unit:<10} {path['slack']:>8.1f} {path['steps'] - 1:>4}  "
+                  f"{signal(path['start'])} -> {signal(path['end'])}")
+
+    # Input ports arrive at the port budget and outputs must leave by it
+    print()
+    print("Worst input port to register and worst path to an output port (slack ps, arrival ps, cells)")
+    for unit, row in rows.items():
+        for path in row["ports"]:
+            print(f"{unit:<10} {path['slack']:>8.1f} {path['arrival']:>8.1f} {path['steps'] - 1:>4}  "
                   f"{signal(path['start'])} -> {signal(path['end'])}")
 
     # =========================================================================

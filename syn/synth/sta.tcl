@@ -81,12 +81,22 @@ report_checks -path_delay max -group_path_count $path_count -endpoint_path_count
   -unique_paths_to_endpoint -fields {fanout} -digits 1 > $out_dir/paths.txt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/drv.txt
 
+# Worst path from an input port to a register and worst path to an output port
+report_checks -path_delay max -from [all_inputs] -to [all_registers -data_pins] \
+  -group_path_count 1 -fields {fanout} -digits 1 > $out_dir/ports.txt
+report_checks -path_delay max -to [all_outputs] -group_path_count 1 -fields {fanout} \
+  -digits 1 >> $out_dir/ports.txt
+
 # =============================================================================
 # Unit boundaries
 # =============================================================================
 # A unit writes a model of its repaired boundary, and the top, timed with
-# those models in place of the units, reports the paths that cross them
+# those models in place of the units, reports the paths that cross them.
+# The model holds the unit's own delays only, so the port delays of the SDC
+# are set to zero before it is written, or the top would count them twice
 if {$models eq ""} {
+  set_input_delay 0.0 -clock clk [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
+  set_output_delay 0.0 -clock clk [all_outputs]
   write_timing_model -library_name ${unit}_model -cell_name $unit $out_dir/model.lib
 } else {
   source [file join [file dirname [info script]] boundary.tcl]

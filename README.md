@@ -226,15 +226,16 @@ figure is before placement and without wire load. The worst slack is given
 after buffering of high fan-out nets for slew and capacitance only, and
 also before that buffering. The one timing exception is a false path from
 `i_rst_n`, because the reset is not buffered before placement. Unit ports
-are timed with zero external delay. One stage stands for the six, which
+are timed against the port budget of the layouts, inputs arriving 556 ps
+after the edge and outputs required by 556 ps, so a port path past the
+budget has negative slack in its unit's own report. One stage stands for the six, which
 differ only in the STAGE constant (the register page base and the stage
 number that a maintenance slot is compared with). Every Yosys and OpenROAD
-run is held under its own memory cap (`SYNTH_MEM_KB_<unit>`,
+run is held under its own address-space cap (`SYNTH_MEM_KB_<unit>`,
 `STA_MEM_KB_<unit>`), and a run that passes it fails its make rule and
-leaves no netlist. `syn/synth/reserve.sh` starts a run only when a core
-(`SYNTH_CORES`) and its cap fit in the budget (`SYNTH_BUDGET_KB`, 11 GB),
-largest runs first, so `make -j` does not decide the memory. Netlists
-depend only on the RTL, `synth.tcl` and the libraries.
+leaves no netlist. `make synth` is run without `-j`, so the runs go one at
+a time in make order and the peak of the invocation is that of its largest
+run. Netlists depend only on the RTL, `synth.tcl` and the libraries.
 
 mi_prs and mi_dep do not fit a flattened run, so they are built by parts.
 Each part (`SYNTH_PARTS_<unit>`) is synthesized once as its own top, the
