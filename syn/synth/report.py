@@ -40,9 +40,15 @@ MEMORY_LINE = re.compile(r"Maximum resident set size \(kbytes\): (\d+)")
 TIME_OTHER = re.compile(r"^\t\S.*: .*$")
 MODULE_LINE = re.compile(r"^module \\?(\S+)\s*\(")
 BOUNDARY_HEAD = re.compile(r"^clock period ([\d.]+) port budget ([\d.]+) output limit ([\d.]+)$")
-BOUNDARY_CELL = re.compile(r"^instance (\S+) unit (\S+) inputs (\d+) arrival (\S+) at (\S+) "
-                           r"outputs (\d+) required (\S+) at (\S+)$")
-BOUNDARY_COUNT = re.compile(r"^(inputs later than budget|outputs required before limit|pins without timing) (\d+)$")
+BOUNDARY_CELL = re.compile(r"^instance (\S+) unit (\S+) inputs (\d+) arrival (\S+) at (\S+) internal (\S+) at (\S+) "
+                           r"outputs (\d+) required (\S+) at (\S+) internal (\S+) at (\S+)$")
+BOUNDARY_COUNTS = ["inputs later than budget", "inputs later than budget from units and glue",
+                   "outputs required before limit", "outputs required before limit from units and glue"]
+UNTIMED_REASONS = ["unconnected", "constant", "no_model_arc", "no_source", "reset", "no_check", "unknown"]
+BOUNDARY_COUNT = re.compile(r"^(" + "|".join(BOUNDARY_COUNTS) + r") (\d+)$")
+UNTIMED_COUNT = re.compile(r"^pins untimed (" + "|".join(UNTIMED_REASONS) + r") (\d+)$")
+UNTIMED_LINE = re.compile(r"^untimed (" + "|".join(UNTIMED_REASONS[1:]) + r") (\S+)$")
+LINK_WARNING = re.compile(r"(module|port) \S+ not found")
 
 
 def fail(message):
@@ -194,6 +200,7 @@ def parse_boundary(path):
     head = None
     cells = []
     counts = {}
+    untimed = []
     for number, line in enumerate(read(path), 1):
         found = BOUNDARY_HEAD.match(line)
         if found:
@@ -201,20 +208,30 @@ def parse_boundary(path):
             continue
         found = BOUNDARY_CELL.match(line)
         if found:
-            name, unit, inputs, arrival, in_pin, outputs, required, out_pin = found.groups()
-            cells.append({"name": name, "unit": unit, "inputs": int(inputs), "outputs": int(outputs),
-                          "arrival": None if arrival == "none" else float(arrival), "in_pin": in_pin,
-                          "required": None if required == "none" else float(required),
-                          "out_pin": out_pin})
+            fields = found.groups()
+            cell = {"name": fields[0], "unit": fields[1], "inputs": int(fields[2]), "outputs": int(fields[7])}
+            for key, value, pin in (("arrival", fields[3], fields[4]), ("arrival_internal", fields[5], fields[6]),
+                                    ("required", fields[8], fields[9]),
+                                    ("required_internal", fields[10], fields[11])):
+                cell[key] = None if value == "none" else float(value)
+                cell[key + "_pin"] = pin
+            cells.append(cell)
             continue
-        found = BOUNDARY_COUNT.match(line)
+        found = BOUNDARY_COUNT.match(line) or UNTIMED_COUNT.match(line)
         if found:
             counts[found.group(1)] = int(found.group(2))
             continue
+        found = UNTIMED_LINE.match(line)
+        if found:
+            untimed.append(found.groups())
+            continue
         unparsed(path, number, line)
-    if head is None or len(counts) != 3:
+    if head is None or len(counts) != len(BOUNDARY_COUNTS) + len(UNTIMED_REASONS):
         fail(f"incomplete boundary report {path}")
-    return head, cells, counts
+    for reason in UNTIMED_REASONS[1:]:
+        if sum(1 for item in untimed if item[0] == reason) != counts[reason]:
+            fail(f"the untimed {reason} pins listed in {path} differ from their count")
+    return head, cells, counts, untimed
 
 
 def signal(name):
@@ -272,6 +289,11 @@ def main():
         row["sta_elapsed"] = clock(seconds(row["sta_elapsed"]))
         if unit == TOP:
             row["boundary"] = parse_boundary(folder / "boundary.txt")
+
+            # A unit model that lacks a pin of its instance leaves that net open
+            for number, line in enumerate(read(folder / "sta.log"), 1):
+                if LINK_WARNING.search(line):
+                    fail(f"line {number} of {folder / 'sta.log'}: {line.strip()}")
         rows[unit] = row
 
     # =========================================================================
@@ -337,7 +359,7 @@ def main():
     # Unit boundaries
     # =========================================================================
     if TOP in rows:
-        (period, budget, limit), cells, counts = rows[TOP]["boundary"]
+        (period, budget, limit), cells, counts, untimed = rows[TOP]["boundary"]
         found = {}
         for cell in cells:
             found[cell["unit"]] = found.get(cell["unit"], 0) + 1
@@ -346,16 +368,26 @@ def main():
                 fail(f"{found.get(unit, 0)} instances of {unit} in the boundary report of {TOP}")
         print()
         print(f"Unit boundaries in the top, against inputs by {budget:.0f} ps and outputs free from "
-              f"{limit:.0f} ps of {period:.0f} ps")
-        print("Instance                          Inputs  Worst arrival ps  Pin                       "
-              "Outputs  Worst required ps  Pin")
+              f"{limit:.0f} ps of {period:.0f} ps, over every path and over paths from units and glue only")
+        print("Instance              Inputs  Arrival ps  Pin                    From units  Pin                    "
+              "Outputs  Required ps  Pin                    From units  Pin")
+
+        def text(value):
+            return "none" if value is None else f"{value:.1f}"
+
         for cell in sorted(cells, key=lambda item: item["name"]):
-            arrival = "none" if cell["arrival"] is None else f"{cell['arrival']:.1f}"
-            required = "none" if cell["required"] is None else f"{cell['required']:.1f}"
-            print(f"{cell['name']:<33} {cell['inputs']:>6}  {arrival:>16}  {cell['in_pin']:<25} "
-                  f"{cell['outputs']:>7}  {required:>17}  {cell['out_pin']}")
+            print(f"{cell['name']:<21} {cell['inputs']:>6}  {text(cell['arrival']):>10}  {cell['arrival_pin']:<22} "
+                  f"{text(cell['arrival_internal']):>10}  {cell['arrival_internal_pin']:<22} "
+                  f"{cell['outputs']:>7}  {text(cell['required']):>11}  {cell['required_pin']:<22} "
+                  f"{text(cell['required_internal']):>10}  {cell['required_internal_pin']}")
         for name, count in counts.items():
-            print(f"{name}: {count} pins")
+            label = name if name in BOUNDARY_COUNTS else f"pins untimed, {name.replace('_', ' ')}"
+            print(f"{label}: {count} pins")
+
+        # A boundary pin without timing for no known reason is a check not run
+        unknown = [pin for reason, pin in untimed if reason == "unknown"]
+        if unknown:
+            fail(f"{len(unknown)} unit pins in the top without timing for no known reason, first {unknown[0]}")
 
     print()
     print(f"{sum(1 for row in rows.values() if row['slack'] < 0)} units with negative slack")
