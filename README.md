@@ -213,7 +213,7 @@ stages.
 | Test plan cover points | every point hit | 256 of 256 hit, in the same run | make coverage-report |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
-| Timing at 360 MHz, slow corner, full size | no negative slack | every unit positive on its current RTL, +187.0 ps worst after buffering (mi_dep) and +401.1 ps worst before buffering; whole top not finished, and two unit boundaries past the 556 ps port budget | make synth (per unit) |
+| Timing at 360 MHz, slow corner, full size | no negative slack | with the 556 ps port budget on every unit port: mi_rx -338.2 ps (its maintenance ready is combinational from its maintenance valid), the other six units that finished positive, +163.5 ps worst (mi_csr); mi_dep, the whole top and the unit boundary report not finished in the invocation of section Synthesis | make synth |
 | Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +1,211.2 ps, hold +34.9 ps) and mi_rx (setup +978.3 ps, hold +16.1 ps) pass with no DRC; the other units not laid out | make pnr |
 | Gate-level netlist | one top-level test passes, known outputs after reset from X | unit tests and the reset check pass on the mi_csr and mi_tmd netlists; the reduced top's netlist (2,338,376 cells, `make synth-reduced`) does not fit the simulators in memory, so no top-level test has run on it | make gate |
 
@@ -256,9 +256,20 @@ boundary is timed with the unit's own port-to-register and
 register-to-port delays on both sides. A model keeps only the worst delay
 of each port, so the result is pessimistic, and it leaves out clock skew,
 wire delay, hold and the paths inside each unit, which the unit's own run
-times. `syn/synth/boundary.tcl` reports, for every unit, the worst arrival
-at its input pins and the required time at its output pins, against the
-556 ps port budget of the layouts.
+times. The port delays are set to zero before a model is written, so that
+the top does not count them twice. `syn/synth/boundary.tcl` reports, for
+every unit instance, the worst arrival at its input pins and the earliest
+required time at its output pins, against the 556 ps port budget of the
+layouts. It gives each figure twice, over every path and over the paths
+between units and glue registers only, because a unit input fed straight
+from a top-level input arrives after 556 ps by the delay of the SDC's
+driving cell alone, and the unit's own run already times that path. Every
+unit pin without timing is listed with its reason: no net, a constant, no
+arc in the unit's model (an input the unit does not use or an output it
+drives from a constant), no timed start point before it, only the reset
+before it, or no check after it. `syn/synth/report.py` fails on a pin
+untimed for any other reason, on a unit instance missing from the report,
+and on a model pin missing at the link.
 
 The stateful ALU (256 tiles) and flow-record (640 tiles) arrays take their
 RAM ports one cycle ahead and register them per group of eight tile rows,
@@ -273,47 +284,47 @@ its row in the key cycle and registers the RAM request once per way, so no
 address net reaches more than one way's 18 tiles. The bank 0 address net
 had -1,503.7 ps before buffering and now has +2,479.8 ps.
 
-The following table gives the results per unit, read from the reports by
-`syn/synth/report.py`, each from its own make target (`make
-build/synth/<unit>/timing.txt`), all on the current RTL except mi_csr,
-which was run just before the reduced build's RAM 30 map, whose logic at
-full size is the same. `make synth` did not run to its end in one
-invocation: the first stopped when mi_fw passed its cap of 1.5 GB (slang
-and abc reserve about 1 GB of address space that they never use), the
-mi_dep link run passed its 9 GB cap and was rerun at 10.5 GB, and later
-invocations on the same RTL built the rest. Yosys times are summed over
-the runs of a unit built by parts. After buffering the worst path of mi_dep
-still starts at the fetched beat register, so that cone is the one to
-watch after placement.
+The following table gives the results per unit of one `make synth`
+invocation of commit f3375ba, started from an empty build folder on this
+machine (8 cores, 23 GB) while other builds and a layout shared it, with
+load averages of 12 to 24. The boundary report and `report.py` of the top
+come from commit ecfb236, which changed only those two files while the
+units ran. Every figure is read from the reports by `syn/synth/report.py`.
+Yosys times and peaks are over the runs of a unit built by parts. The worst
+path is the one after buffering, with the cells on it.
 
-| Unit | Cells | Flops | RAM macros | Area (um2) | Worst setup slack (ps) | Before buffering (ps) | Worst path before buffering | Yosys time | Peak memory (MB) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mi_rx | 24,149 | 7,071 | none | 4,110.7 | +878.9 | +1,012.1 | input keep register to o_slot, 35 cells | 0:38 | 189 |
-| mi_prs, by parts | 973,222 | 90,102 | none | 120,006.0 | +1,396.9 | +1,433.8 | step 0 key to step 0 context, 27 cells | 42:51 over 3 runs | 4,423 |
-| mi_stage | 427,988 | 54,579 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 194,440.0 | +767.0 | +913.7 | stateful ALU execute register to RAM write data, 38 cells | 29:21 | 1,634 |
-| mi_tmd | 45,204 | 17,375 | none | 9,064.9 | +1,139.5 | +1,214.6 | interval close register to port average, 31 cells | 0:54 | 221 |
-| mi_fw | 134,271 | 12,686 | 640 fakeregfile_128x64 | 193,371.5 | +378.4 | +649.9 | record row to execute register, 44 cells | 4:32 | 622 |
-| mi_dep, by parts | 1,461,641 | 86,413 | 46 fakeram7_64x256 | 234,971.3 | +187.0 | +401.1 | fetched beat to the window FIFO staging register, 49 cells | 64:23 over 5 runs | 8,073 |
-| mi_rpt | 133,933 | 23,277 | 12 fakeram7_64x256 | 37,192.5 | +1,011.9 | +1,183.6 | time register to delta register, 29 cells | 2:57 | 519 |
-| mi_csr | 34,747 | 6,628 | none | 5,170.5 | +1,518.2 | +1,668.4 | scrub interval to its counter, 17 cells | 2:12 | 281 |
-| mi_top glue (units as boxes) | 257,462 | 47,033 | 75 | 107,061.5 | not finished | | | 8:18 | 1,236 |
-| Whole top | 5,632,557 | 618,059 | 3,461 | 1,877,588.9 | not finished | | | | |
+| Unit | Cells | Flops | RAM macros | Area (um2) | Worst setup slack (ps) | Before buffering (ps) | Worst path | Yosys time | Yosys peak (MB) | Timing run | Timing peak (MB) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| mi_rx | 24,149 | 7,071 | none | 4,110.7 | -338.2 | -361.7 | i_maint_valid to o_maint_ready, combinational, 11 cells | 0:29 | 188 | 0:50 | 325 |
+| mi_prs, by parts | 945,647 | 90,102 | none | 117,630.8 | +441.3 | +436.2 | extract side register to o_side, 2 cells | 14:40 over 3 runs | 3,746 | 29:06 | 4,625 |
+| mi_stage | 427,988 | 54,579 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 194,440.0 | +301.4 | +333.8 | slot register to o_ecc, 7 cells | 19:11 | 1,779 | 26:16 | 2,363 |
+| mi_tmd | 45,204 | 17,375 | none | 9,064.9 | +441.3 | +441.3 | o_events register to o_events, 2 cells | 1:22 | 218 | 7:47 | 415 |
+| mi_fw | 134,271 | 12,686 | 640 fakeregfile_128x64 | 193,371.5 | +378.4 | +448.6 | record row register to execute register, 63 cells | 13:43 | 587 | 16:11 | 1,090 |
+| mi_rpt | 133,933 | 23,277 | 12 fakeram7_64x256 | 37,192.5 | +447.5 | +443.8 | o_r_tlast register to o_r_tlast, 2 cells | 8:56 | 511 | 11:45 | 828 |
+| mi_csr | 34,778 | 6,628 | none | 5,175.1 | +163.5 | +210.0 | scrub table register to o_maint, 10 cells | 1:06 | 277 | 1:35 | 360 |
 
-The whole top is mi_rx, mi_prs, six times mi_stage, mi_tmd, mi_fw, mi_dep,
-mi_rpt, mi_csr and the glue.
+mi_dep, the glue of mi_top and the boundary report had not finished in
+this invocation when the table was filled in (known issues). The runs of
+mi_prs peaked at 238 MB (mi_prs_step, 2:52), 1,006 MB (mi_prs_extract,
+6:42) and 3,746 MB (the link, 5:05).
 
-The mi_top timing run has not finished: the mi_dep run that writes its
-boundary model was stopped in the model write after its buffering. One
-mi_top run with the models of every unit but mi_prs, mi_stage and mi_dep
-gave a worst setup slack of +1,395.6 ps over the paths it saw, and found
-two boundaries past the 556 ps port budget. The maintenance ready of mi_rx
-reaches mi_csr 863.3 ps after the edge, and the register-bus request of
-mi_csr must reach mi_rpt by 1,880.4 ps because mi_rpt takes 897.6 ps of
-setup behind its port. In all 24 unit output pins were required before the
-2,222 ps that the budget leaves. The worst path of mi_rx before buffering
-ends at its slot output, so the mi_rx to mi_prs boundary will pass the
-budget too. None of these boundaries has been registered yet (known
-issues).
+With the port budget in the unit constraints, the worst path of most units
+is now a registered output, which leaves its flop about 110 ps after the
+edge against the 556 ps allowed. Only mi_rx breaks the budget on its own:
+the maintenance ready is a combinational function of the maintenance
+valid, so it leaves at 894.2 ps. The following table gives the worst path
+of each unit from an input port to a register and to an output port, with
+its arrival (inputs arrive at 556 ps).
+
+| Unit | Input to register (ps) | Arrival (ps) | Path | To output (ps) | Arrival (ps) | Path |
+| --- | --- | --- | --- | --- | --- | --- |
+| mi_rx | +1,613.0 | 1,145.5 | i_hrf_pop to the ready register, 16 cells | -338.2 | 894.2 | i_maint_valid to o_maint_ready, 11 cells |
+| mi_prs | +1,121.6 | 1,636.0 | i_slot to the step 0 port flag, 29 cells | +441.3 | 114.7 | extract side register to o_side, 2 cells |
+| mi_stage | +950.5 | 1,777.5 | i_sweep_active to a ternary-match macro, 33 cells | +301.4 | 254.6 | slot register to o_ecc, 7 cells |
+| mi_tmd | +1,600.8 | 1,158.3 | i_rb_req to the register-bus response, 19 cells | +441.3 | 114.7 | o_events register, 2 cells |
+| mi_fw | +1,420.7 | 1,338.2 | i_slot to the hash, 17 cells | +448.6 | 107.4 | o_collector register, 2 cells |
+| mi_rpt | +1,061.9 | 1,697.6 | i_req to the sequence register, 29 cells | +447.5 | 108.5 | o_r_tlast register, 2 cells |
+| mi_csr | +1,684.0 | 1,075.5 | i_maint_ready to the scrub index, 15 cells | +163.5 | 392.5 | scrub table register to o_maint, 10 cells |
 
 ## Place and route
 
@@ -435,11 +446,11 @@ Each line gives an open item and its reason.
 | make pnr, four units by parts | mi_prs, mi_stage, mi_dep and mi_rpt are past the 60,000-cell limit at reduced size, and their parts (`PNR_PARTS_<unit>`, chosen from `make synth-reduced`) leave out submodules that are past the limit alone with no smaller submodule below them: mi_prs_bank, mi_prs_extract, mi_act, mi_dep_wb, the rest of mi_dep_csum, and the FIFOs of mi_dep and mi_rpt. These need an RTL split into smaller modules, or a larger machine, before the four units can join `PNR_UNITS`. No part has been laid out. |
 | make gate, reduced top | The netlist of the reduced top from `make synth-reduced` has 2,338,376 cells. Icarus and Verilator both fail at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. From the unit netlists, Icarus needs about 10 KB a cell (about 24 GB for the top) and Verilator about 17 KB a cell, so neither fits this machine. The same top_smoke passes on the reduced RTL (`tb_reduced`). Running each unit's netlist in place of its RTL inside the reduced top, one unit at a time, is the way left to a gate-level top-level test here. |
 | make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
-| make synth, whole top | The mi_top timing run against the unit boundary models has not finished, because the mi_dep run that writes its model was stopped after its buffering. A run without the models of mi_prs, mi_stage and mi_dep gave +1,395.6 ps. A flat link of every unit netlist (about 5.6 million cells) needs about 26 GB in OpenSTA and was not tried. |
-| make synth, one invocation | `make synth` has not run to its end in one invocation. Every unit figure is from the current RTL (mi_csr from just before the RAM 30 map of the reduced build, the same logic at full size), built over several invocations after runs that passed their caps. |
-| make synth, part link memory | mi_dep's unit run peaks at 8.1 GB, most of it in reading the part netlists to link them, and its flatten for statistics needs a cap of 10.5 GB. |
-| Unit boundaries past the port budget | The partial mi_top timing found the maintenance ready of mi_rx arriving at mi_csr 863.3 ps after the edge and 24 unit outputs required before 2,222 ps, against the 556 ps budget that the layouts assume for every port. The mi_rx slot output to mi_prs is expected to pass it too. These boundaries must be registered in the RTL, which has not been done, so the port delays of the layouts are not yet met at the top. |
-| make synth, flow-record read | The flow record decodes and compares the RAM word in one cycle, after the row select across 128 tile rows, with +378.4 ps before placement. Its timing after global placement has not been run, and wire delay across the 640 tiles will take part of that margin. |
+| make synth, whole top | The invocation of section Synthesis had not reached the end of mi_dep, the glue of mi_top and the top timing run against the unit models when its table was filled in, so it gives no whole-top slack and no boundary report yet. A flat link of every unit netlist (about 5.6 million cells) was not tried, because it would not fit in memory. |
+| make synth, one invocation | The invocation of section Synthesis, from an empty build folder, one run at a time, had passed every cap up to mi_dep. Whether it ends without a cap failure is not yet known. |
+| make synth, part link memory | mi_dep's link run and its flatten for statistics have the largest cap, 10.5 GB, which is what the machine leaves beside a layout. Its peak in the invocation of section Synthesis is not yet measured. |
+| Unit boundaries past the port budget | With the 556 ps budget on its ports, mi_rx has -338.2 ps in its own run, because o_maint_ready is combinational from i_maint_valid and leaves at 894.2 ps. The other finished units meet the budget on their own ports. The boundaries between units are checked only by the top run against the unit models, which has not finished, so the port delays of the layouts are not yet shown to hold at the top. |
+| make synth, flow-record read | The flow record decodes and compares the RAM word in one cycle, after the row select across 128 tile rows, with +378.4 ps after buffering and before placement (63 cells). Its timing after global placement has not been run, and wire delay across the 640 tiles will take part of that margin. |
 | make synth, figures before placement | Every figure of the synthesis table is before placement and without wire load. |
 | Port delay model | Port delays are taken from one register's clock arrival. In the mi_csr layout that register is within the 31.8 ps skew of the unit's own tree. The skew of the top-level tree is not known, so hold across unit boundaries under this model is not proven. With ideal port clocks instead, mi_csr missed hold at clock tree synthesis (-74.7 ps after 3,914 buffers). |
 | Full-size walk tests | top_fw_ageing and top_fw_scrub_frames at full size take about 19 CPU minutes each, because the walk reaches the flow records only after 2,073,600 cycles at the shortest SCRUB_INTERVAL, so they run by name outside `make test` and are not counted by make coverage. Their reduced versions (top_fw_ageing_reduced, top_fw_scrub_frames_reduced) run in `make test`. Both were last run by name on the current testbench and model (`build/tb/Vtb +TEST=fw_ageing +SEED=803 +verilator+seed+803`, and `fw_scrub_frames` with 804) and pass, in 1,142 and 1,134 CPU seconds. |
