@@ -213,7 +213,7 @@ stages.
 | Test plan cover points | every point hit | 256 of 256 hit, in the same run | make coverage-report |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
-| Timing at 360 MHz, slow corner, full size | no negative slack | with the 556 ps port budget on every unit port: mi_rx -338.2 ps (its maintenance ready is combinational from its maintenance valid), the other six units that finished positive, +163.5 ps worst (mi_csr); mi_dep, the whole top and the unit boundary report not finished in the invocation of section Synthesis | make synth |
+| Timing at 360 MHz, slow corner, full size | no negative slack | with the 556 ps port budget on every unit port: mi_rx -338.2 ps (its maintenance ready is combinational from its maintenance valid), the other six units that finished positive, +163.5 ps worst (mi_csr); mi_dep, the whole top and the unit boundary report not reached by the invocation of section Synthesis | make synth |
 | Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +1,211.2 ps, hold +34.9 ps) and mi_rx (setup +978.3 ps, hold +16.1 ps) pass with no DRC; the other units not laid out | make pnr |
 | Gate-level netlist | one top-level test passes, known outputs after reset from X | unit tests and the reset check pass on the mi_csr and mi_tmd netlists; the reduced top's netlist (2,338,376 cells, `make synth-reduced`) does not fit the simulators in memory, so no top-level test has run on it | make gate |
 
@@ -287,9 +287,8 @@ had -1,503.7 ps before buffering and now has +2,479.8 ps.
 The following table gives the results per unit of one `make synth`
 invocation of commit f3375ba, started from an empty build folder on this
 machine (8 cores, 23 GB) while other builds and a layout shared it, with
-load averages of 12 to 24. The boundary report and `report.py` of the top
-come from commit ecfb236, which changed only those two files while the
-units ran. Every figure is read from the reports by `syn/synth/report.py`.
+load averages of 12 to 24. Every figure is read from the reports by
+`syn/synth/report.py`.
 Yosys times and peaks are over the runs of a unit built by parts. The worst
 path is the one after buffering, with the cells on it.
 
@@ -303,10 +302,12 @@ path is the one after buffering, with the cells on it.
 | mi_rpt | 133,933 | 23,277 | 12 fakeram7_64x256 | 37,192.5 | +447.5 | +443.8 | o_r_tlast register to o_r_tlast, 2 cells | 8:56 | 511 | 11:45 | 828 |
 | mi_csr | 34,778 | 6,628 | none | 5,175.1 | +163.5 | +210.0 | scrub table register to o_maint, 10 cells | 1:06 | 277 | 1:35 | 360 |
 
-mi_dep, the glue of mi_top and the boundary report had not finished in
-this invocation when the table was filled in (known issues). The runs of
-mi_prs peaked at 238 MB (mi_prs_step, 2:52), 1,006 MB (mi_prs_extract,
-6:42) and 3,746 MB (the link, 5:05).
+The invocation was ended by a SIGTERM from outside the run 2 hours 34
+minutes after its start, 45 seconds into the synthesis of mi_dep_wb, so it
+gives no figures for mi_dep, the glue of mi_top or the boundary report
+(known issues). Its largest run was the timing of mi_prs, at 4,625 MB.
+The runs of mi_prs peaked at 238 MB (mi_prs_step, 2:52), 1,006 MB
+(mi_prs_extract, 6:42) and 3,746 MB (the link, 5:05).
 
 With the port budget in the unit constraints, the worst path of most units
 is now a registered output, which leaves its flop about 110 ps after the
@@ -446,9 +447,9 @@ Each line gives an open item and its reason.
 | make pnr, four units by parts | mi_prs, mi_stage, mi_dep and mi_rpt are past the 60,000-cell limit at reduced size, and their parts (`PNR_PARTS_<unit>`, chosen from `make synth-reduced`) leave out submodules that are past the limit alone with no smaller submodule below them: mi_prs_bank, mi_prs_extract, mi_act, mi_dep_wb, the rest of mi_dep_csum, and the FIFOs of mi_dep and mi_rpt. These need an RTL split into smaller modules, or a larger machine, before the four units can join `PNR_UNITS`. No part has been laid out. |
 | make gate, reduced top | The netlist of the reduced top from `make synth-reduced` has 2,338,376 cells. Icarus and Verilator both fail at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. From the unit netlists, Icarus needs about 10 KB a cell (about 24 GB for the top) and Verilator about 17 KB a cell, so neither fits this machine. The same top_smoke passes on the reduced RTL (`tb_reduced`). Running each unit's netlist in place of its RTL inside the reduced top, one unit at a time, is the way left to a gate-level top-level test here. |
 | make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
-| make synth, whole top | The invocation of section Synthesis had not reached the end of mi_dep, the glue of mi_top and the top timing run against the unit models when its table was filled in, so it gives no whole-top slack and no boundary report yet. A flat link of every unit netlist (about 5.6 million cells) was not tried, because it would not fit in memory. |
-| make synth, one invocation | The invocation of section Synthesis, from an empty build folder, one run at a time, had passed every cap up to mi_dep. Whether it ends without a cap failure is not yet known. |
-| make synth, part link memory | mi_dep's link run and its flatten for statistics have the largest cap, 10.5 GB, which is what the machine leaves beside a layout. Its peak in the invocation of section Synthesis is not yet measured. |
+| make synth, whole top | The invocation of section Synthesis ended before mi_dep, the glue of mi_top and the top timing run against the unit models, so it gives no whole-top slack and no boundary report. A flat link of every unit netlist (about 5.6 million cells) was not tried, because it would not fit in memory. |
+| make synth, one invocation | `make synth` has not yet run to its end in one invocation. The invocation of section Synthesis, from an empty build folder, one run at a time, passed every cap it reached and was ended from outside by a SIGTERM in the synthesis of mi_dep_wb. A second invocation from an empty build folder, on the commit that adds these figures, was started after it. |
+| make synth, part link memory | mi_dep's link run and its flatten for statistics have the largest cap, 10.5 GB, which is what the machine leaves beside a layout. Their peak has not been measured by an invocation of the current scripts. |
 | Unit boundaries past the port budget | With the 556 ps budget on its ports, mi_rx has -338.2 ps in its own run, because o_maint_ready is combinational from i_maint_valid and leaves at 894.2 ps. The other finished units meet the budget on their own ports. The boundaries between units are checked only by the top run against the unit models, which has not finished, so the port delays of the layouts are not yet shown to hold at the top. |
 | make synth, flow-record read | The flow record decodes and compares the RAM word in one cycle, after the row select across 128 tile rows, with +378.4 ps after buffering and before placement (63 cells). Its timing after global placement has not been run, and wire delay across the 640 tiles will take part of that margin. |
 | make synth, figures before placement | Every figure of the synthesis table is before placement and without wire load. |
