@@ -216,8 +216,8 @@ stages.
 | Report rate above the limit, 100,000 frames each raising a report | within 1% | 15,007 reports against 15,007.9 earned at the setting, -0.006% | make test (top_report_rate) |
 | Report port held not ready, against the same frames with it ready | main path unchanged | identical throughput (331.7 Gb/s) and per-frame latency, 2,512 reports dropped and counted as FIFO full | make test (top_report_stall) |
 | Reports below the limit | match the model, none missed or duplicated | every reason and edge, 84 reports byte for byte and in sequence | make test (top_fw_reasons, top_reports) |
-| Line and branch coverage under rtl/ | at least 90% each | 94.61% of lines (1,123 of 1,187), 94.43% of branches (2,711 of 2,871), no exclusion for a false loop, over the data of 142 tests merged in the 8-core `.ci/run` of section Build and test | make test, then make coverage-report (check_coverage.py on the merged data) |
-| Test plan cover points | every point hit | 256 of 256 hit, in the same run | make coverage-report |
+| Line and branch coverage under rtl/ | at least 90% each | 94.57% of lines (1,167 of 1,234), 93.27% of branches (2,870 of 3,077), no exclusion for a false loop, over the data of 145 tests merged in a `.ci/run` of commit 08447a3 on a shared machine | make test, then make coverage-report (check_coverage.py on the merged data) |
+| Test plan cover points | every point hit | 285 of 285 hit, in the same run | make coverage-report |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
 | Timing at 360 MHz, slow corner, full size | no negative slack | with the 556 ps port budget on every unit port, on commit f3375ba: mi_rx -338.2 ps (its maintenance ready was combinational from its maintenance valid, a register since), the other six units that finished positive, +163.5 ps worst (mi_csr); mi_dep, the whole top and the unit boundary report not reached by the invocation of section Synthesis | make synth |
