@@ -450,8 +450,9 @@ seventh step counted as a parse error
 8. Status
 =========
 
-The cover points were measured by ``make coverage`` over the 138 tests of
-``make test``, which all passed, and all 240 bins are hit. The "Hit by"
+The cover points were measured by ``make coverage`` over the 145 tests of
+``make test`` that write coverage data, all of which passed, and all 285
+cover-point bins are hit (``.ci/run`` of commit 08447a3). The "Hit by"
 column names the tests of an earlier measurement over 17 top-level tests
 (``axil``, ``backpressure``, ``bitmap``, ``fw_reasons``, ``hops``,
 ``insert_128_129``, ``jumbo``, ``mtu``, ``parse_paths``, ``parser``,
@@ -459,13 +460,7 @@ column names the tests of an earlier measurement over 17 top-level tests
 ``smoke``, ``stage_ops`` and ``sweep``), and for the three bins that those
 left unhit, the test whose coverage file of the full run holds the hit. The
 bins of ``cg_maintenance``, ``cg_refuse``, ``cg_ecc_race``,
-``cg_ecc_table`` and ``cg_ecc_flow_word`` were added after that
-measurement, and the column names the one test that samples each. The 16
-bins of the last two are not in the count above. They were measured from
-the coverage file of one run of ``ecc_race_tables``, which hits all of
-them. The walk and stage-map tests of section 7 sample no bin. The 22
-bins of ``cg_ecc_em_row`` and ``cg_ecc_flow_race`` and the seven bins of
-``cg_parse_class`` were added later and are not in these counts either.
-They were measured from the coverage files of one run each of
-``ecc_em_row``, ``fw_word_race_reduced`` and ``smoke_reduced``, which hit
-all of them.
+``cg_ecc_table``, ``cg_ecc_flow_word``, ``cg_ecc_em_row``,
+``cg_ecc_flow_race`` and ``cg_parse_class`` were added after that
+measurement, and the column names the one test that samples each. The walk
+and stage-map tests of section 7 sample no bin.
