@@ -126,7 +126,10 @@ check's result, minutes and CPU minutes, and ends with `N passed, N failed`.
 The following figures are from two `.ci/run` of commit 27e097f. Since
 then the register boundaries, the reduced parse sizes, the FIFO and action
 splits and four tests have been added (146 tests in `dv/tests.txt`), and
-the CI time has not been measured again on an idle machine. The figures
+the CI time has not been measured again on an idle machine. A `.ci/run` of
+commit 08447a3 on this machine, shared with a layout and other builds,
+ended `151 passed, 0 failed` (146 tests and the five other checks) in 30.2
+minutes and 157.3 CPU minutes, 114.1 of them in the tests. The figures
 below are those of commit 27e097f. They ran on clean clones with an empty HOME, one after
 the other on an otherwise idle
 8-core machine with 23 GB free. The 2-core run was held to cores 0 and 1
@@ -437,15 +440,19 @@ the header slot. mi_csr and mi_rx were also laid out under the earlier SDC
 of the port-delay paragraph above, so neither pass stands for the current
 RTL and SDC. mi_csr was laid out from the start with 2 cores, and mi_rx with 3, resumed at detailed routing
 from its own global route after its first detailed routing passed a 10 GB
-cap, and stopped for about 55 minutes during the CI measurement. The mi_tmd row is from its earlier attempt,
-before the hold margin. A second mi_tmd run was stopped at the start of
-detailed routing to free memory for the CI measurement.
+cap, and stopped for about 55 minutes during the CI measurement. The mi_tmd row is from a third
+attempt, under the current SDC, with 4 cores, on RTL of before the reduced
+parse sizes. Its detailed routing was killed by the kernel at 8.1 GB when
+the machine ran out of memory beside a CI run, and a rerun from its global
+route was still in the first detailed-routing iteration (70%, 12.1 GB)
+when this table was written. Its first attempt, under the earlier SDC, had
++909.7 ps setup and +4.7 ps hold after global routing.
 
 | Design | Cells | Area (um2) | Worst setup slack (ps) | Worst hold slack (ps) | Router DRC | Unrouted nets | Run time | Peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | mi_csr, reduced | 17,430 synthesized, 18,213 placed | 2,579 | +1,211.2 (WC) | +34.9 (BC) | 0 | 0 | 52.6 min | 7.9 GB | Pass |
 | mi_rx, reduced | 22,634 synthesized, 27,568 placed | 4,603 | +978.3 (WC) | +16.1 (WC) | 0 | 0 | 162.5 min, of which about 55 min stopped in detailed routing | 14.1 GB (detailed routing, 3 threads) | Pass |
-| mi_tmd, reduced | 40,384 placed | 6,831 | +909.7 (WC) after global routing | +4.7 (WC) after global routing | not measured | not measured | 108 min to global routing | 10.9 GB (detailed routing) | Not finished, stopped in its first detailed-routing iteration |
+| mi_tmd, reduced | 40,763 synthesized, 43,478 placed | 6,902 | +377.2 (WC) after global routing | +20.1 after global routing | not measured | not measured | 88 min to global routing | 12.1 GB (detailed routing, 4 threads, not finished) | Not finished, in its first detailed-routing iteration |
 
 The gate-level checks gave the following results. The mi_csr checks ran on
 the netlist of the layout above, and the mi_tmd checks on the netlist of
@@ -482,7 +489,7 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| make pnr, whole units | mi_csr and mi_rx pass. mi_rx needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing needs more than the default 10 GB address-space cap (14.1 GB resident with 3 threads), so the Makefile gives it 18 GB (`PNR_MEMORY_mi_rx`). mi_tmd's second run was stopped at the start of detailed routing to free memory, and mi_fw was not started. These two are in `PNR_UNITS` but have no passing layout. |
+| make pnr, whole units | No unit has a passing layout of its current RTL under the current SDC. mi_csr and mi_rx passed on earlier RTL under the earlier SDC. mi_rx needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing needs more than the default 10 GB address-space cap (14.1 GB resident with 3 threads), so the Makefile gives it 18 GB (`PNR_MEMORY_mi_rx`). mi_tmd's third run, under the current SDC on RTL of before the reduced parse sizes, reached detailed routing with +377.2 ps setup and +20.1 ps hold after global routing, was killed by the kernel at 8.1 GB when the machine ran out of memory beside a CI run, and its rerun from global route had not finished. mi_fw was not started. These two are in `PNR_UNITS` but have no passing layout. |
 | make pnr, four units by parts | mi_prs, mi_stage, mi_dep and mi_rpt are past the 60,000-cell limit at reduced size, and their parts (`PNR_PARTS_<unit>`, chosen from `make synth-reduced`) leave out submodules that are past the limit alone with no smaller submodule below them: mi_prs_extract (84,573 cells), mi_dep_wb (164,126) and the rest of mi_dep_csum (184,200). The FIFOs of mi_dep and mi_rpt are mi_fifo_sliced, whose mi_fifo_dw slices are each under the limit, but a slice of each FIFO has its own width, and config.mk selects parameters by module name only, so they are not yet in `PNR_PARTS_<unit>`. mi_dep outside its parts and FIFOs has not been counted since the split. The reduced parse sizes brought mi_prs_step and mi_prs_bank under the limit. mi_prs_extract and mi_dep_wb are byte selects between the 16 containers and the 256-byte window, and mi_dep_csum compares every header instance with every halfword of the window, so they shrink only with fewer containers, instances or window bytes, or with an RTL split into smaller modules. The split, or a larger machine, is needed before the four units can join `PNR_UNITS`. No part has been laid out. |
 | make gate, reduced top | The netlist of the reduced top from `make synth-reduced` has 1,527,434 cells, and `make gate` has not been run on it. On the earlier netlist of 2,338,376 cells Icarus and Verilator both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. From the unit netlists, Icarus needs about 10 KB a cell (about 15 GB for the current top) and Verilator about 17 KB a cell, so neither fits this machine beside a layout and a full-size synthesis. top_smoke_reduced, the test that `make gate` runs on the netlist, passes on the reduced RTL (`tb_reduced`). Running each unit's netlist in place of its RTL inside the reduced top, one unit at a time, is the way left to a gate-level top-level test here. |
 | make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
