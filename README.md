@@ -224,7 +224,7 @@ stages.
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
 | Timing at 360 MHz, slow corner, full size | no negative slack | with the 556 ps port budget on every unit port, on commit f3375ba: mi_rx -338.2 ps (its maintenance ready was combinational from its maintenance valid, a register since), the other six units that finished positive, +163.5 ps worst (mi_csr); mi_dep, the whole top and the unit boundary report not reached by the invocation of section Synthesis | make synth |
-| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +1,211.2 ps, hold +34.9 ps) and mi_rx (setup +978.3 ps, hold +16.1 ps) pass with no DRC; the other units not laid out | make pnr |
+| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +1,211.2 ps, hold +34.9 ps) and mi_rx (setup +978.3 ps, hold +16.1 ps) passed with no DRC on earlier RTL under the earlier SDC; none passes on the current RTL and SDC, and mi_tmd's run had not finished detailed routing | make pnr |
 | Gate-level netlist | one top-level test passes, known outputs after reset from X | unit tests and the reset check pass on the mi_csr and mi_tmd netlists; the reduced top's netlist (1,527,434 cells, `make synth-reduced`) has not been run, and the earlier one of 2,338,376 cells did not fit the simulators in memory, so no top-level test has run on a netlist | make gate |
 
 ## Synthesis
