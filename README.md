@@ -317,8 +317,8 @@ path is the one after buffering, with the cells on it.
 | mi_rpt | 133,933 | 23,277 | 12 fakeram7_64x256 | 37,192.5 | +447.5 | +443.8 | o_r_tlast register to o_r_tlast, 2 cells | 8:56 | 511 | 11:45 | 828 |
 | mi_csr | 34,778 | 6,628 | none | 5,175.1 | +163.5 | +210.0 | scrub table register to o_maint, 10 cells | 1:06 | 277 | 1:35 | 360 |
 
-The invocation was ended by a SIGTERM from outside the run 2 hours 34
-minutes after its start, 45 seconds into the synthesis of mi_dep_wb, so it
+The invocation was stopped 2 hours 34 minutes after its start, 45 seconds
+into the synthesis of mi_dep_wb, to free the machine for a CI run, so it
 gives no figures for mi_dep, the glue of mi_top or the boundary report
 (known issues). Its largest run was the timing of mi_prs, at 4,625 MB.
 The runs of mi_prs peaked at 238 MB (mi_prs_step, 2:52), 1,006 MB
