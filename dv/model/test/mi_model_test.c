@@ -469,13 +469,30 @@ static void test_dscp(void)
 /* Twelve-header stack                                                       */
 /* ========================================================================= */
 
+/* One header instance expected after a parse */
+typedef struct {
+  int instance;
+  int offset;
+  int hclass;
+} header_t;
+
+static void check_headers(const char *name, const mi_parse_t *parse, const header_t *headers,
+                          int count)
+{
+  char what[64];
+  int  i;
+
+  for (i = 0; i < count; i++) {
+    snprintf(what, sizeof(what), "%s instance %d", name, headers[i].instance);
+    check(what, (uint64_t)parse->hdr_valid[headers[i].instance], 1);
+    check(what, (uint64_t)parse->hdr_off[headers[i].instance], (uint64_t)headers[i].offset);
+    check(what, (uint64_t)parse->hdr_class[headers[i].instance], (uint64_t)headers[i].hclass);
+  }
+}
+
 static void test_stack12(void)
 {
-  static const struct {
-    int instance;
-    int offset;
-    int hclass;
-  } headers[] = {
+  static const header_t headers[] = {
       {MI_DRV_INST_ETH, 0, MI_CLASS_OTHER},   {MI_DRV_INST_VLAN1, 14, MI_CLASS_OTHER},
       {MI_DRV_INST_VLAN2, 18, MI_CLASS_OTHER}, {MI_DRV_INST_IP, 22, MI_CLASS_IPV6},
       {MI_DRV_INST_EXT1, 62, MI_CLASS_OTHER},  {MI_DRV_INST_EXT2, 70, MI_CLASS_OTHER},
@@ -492,9 +509,7 @@ static void test_stack12(void)
       "b6b7b8b9babbbcbdbebf";
   static mi_parse_t parse;
   uint8_t           window[MI_WINDOW];
-  char              what[64];
   int               len;
-  int               i;
 
   default_program();
   set(MI_REG_NODE_ID, 0x11223344u);
@@ -507,12 +522,7 @@ static void test_stack12(void)
   check("stack parse error", (uint64_t)parse.parse_err, 0);
   check("stack final state", (uint64_t)parse.final_state, 0);
   check("stack telemetry", (uint64_t)parse.tel_found, 1);
-  for (i = 0; i < (int)(sizeof(headers) / sizeof(headers[0])); i++) {
-    snprintf(what, sizeof(what), "stack instance %d", headers[i].instance);
-    check(what, (uint64_t)parse.hdr_valid[headers[i].instance], 1);
-    check(what, (uint64_t)parse.hdr_off[headers[i].instance], (uint64_t)headers[i].offset);
-    check(what, (uint64_t)parse.hdr_class[headers[i].instance], (uint64_t)headers[i].hclass);
-  }
+  check_headers("stack", &parse, headers, (int)(sizeof(headers) / sizeof(headers[0])));
   check("inner IP word 0 container", parse.cont[MI_DRV_C_IIP], 0x45000038u);
   check("shim container", parse.cont[MI_DRV_C_SHIM], 0x10031234u);
   check("Ethernet type container", parse.cont[MI_DRV_C_ETH + 3], 0x81000000u);
@@ -536,18 +546,13 @@ static void test_stack12(void)
 
 static void test_reduced_program(void)
 {
-  static const struct {
-    int instance;
-    int offset;
-    int hclass;
-  } headers[] = {
+  static const header_t headers[] = {
       {MI_DRV_INST_ETH, 0, MI_CLASS_OTHER},     {MI_DRV_INST_IP, 14, MI_CLASS_IPV4},
       {MI_DRV_INST_L4, 34, MI_CLASS_UDP},       {MI_DRV_RINST_SHIM, 42, MI_CLASS_SHIM},
       {MI_DRV_RINST_TEL, 46, MI_CLASS_TEL},
   };
   static mi_parse_t parse;
   static uint8_t    window[MI_WINDOW];
-  char              what[64];
   int               entries = 0;
   int               len;
   int               i;
@@ -577,12 +582,7 @@ static void test_reduced_program(void)
   check("reduced steps", (uint64_t)parse.steps, 5);
   check("reduced final state", (uint64_t)parse.final_state, 0);
   check("reduced telemetry", (uint64_t)parse.tel_found, 1);
-  for (i = 0; i < (int)(sizeof(headers) / sizeof(headers[0])); i++) {
-    snprintf(what, sizeof(what), "reduced instance %d", headers[i].instance);
-    check(what, (uint64_t)parse.hdr_valid[headers[i].instance], 1);
-    check(what, (uint64_t)parse.hdr_off[headers[i].instance], (uint64_t)headers[i].offset);
-    check(what, (uint64_t)parse.hdr_class[headers[i].instance], (uint64_t)headers[i].hclass);
-  }
+  check_headers("reduced", &parse, headers, (int)(sizeof(headers) / sizeof(headers[0])));
   check("reduced UDP ports container", parse.cont[MI_DRV_RC_L4], 0x04D21388u);
   check("reduced IP word 4 container", parse.cont[MI_DRV_C_IP + 4], 0x0A000002u);
 
