@@ -309,7 +309,8 @@ elab-macro: elab-rtl
 # models in place of the units. The six stages differ only in the STAGE
 # constant, so one mi_stage model serves all of them.
 SYNTH_DIR      := $(BUILD)/synth
-SYNTH_UNITS    := mi_rx mi_csr mi_tmd mi_rpt mi_fw mi_stage mi_prs mi_dep mi_top
+# Longest chains of runs first, so that with -j2 they start first
+SYNTH_UNITS    := mi_dep mi_prs mi_stage mi_fw mi_rpt mi_tmd mi_csr mi_rx mi_top
 SYNTH_BOXES    := mi_rx mi_prs mi_stage mi_tmd mi_fw mi_dep mi_rpt mi_csr
 SYNTH_MEM_KB   ?= 9437184
 STA_MEM_KB     ?= 10485760
@@ -344,8 +345,9 @@ synth_parts    = $(foreach part,$(SYNTH_PARTS_$(1)),$(SYNTH_DIR)/$(part)/netlist
 # =============================================================================
 # Memory caps
 # =============================================================================
-# The runs of make synth go one at a time in plain make order (no -j), so the
-# peak of the whole invocation is that of its largest run. Each Yosys or
+# Without -j the runs of make synth go one at a time in make order, so the
+# peak of the whole invocation is that of its largest run. With -j2 it is at
+# most that of the two largest runs together. Each Yosys or
 # OpenROAD run has its own address-space cap, set from its measured peak plus
 # about 1 GB that slang and abc reserve without using, so that a runaway run
 # dies. A run without its own cap gets SYNTH_MEM_KB or STA_MEM_KB. The mi_dep
@@ -380,6 +382,12 @@ synth_cap      = $(or $(SYNTH_MEM_KB_$(1)),$(SYNTH_MEM_KB))
 sta_cap        = $(or $(STA_MEM_KB_$(1)),$(STA_MEM_KB))
 
 synth_run      = /usr/bin/time -v -o $(2) prlimit --as=$$(( $(1) * 1024 ))
+
+# The last commit of the RTL and synthesis script that a netlist was built
+# from, marked dirty when either had changes not committed
+rtl_commit     = { git log -1 --format=%h -- rtl syn/synth/synth.tcl; \
+                   git status --porcelain -- rtl syn/synth/synth.tcl | grep -q . && echo dirty || echo clean; } \
+                 | paste -sd ' '
 
 export SYNTH_FILE_LIST  := $(TOP_LIST)
 export SYNTH_CELL_LIBS  := $(SYNTH_LIBS)
@@ -418,6 +426,7 @@ $(SYNTH_DIR)/%/netlist.v: $(SYNTH_DEPS) $$(if $$(filter mi_top,$$*),,$$(call syn
 	  export SYNTH_UNIT SYNTH_OUT SYNTH_BLACK_BOXES SYNTH_PART_NETLISTS SYNTH_PARAMS; \
 	  $(call synth_run,$(call synth_cap,$*),$(@D)/time.txt) \
 	  $(YOSYS) -q -l $(@D)/synth.log -c syn/synth/synth.tcl || { rm -f $@; exit 1; }
+	$(rtl_commit) > $(@D)/rtl_commit.txt
 
 # Each unit run writes a timing model of its boundary, which the top run
 # links in place of the unit

@@ -195,6 +195,15 @@ def parts_of(root, unit):
     return parts
 
 
+def parse_commit(path):
+    """Commit of the RTL that a netlist was synthesized from."""
+    lines = read(path)
+    found = re.match(r"^([0-9a-f]{7,40}) (clean|dirty)$", lines[0]) if len(lines) == 1 else None
+    if not found:
+        fail(f"unparsed RTL commit in {path}")
+    return found.group(1) + ("" if found.group(2) == "clean" else " with uncommitted changes")
+
+
 def parse_boundary(path):
     """Worst boundary pins of every unit instance under the top."""
     head = None
@@ -286,6 +295,7 @@ def main():
             row["memory"] = max(row["memory"], memory)
             row["runs"] += 1
         row["elapsed"] = clock(total)
+        row["commits"] = {parse_commit(root / name / "rtl_commit.txt") for name in [unit] + parts_of(root, unit)}
         row["sta_elapsed"] = clock(seconds(row["sta_elapsed"]))
         if unit == TOP:
             row["boundary"] = parse_boundary(folder / "boundary.txt")
@@ -295,6 +305,12 @@ def main():
                 if LINK_WARNING.search(line):
                     fail(f"line {number} of {folder / 'sta.log'}: {line.strip()}")
         rows[unit] = row
+
+    # The table is of one RTL: every netlist read the same commit
+    commits = set().union(*(row["commits"] for row in rows.values()))
+    if len(commits) != 1:
+        fail(f"netlists of more than one RTL commit: {', '.join(sorted(commits))}")
+    print(f"RTL commit {commits.pop()} for every unit and part")
 
     # =========================================================================
     # Unit table
