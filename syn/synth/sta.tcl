@@ -87,6 +87,10 @@ report_checks -path_delay max -from [all_inputs] -to [all_registers -data_pins] 
 report_checks -path_delay max -to [all_outputs] -group_path_count 1 -fields {fanout} \
   -digits 1 >> $out_dir/ports.txt
 
+# Slack of every output port, for the arrivals of the boundary exceptions
+report_checks -path_delay max -to [all_outputs] -group_path_count 1000000 -endpoint_path_count 1 \
+  -format end -digits 1 > $out_dir/outputs.txt
+
 # =============================================================================
 # Unit boundaries
 # =============================================================================
