@@ -519,23 +519,31 @@ mutants:
 PNR_UNITS   := mi_csr mi_rx mi_tmd mi_fw
 PNR_DESIGNS ?= $(foreach unit,$(PNR_UNITS),$(or $(PNR_PARTS_$(unit)),$(unit)))
 
-# Parts of the four units past the limit, chosen from the cell counts of the
-# project's reduced synthesis (make synth-reduced), each under 60,000. Every
-# part has the parameters of its instance by default, and one layout of a
-# part serves all of its instances. These units are not in PNR_UNITS, because
-# no layout yet covers the logic of a unit outside its parts, and because the
-# following submodules are past the limit, with no submodule below them that
-# would bring a part under it: mi_prs_extract (84,573 cells), mi_dep_wb
-# (164,126) and mi_dep_csum outside its trees (184,200). The FIFOs
-# and skid buffers of mi_dep and mi_rpt are left out as well. Each FIFO is
-# mi_fifo_sliced, whose mi_fifo_dw slices are under the limit (at most
-# 34,098 cells), but their widths differ, and config.mk selects parameters
-# by module name.
+# Parts of the two units past the limit that are not yet laid out, chosen
+# from the cell counts of the project's reduced synthesis (make
+# synth-reduced), each under 60,000. Every part has the parameters of its
+# instance by default, and one layout of a part serves all of its instances.
+# These units are not in PNR_UNITS, because no layout yet covers the logic of
+# a unit outside its parts, and because the following submodules are past the
+# limit, with no submodule below them that would bring a part under it:
+# mi_prs_extract (84,573 cells), mi_dep_wb (164,126) and mi_dep_csum outside
+# its trees (184,200). The FIFOs and skid buffers of mi_dep are left out as
+# well.
 PNR_PARTS_mi_prs   := mi_prs_step mi_prs_bank
-PNR_PARTS_mi_stage := mi_em mi_tcm mi_sal mi_stage_regs mi_act_op
 PNR_PARTS_mi_dep   := mi_dep_ins mi_dep_csum_tree
-PNR_PARTS_mi_rpt   := mi_rpt_build mi_rpt_regs mi_rpt_bucket
-PNR_PLANNED        := $(foreach unit,mi_prs mi_stage mi_dep mi_rpt,$(PNR_PARTS_$(unit)))
+PNR_PLANNED        := $(foreach unit,mi_prs mi_dep,$(PNR_PARTS_$(unit)))
+
+# mi_stage and mi_rpt are laid out in the flow's hierarchical mode, from the
+# blocks that config.mk lists for them under MI_HIER. The flow lays out every
+# block as its own design and writes its abstract, each block layout is
+# checked, and the unit is then laid out around the block macros and checked.
+# All runs of a unit share one WORK_HOME.
+PNR_HIER_UNITS := mi_stage mi_rpt
+pnr_hier_dir    = $(PNR_DIR)/hier_$(1)
+pnr_hier_flow   = prlimit --as=$(call pnr_memory,$(1)) $(MAKE) -C $(FLOW_HOME) \
+                  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$(1) MI_HIER=1 \
+                  WORK_HOME=$(call pnr_hier_dir,$(1)) NUM_CORES=$(PNR_CORES)
+pnr_hier_blocks = $(shell sed -n 's/^MI_BLOCKS_$(1) *= *//p' syn/pnr/config.mk)
 PNR_DIR     := $(abspath $(BUILD))/pnr
 PNR_CORES   ?= 3
 PNR_MEMORY  ?= 10000000000
@@ -547,6 +555,8 @@ PNR_MEMORY  ?= 10000000000
 PNR_MEMORY_mi_rx ?= 18000000000
 PNR_MEMORY_mi_tmd ?= 16000000000
 PNR_MEMORY_mi_fw ?= 18000000000
+PNR_MEMORY_mi_stage ?= 18000000000
+PNR_MEMORY_mi_rpt ?= 18000000000
 pnr_memory        = $(or $(PNR_MEMORY_$(1)),$(PNR_MEMORY))
 
 # make gate runs checks on the synthesized netlist that the flow wrote, for
@@ -609,7 +619,7 @@ GATE_COMPARE_SEED    ?= 11
 GATE_COMPARE_CYCLES  ?= 200000
 
 .PHONY: pnr gate gate-compare-mi_csr gate-reset-mi_top gate-test-mi_top
-pnr: $(addprefix pnr-,$(PNR_DESIGNS))
+pnr: $(addprefix pnr-,$(PNR_DESIGNS)) $(addprefix pnr-hier-,$(PNR_HIER_UNITS))
 gate: $(addprefix gate-reset-,$(GATE_DESIGNS)) $(addprefix gate-test-,$(GATE_DESIGNS)) \
       $(addprefix gate-compare-,$(GATE_COMPARE_DESIGNS)) gate-reset-mi_top gate-test-mi_top
 
@@ -683,6 +693,18 @@ pnr-$(1):
 	$(PYTHON) syn/pnr/check_pnr.py --work $(PNR_DIR)/$(1) --design $(1)
 endef
 
+define pnr_hier
+.PHONY: pnr-hier-$(1)
+pnr-hier-$(1):
+	@test -n "$(call pnr_hier_blocks,$(1))" || { echo "ERROR: no MI_BLOCKS_$(1) in config.mk"; exit 1; }
+	$(call pnr_hier_flow,$(1)) build_macros
+	for block in $(call pnr_hier_blocks,$(1)); do \
+	  $(PYTHON) syn/pnr/check_pnr.py --work $(call pnr_hier_dir,$(1)) --design $(1)_$$$$block || exit 1; \
+	done
+	$(call pnr_hier_flow,$(1)) finish
+	$(PYTHON) syn/pnr/check_pnr.py --work $(call pnr_hier_dir,$(1)) --design $(1)
+endef
+
 define gate_design
 .PHONY: gate-reset-$(1) gate-test-$(1)
 gate-reset-$(1):
@@ -715,6 +737,7 @@ gate-test-$(1):
 endef
 
 $(foreach design,$(sort $(PNR_DESIGNS) $(PNR_PLANNED)),$(eval $(call pnr_design,$(design))))
+$(foreach unit,$(PNR_HIER_UNITS),$(eval $(call pnr_hier,$(unit))))
 $(foreach design,$(GATE_DESIGNS),$(eval $(call gate_design,$(design))))
 
 # =============================================================================

@@ -25,9 +25,9 @@ export VERILOG_DEFINES = $(if $(filter full,$(MI_SIZE)),,-D MI_REDUCED) -D MI_AS
 export SDC_FILE        = $(MI_ROOT)/syn/pnr/constraint.sdc
 
 # A submodule laid out alone takes the parameters of its one instance where
-# they differ from its defaults
+# they differ from its defaults. A block is looked up by its nickname first.
 MI_PARAMS_mi_dep_ins      = HEAD_W 22
-export VERILOG_TOP_PARAMS = $(MI_PARAMS_$(DESIGN_NAME))
+export VERILOG_TOP_PARAMS = $(or $(MI_PARAMS_$(DESIGN_NICKNAME)),$(MI_PARAMS_$(DESIGN_NAME)))
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
@@ -38,8 +38,10 @@ export SYNTH_ARGS         = -noabc
 MI_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 \
             fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 
+MI_MACRO_LIBS  = $(foreach macro,$(MI_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
 export ADDITIONAL_LEFS = $(foreach macro,$(MI_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(MI_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LIBS = $(MI_MACRO_LIBS)
 
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
@@ -73,3 +75,37 @@ export HOLD_SLACK_MARGIN ?= 20
 
 # Per-corner slack, cells, area and route status for check_pnr.py
 export POST_FINAL_REPORT_TCL = $(MI_ROOT)/syn/pnr/final_report.tcl
+
+# =============================================================================
+# Hierarchical layouts
+# =============================================================================
+# With MI_HIER set, a unit of this list is laid out around the blocks named
+# here, in the flow's hierarchical mode. The flow lays out each block first
+# from block.mk beside this file, as DESIGN_NAME <block> and DESIGN_NICKNAME
+# <unit>_<block>, and places its abstract as a macro. A block is a module
+# name, and one layout serves every instance of it in the unit.
+MI_BLOCKS_mi_stage = mi_em mi_tcm mi_act_op
+MI_BLOCKS_mi_rpt   = mi_rpt_build mi_fifo_dw
+
+# The report entry of 1,513 bits is held in slices of 505, 505 and 503 bits.
+# The slice is laid out at 505 bits and placed three times, and the last
+# slice leaves two bits of its macro unused.
+MI_PARAMS_mi_rpt_mi_fifo_dw = DEPTH 4 WIDTH 505
+
+export BLOCKS = $(if $(MI_HIER),$(MI_BLOCKS_$(DESIGN_NAME)))
+
+ifneq ($(BLOCKS),)
+MI_BLOCK_STEM = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(1)/$(FLOW_VARIANT)/$(1)
+
+# The flow adds a <block>_typ.lib of each block to ADDITIONAL_LIBS, but a
+# block laid out at two corners writes <block>_WC.lib and <block>_BC.lib,
+# which go to their corners here. The synthesis of the unit takes the block
+# ports from the WC file (blocks.tcl).
+override ADDITIONAL_LIBS = $(MI_MACRO_LIBS)
+export WC_LIB_FILES     += $(foreach block,$(BLOCKS),$(call MI_BLOCK_STEM,$(block))_WC.lib)
+export BC_LIB_FILES     += $(foreach block,$(BLOCKS),$(call MI_BLOCK_STEM,$(block))_BC.lib)
+
+export MI_BLOCKS              = $(BLOCKS)
+export MI_BLOCK_LIBS          = $(foreach block,$(BLOCKS),$(call MI_BLOCK_STEM,$(block))_WC.lib)
+export SYNTH_CANONICALIZE_TCL = $(MI_ROOT)/syn/pnr/blocks.tcl
+endif
