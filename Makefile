@@ -535,9 +535,9 @@ PNR_PLANNED        := $(foreach unit,mi_prs mi_dep,$(PNR_PARTS_$(unit)))
 
 # mi_stage and mi_rpt are laid out in the flow's hierarchical mode, from the
 # blocks that config.mk lists for them under MI_HIER. The flow lays out every
-# block as its own design and writes its abstract, each block layout is
-# checked, and the unit is then laid out around the block macros and checked.
-# All runs of a unit share one WORK_HOME.
+# block as its own design and writes its abstract, and then lays out the unit
+# around the block macros. All runs of a unit share one WORK_HOME. Each block
+# layout and the unit are checked at the end, so that one run reports on all.
 PNR_HIER_UNITS := mi_stage mi_rpt
 pnr_hier_dir    = $(PNR_DIR)/hier_$(1)
 pnr_hier_flow   = prlimit --as=$(call pnr_memory,$(1)) $(MAKE) -C $(FLOW_HOME) \
@@ -698,12 +698,21 @@ define pnr_hier
 pnr-hier-$(1):
 	@test -n "$(call pnr_hier_blocks,$(1))" || { echo "ERROR: no MI_BLOCKS_$(1) in config.mk"; exit 1; }
 	$(call pnr_hier_flow,$(1)) build_macros
-	for block in $(call pnr_hier_blocks,$(1)); do \
-	  $(PYTHON) syn/pnr/check_pnr.py --work $(call pnr_hier_dir,$(1)) --design $(1)_$$$$block || exit 1; \
-	done
 	$(call pnr_hier_flow,$(1)) finish
-	$(PYTHON) syn/pnr/check_pnr.py --work $(call pnr_hier_dir,$(1)) --design $(1)
+	status=0; \
+	for design in $(addprefix $(1)_,$(call pnr_hier_blocks,$(1))) $(1); do \
+	  $(PYTHON) syn/pnr/check_pnr.py --work $(call pnr_hier_dir,$(1)) --design $$$$design || status=1; \
+	done; \
+	exit $$$$status
 endef
+
+# One flow step of one block alone (UNIT, BLOCK, STEP), run as the
+# hierarchical layout runs it, for a check short of the whole layout
+.PHONY: pnr-hier-block
+pnr-hier-block:
+	prlimit --as=$(call pnr_memory,$(UNIT)) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/block.mk \
+	  DESIGN_NAME=$(BLOCK) DESIGN_NICKNAME=$(UNIT)_$(BLOCK) WORK_HOME=$(call pnr_hier_dir,$(UNIT)) \
+	  NUM_CORES=$(PNR_CORES) $(STEP)
 
 define gate_design
 .PHONY: gate-reset-$(1) gate-test-$(1)
