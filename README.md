@@ -364,7 +364,8 @@ so the units are laid out alone. One layout routes about 60,000 cells on
 this machine (8 cores, 24 GB), so a unit past that after the flow's
 synthesis (`make pnr-synth-<unit>`) is laid out as the submodules of
 `PNR_PARTS_<unit>`, each its own design from the same configuration and
-SDC. Hold is repaired to a margin of 20 ps (`HOLD_SLACK_MARGIN`), so that
+SDC, or around its largest parts in the flow's hierarchical mode (mi_stage
+and mi_rpt, described below). Hold is repaired to a margin of 20 ps (`HOLD_SLACK_MARGIN`), so that
 routed parasitics do not turn a zero margin after clock tree synthesis
 negative. `syn/pnr/check_pnr.py` passes only with every net routed, no
 router DRC violation, and no negative setup or hold slack at the WC and BC
@@ -379,8 +380,9 @@ set to the depth and width of a FIFO slice). The flow's synthesis (`make
 pnr-synth-<unit>`) counted the four units under the limit before the parse
 sizes were reduced and was not run again, and on five submodules it gave
 between 4% and 13% more or fewer cells than the project's. mi_rx, mi_tmd,
-mi_fw and mi_csr are laid out whole. The parts of the other four are listed
-in `PNR_PARTS_<unit>`, but these units are not yet in `PNR_UNITS`, because
+mi_fw and mi_csr are laid out whole, and mi_stage and mi_rpt around blocks
+of their largest parts. The parts of mi_prs and mi_dep are listed in
+`PNR_PARTS_<unit>`, but these two units are not yet in `PNR_UNITS`, because
 no layout covers their logic outside the parts, and several of their
 submodules are past the limit alone with no smaller submodule below them
 (known issues). The reduced top's netlist has 1,527,434 cells, against
@@ -393,10 +395,45 @@ submodules are past the limit alone with no smaller submodule below them
 | mi_tmd | 35,230 | 40,763 | whole |
 | mi_fw | 41,619 | 57,520 | whole |
 | mi_prs | 262,817 | not run | mi_prs_step (23,220, six instances), mi_prs_bank (20,993); mi_prs_extract (84,573) past the limit, and about 17,900 cells of latency padding and glue in mi_prs itself |
-| mi_stage | 122,009 | not run | mi_em (42,786), mi_tcm (21,480), mi_sal (5,128), mi_stage_regs (5,239), mi_act_op (16,021, four instances); mi_act outside its operations (about 8,400 cells, from its 72,507 less its four operations) stays in mi_stage outside its parts |
+| mi_stage | 122,009 | not run | blocks mi_em (42,786), mi_tcm (21,480) and mi_act_op (16,021, one layout placed four times), with mi_sal (5,128), mi_stage_regs (5,239) and mi_act outside its operations (about 8,400 cells, from its 72,507 less its four operations) in the unit around them |
 | mi_dep | 748,243 before the FIFO split, not counted since | not run | mi_dep_ins (28,576), mi_dep_csum_tree (11,916, eight instances), the mi_fifo_dw slices of its three FIFOs (window 34,098, four instances, with a RAM of flops, body 24,758, two instances, result 31,250, four instances); mi_dep_wb (164,126) and the rest of mi_dep_csum (184,200) past the limit, and mi_dep outside its parts and FIFOs (its header pipeline and output slice) not counted since the split |
-| mi_rpt | 156,894 | not run | mi_rpt_build (30,979), mi_rpt_regs (10,168), mi_rpt_bucket (3,697, four instances), the mi_fifo_dw slices of its report FIFO (33,082, three instances), whose RAM of 2,020 bits is built from flops where the unsliced FIFO had a macro (134,633 cells for mi_rpt before the split) |
+| mi_rpt | 156,894 | not run | blocks mi_rpt_build (30,979) and the mi_fifo_dw slice of its report FIFO (33,082, one layout placed three times), whose RAM of 2,020 bits is built from flops where the unsliced FIFO had a macro (134,633 cells for mi_rpt before the split), with mi_rpt_regs (10,168) and mi_rpt_bucket (3,697, four instances) in the unit around them |
 | Glue of mi_top | 144,367 | not run | not planned |
+
+mi_stage and mi_rpt are laid out in the flow's hierarchical mode by `make
+pnr-hier-mi_stage` and `make pnr-hier-mi_rpt`, which `make pnr` includes.
+config.mk lists the blocks of each unit (`MI_BLOCKS_<unit>`), which take
+effect with `MI_HIER=1`. The flow lays out every block first as its own
+design from `syn/pnr/block.mk`, which includes config.mk and selects the
+platform's power grid for blocks, and writes its abstract (a LEF view and a
+Liberty timing model for each corner). It then lays out the unit around
+the block macros with the platform's power grid for designs with blocks.
+Every block layout and the unit are checked by check_pnr.py at the end of
+the run. A block is a module name, and one layout serves every instance of
+it, so mi_act_op is laid out once and placed four times. A block takes the
+parameters that config.mk gives under its nickname
+(`MI_PARAMS_<unit>_<block>`). The report FIFO holds 1,513 bits in slices of
+505, 505 and 503 bits, and one module name stands for one width only, so
+the slice is laid out at 505 bits and placed three times, with the two
+spare bits of the last slice's macro tied low at its input and left open at
+its output. In the synthesis of the unit, `syn/pnr/blocks.tcl` retypes every
+instance of a block to the block's macro and checks its ports against the
+macro's. Slang's own blackboxing is not used, because it keeps the instance
+parameters, which Yosys refuses on a Liberty cell and OpenROAD's netlist
+reader does not parse. Neither hierarchical layout has been run. The
+following steps were run for single blocks with `make pnr-hier-block`
+(`UNIT`, `BLOCK` and `STEP` as given), on a machine shared with a full-size
+synthesis.
+
+| Block | STEP | Result | Run time (wall) | Peak memory |
+| --- | --- | --- | --- | --- |
+| mi_act_op of mi_stage | synth | 18,050 cells | 29 s | 0.36 GB |
+| mi_act_op of mi_stage | floorplan | 1,646 um2 of cells in a 4,036 um2 core, worst setup slack -145.4 ps (WC) | 47 s | 0.41 GB |
+| mi_fifo_dw of mi_rpt (DEPTH 4, WIDTH 505) | synth | 32,947 cells | 42 s | 0.40 GB |
+
+The floorplan slack of mi_act_op is set by the port budget below. Its
+result leaves a register through about 700 ps of logic, where the budget
+wants every output valid at 556 ps (known issues).
 
 Every port but the clock has its own minimum and maximum delay at 360 MHz,
 taken from the clock arrival at one register of the unit. The partner flop
@@ -490,7 +527,8 @@ Each line gives an open item and its reason.
 | Item | Reason |
 | --- | --- |
 | make pnr, whole units | No unit has a passing layout of its current RTL under the current SDC. mi_csr and mi_rx passed on earlier RTL under the earlier SDC. mi_rx needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing needs more than the default 10 GB address-space cap (14.1 GB resident with 3 threads), so the Makefile gives it 18 GB (`PNR_MEMORY_mi_rx`). mi_tmd's third run, under the current SDC on RTL of before the reduced parse sizes, reached detailed routing with +377.2 ps setup and +20.1 ps hold after global routing, was killed by the kernel at 8.1 GB when the machine ran out of memory beside a CI run, and its rerun from global route had not finished. mi_fw was not started. These two are in `PNR_UNITS` but have no passing layout. |
-| make pnr, four units by parts | mi_prs, mi_stage, mi_dep and mi_rpt are past the 60,000-cell limit at reduced size, and their parts (`PNR_PARTS_<unit>`, chosen from `make synth-reduced`) leave out submodules that are past the limit alone with no smaller submodule below them: mi_prs_extract (84,573 cells), mi_dep_wb (164,126) and the rest of mi_dep_csum (184,200). The FIFOs of mi_dep and mi_rpt are mi_fifo_sliced, whose mi_fifo_dw slices are each under the limit, but a slice of each FIFO has its own width, and config.mk selects parameters by module name only, so they are not yet in `PNR_PARTS_<unit>`. mi_dep outside its parts and FIFOs has not been counted since the split. The reduced parse sizes brought mi_prs_step and mi_prs_bank under the limit. mi_prs_extract and mi_dep_wb are byte selects between the 16 containers and the 256-byte window, and mi_dep_csum compares every header instance with every halfword of the window, so they shrink only with fewer containers, instances or window bytes, or with an RTL split into smaller modules. The split, or a larger machine, is needed before the four units can join `PNR_UNITS`. No part has been laid out. |
+| make pnr, two units by parts | mi_prs and mi_dep are past the 60,000-cell limit at reduced size, and their parts (`PNR_PARTS_<unit>`, chosen from `make synth-reduced`) leave out submodules that are past the limit alone with no smaller submodule below them: mi_prs_extract (84,573 cells), mi_dep_wb (164,126) and the rest of mi_dep_csum (184,200). The FIFOs of mi_dep are mi_fifo_sliced, whose mi_fifo_dw slices are each under the limit, but they are not yet in `PNR_PARTS_mi_dep`. mi_dep outside its parts and FIFOs has not been counted since the split. The reduced parse sizes brought mi_prs_step and mi_prs_bank under the limit. mi_prs_extract and mi_dep_wb are byte selects between the 16 containers and the 256-byte window, and mi_dep_csum compares every header instance with every halfword of the window, so they shrink only with fewer containers, instances or window bytes, or with an RTL split into smaller modules. The split, or a larger machine, is needed before the two units can join `PNR_UNITS`. No part has been laid out. |
+| make pnr, hierarchical layouts | `make pnr-hier-mi_stage` and `make pnr-hier-mi_rpt` have not been run. Only the synthesis of two blocks and the floorplan of one were run (section Place and route). The mi_act_op floorplan has -145.4 ps against the port budget, because its result leaves a register through about 700 ps of logic inside mi_act, so its own check will fail unless placement recovers it. The 556 ps budget is the rule for unit boundaries. The block boundaries lie inside a unit and are not registered (mi_em also takes a key that mi_stage selects in the same cycle), so they need port delays of their own or a check through the unit's timing only, which is not decided. The unit's timing takes each block from its Liberty model, so the paths across a block boundary are checked there. The platform's grid for blocks has no macro grid for the 50 fakeram7_128x64 inside mi_em, and its grid for the unit connects macros from M5 to M6 only, while the power pins of the RAM macros (and of the two fakeregfile_64x64 of mi_sal in mi_stage) are on M4. Whether these RAM macros are powered has not been checked, and the flow's power-grid check is disabled. Block pins are placed by each block's own floorplan without the unit's placement. The unit's synthesis needs the block abstracts, so the blocks run first, and a block changed alone must be laid out again before its unit. The cell count of each unit outside its blocks has not been measured. |
 | make gate, reduced top | The netlist of the reduced top from `make synth-reduced` has 1,527,434 cells, and `make gate` has not been run on it. On the earlier netlist of 2,338,376 cells Icarus and Verilator both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. From the unit netlists, Icarus needs about 10 KB a cell (about 15 GB for the current top) and Verilator about 17 KB a cell, so neither fits this machine beside a layout and a full-size synthesis. top_smoke_reduced, the test that `make gate` runs on the netlist, passes on the reduced RTL (`tb_reduced`). Running each unit's netlist in place of its RTL inside the reduced top, one unit at a time, is the way left to a gate-level top-level test here. |
 | make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
 | make synth, whole top | The invocation of section Synthesis ended before mi_dep, the glue of mi_top and the top timing run against the unit models, so it gives no whole-top slack and no boundary report. A flat link of every unit netlist (about 5.6 million cells) was not tried, because it would not fit in memory. |
