@@ -32,10 +32,12 @@ foreach block $::env(MI_BLOCKS) lib $::env(MI_BLOCK_LIBS) {
   }
 
   # Ports must match by name and direction. A narrower port (the last slice
-  # of a bit-sliced FIFO) is padded by hierarchy, inputs tied low.
+  # of a bit-sliced FIFO) is padded by hierarchy, inputs tied low. The
+  # abstract also lists the supply pins, which the power grid connects.
+  set signal_ports [lsort [lsearch -all -inline -not -regexp [dict keys $macro_ports] {^(VDD|VSS)$}]]
   foreach module $instances {
     set ports [port_widths $module]
-    if { [lsort [dict keys $ports]] ne [lsort [dict keys $macro_ports]] } {
+    if { [lsort [dict keys $ports]] ne $signal_ports } {
       error "blocks.tcl: ports of $module differ from macro $block"
     }
     dict for {name port} $ports {
