@@ -551,7 +551,8 @@ PNR_MEMORY  ?= 10000000000
 # Address-space cap of one layout run. Detailed routing of mi_rx peaked at
 # 14.1 GB and died under the default cap, and that of mi_tmd reached 10.9 GB
 # with the default cap as its limit. mi_fw has not been measured and gets
-# the largest cap.
+# the largest cap. The cap of a hierarchical unit holds for each of its
+# block runs and its own, and mi_em (42,786 cells) is near mi_tmd in size.
 PNR_MEMORY_mi_rx ?= 18000000000
 PNR_MEMORY_mi_tmd ?= 16000000000
 PNR_MEMORY_mi_fw ?= 18000000000
