@@ -420,7 +420,12 @@ its output. In the synthesis of the unit, `syn/pnr/blocks.tcl` retypes every
 instance of a block to the block's macro and checks its ports against the
 macro's. Slang's own blackboxing is not used, because it keeps the instance
 parameters, which Yosys refuses on a Liberty cell and OpenROAD's netlist
-reader does not parse. Neither hierarchical layout has been run. The
+reader does not parse. blocks.tcl was tried outside the flow on the
+elaborated mi_stage, with the abstract that the flow wrote from the
+mi_act_op floorplan, where it placed the four operations as macros, and on
+the elaborated mi_rpt, with a Liberty port list of the 505-bit slice
+written by hand, where it padded the last slice. Neither hierarchical
+layout has been run. The
 following steps were run for single blocks with `make pnr-hier-block`
 (`UNIT`, `BLOCK` and `STEP` as given), on a machine shared with a full-size
 synthesis.
