@@ -425,10 +425,9 @@ elaborated mi_stage, with the abstract that the flow wrote from the
 mi_act_op floorplan, where it placed the four operations as macros, and on
 the elaborated mi_rpt, with a Liberty port list of the 505-bit slice
 written by hand, where it padded the last slice. Neither hierarchical
-layout has been run. The
-following steps were run for single blocks with `make pnr-hier-block`
-(`UNIT`, `BLOCK` and `STEP` as given), on a machine shared with a full-size
-synthesis.
+layout has been run. The following steps were run for single blocks with
+`make pnr-hier-block` (`UNIT`, `BLOCK` and `STEP` as given), on a machine
+shared with a full-size synthesis.
 
 | Block | STEP | Result | Run time (wall) | Peak memory |
 | --- | --- | --- | --- | --- |
