@@ -532,7 +532,7 @@ Each line gives an open item and its reason.
 | --- | --- |
 | make pnr, whole units | No unit has a passing layout of its current RTL under the current SDC. mi_csr and mi_rx passed on earlier RTL under the earlier SDC. mi_rx needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing needs more than the default 10 GB address-space cap (14.1 GB resident with 3 threads), so the Makefile gives it 18 GB (`PNR_MEMORY_mi_rx`). mi_tmd's third run, under the current SDC on RTL of before the reduced parse sizes, reached detailed routing with +377.2 ps setup and +20.1 ps hold after global routing, was killed by the kernel at 8.1 GB when the machine ran out of memory beside a CI run, and its rerun from global route had not finished. mi_fw was not started. These two are in `PNR_UNITS` but have no passing layout. |
 | make pnr, two units by parts | mi_prs and mi_dep are past the 60,000-cell limit at reduced size, and their parts (`PNR_PARTS_<unit>`, chosen from `make synth-reduced`) leave out submodules that are past the limit alone with no smaller submodule below them: mi_prs_extract (84,573 cells), mi_dep_wb (164,126) and the rest of mi_dep_csum (184,200). The FIFOs of mi_dep are mi_fifo_sliced, whose mi_fifo_dw slices are each under the limit, but they are not yet in `PNR_PARTS_mi_dep`. mi_dep outside its parts and FIFOs has not been counted since the split. The reduced parse sizes brought mi_prs_step and mi_prs_bank under the limit. mi_prs_extract and mi_dep_wb are byte selects between the 16 containers and the 256-byte window, and mi_dep_csum compares every header instance with every halfword of the window, so they shrink only with fewer containers, instances or window bytes, or with an RTL split into smaller modules. The split, or a larger machine, is needed before the two units can join `PNR_UNITS`. No part has been laid out. |
-| make pnr, hierarchical layouts | `make pnr-hier-mi_stage` and `make pnr-hier-mi_rpt` have not been run. Only the synthesis of two blocks and the floorplan of one were run (section Place and route). The mi_act_op floorplan has -145.4 ps against the port budget, because its result leaves a register through about 700 ps of logic inside mi_act, so its own check will fail unless placement recovers it. The 556 ps budget is the rule for unit boundaries. The block boundaries lie inside a unit and are not registered (mi_em also takes a key that mi_stage selects in the same cycle), so they need port delays of their own or a check through the unit's timing only, which is not decided. The unit's timing takes each block from its Liberty model, so the paths across a block boundary are checked there. The platform's grid for blocks has no macro grid for the 50 fakeram7_128x64 inside mi_em, and its grid for the unit connects macros from M5 to M6 only, while the power pins of the RAM macros (and of the two fakeregfile_64x64 of mi_sal in mi_stage) are on M4. Whether these RAM macros are powered has not been checked, and the flow's power-grid check is disabled. Block pins are placed by each block's own floorplan without the unit's placement. The unit's synthesis needs the block abstracts, so the blocks run first, and a block changed alone must be laid out again before its unit. The cell count of each unit outside its blocks has not been measured. |
+| make pnr, hierarchical layouts | `make pnr-hier-mi_stage` and `make pnr-hier-mi_rpt` have not been run. Only the synthesis of two blocks and the floorplan of one were run (section Place and route). The mi_act_op floorplan has -145.4 ps against the port budget, because its result leaves a register through about 700 ps of logic inside mi_act, so its own check will fail unless placement recovers it. The 556 ps budget is the rule for unit boundaries. The block boundaries lie inside a unit and are not registered (mi_em also takes a key that mi_stage selects in the same cycle), so they need port delays of their own or a check through the unit's timing only, which is not decided. The unit's timing takes each block from its Liberty model, so the paths across a block boundary are checked there. The platform's grid for blocks has no macro grid for the 50 fakeram7_128x64 inside mi_em, and its grid for the unit connects macros from M5 to M6 only, while the power pins of the RAM macros (and of the two fakeregfile_64x64 of mi_sal in mi_stage) are on M4. Whether these RAM macros are powered has not been checked, and the flow's power-grid check is disabled. Block pins are placed by each block's own floorplan without the unit's placement. The unit's synthesis needs the block abstracts, so the blocks run first, and a block changed alone must be laid out again before its unit. blocks.tcl compares each instance with its macro by ports only, so an instance that differs from the block layout in a parameter that leaves the ports alone (STAGE of mi_em and mi_tcm, or a report FIFO depth of 6 in place of 4) would not be caught. Both units take the defaults of these parameters, and the slice parameters in config.mk are typed from the package, not derived from it. The cell count of each unit outside its blocks has not been measured. |
 | make gate, reduced top | The netlist of the reduced top from `make synth-reduced` has 1,527,434 cells, and `make gate` has not been run on it. On the earlier netlist of 2,338,376 cells Icarus and Verilator both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. From the unit netlists, Icarus needs about 10 KB a cell (about 15 GB for the current top) and Verilator about 17 KB a cell, so neither fits this machine beside a layout and a full-size synthesis. top_smoke_reduced, the test that `make gate` runs on the netlist, passes on the reduced RTL (`tb_reduced`). Running each unit's netlist in place of its RTL inside the reduced top, one unit at a time, is the way left to a gate-level top-level test here. |
 | make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
 | make synth, whole top | The invocation of section Synthesis ended before mi_dep, the glue of mi_top and the top timing run against the unit models, so it gives no whole-top slack and no boundary report. A flat link of every unit netlist (about 5.6 million cells) was not tried, because it would not fit in memory. |
