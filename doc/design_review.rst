@@ -83,7 +83,8 @@ No.   Failing case                                Severity  Fix                 
       under traffic makes a waiting frame                   slot. Each frame carries the container       (bank switches under traffic),
       write a dirty container back through the              locations it was parsed with to the          top-level tests ``race_bank``
       new map, or be parsed with a half-written             deparser. Writes to the active bank, or      and ``refuse`` (writes in the
-      entry                                                 during a switch, are refused.                first and last pending cycle)
+      entry                                                 during a switch, are refused.                earliest reachable and the
+                                                                                                         last pending cycle)
 14    Whether a late-errored frame is reported    Medium    A report is never cancelled for an error     Top-level tests ``rx_errors``
       depends on gaps and backpressure, and a               found after the slot. Such frames are        and ``late_giant``
       dropped first report loses the new-flow               reported like good ones.

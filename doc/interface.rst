@@ -1027,7 +1027,12 @@ writes of an address outside the map or not a multiple of 4 return SLVERR,
 with read data zero. Writes to read-only registers are ignored with OKAY,
 and write-only registers read as zero. Accesses are performed in the order
 in which they are complete at the slave (a write when its address and data
-have both been accepted). Counters are 32 bits, wrap, and are cleared by
+have both been accepted). A write is performed no earlier than seven cycles
+after the write before it, because its response is sent six or more cycles
+after it is performed and the slave takes the next write only after that
+response. A write that follows the one starting a table command or a bank
+switch therefore meets TBL_STATUS.busy or STATUS.switch_pending no earlier
+than seven cycles after it. Counters are 32 bits, wrap, and are cleared by
 COUNTER_CLEAR, which also clears the ECC_CORR and ECC_UNCORR counts but not
 ECC_ADDR or ECC_INFO.
 

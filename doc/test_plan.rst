@@ -262,30 +262,41 @@ Point                          Samples                         Bins             
 6. Pending Commands and Bit Flips
 =================================
 
-The refusal point is sampled by ``refuse`` for each access that lands in
-the first or the last cycle in which a read sees TBL_STATUS.busy or
-STATUS.switch_pending high. Every such access is refused, except a TBL_CMD
-write during a bank switch, which is accepted. The test times each command
-from the bit it reads and repeats the command for every access. An access that cannot
-follow the command on the bus that early lands in the earliest cycle the
-slave allows. The flip point is sampled by ``ecc_race`` once the logs have
-been checked after a flip that met a table write of its word (in the cycle
-at whose end the write stores the word, and in the cycle after) or frame
-reads of it. ``ecc_race`` writes a stateful ALU word. ``ecc_race_tables``
-does the same for an exact-match way, a ternary result, an action program
-and a flow record, each of which the race frames read after every write,
-and samples the table point once both flips of a count have been checked.
-It then places a flip in another record of the flow-record word, and in
-the record itself, before a write of that record, which must log it. After
-each step the ECC log, ECC_UNCORR, IRQ_STATUS and ``o_irq`` are compared
-with the model, and IRQ_STATUS and ECC_UNCORR are cleared. On the reduced
-build, ``fw_word_errors`` sends one flow-watched frame after each set of
-flips in the records of its word (one other record, two records with one
-kind of error, both kinds, and the frame's own record among them) and
-checks the same registers, the frame's report and an indirect read of all
-four records. Two more sets of flips are met first by an indirect read of
-one record, which must log the word and leave it, and then by that
-record's frame. It samples no cover point.
+The refusal point is sampled by ``refuse`` for each write that lands in the
+earliest cycle in which a write can meet TBL_STATUS.busy or
+STATUS.switch_pending, or in the last cycle in which a read sees the bit
+high. Every such write is refused, except a TBL_CMD write during a bank
+switch, which is accepted, and each response is checked against that rule
+and against the model. The test times each command from the bit it reads
+and repeats the command for every access. A read performed two cycles after
+the command's write must see the bit (datasheet, section 14.1), so the test
+fails when its reads first see it later. A write is performed no earlier
+than seven cycles after the write before it (same section), and the test
+checks this with two writes presented in one cycle. The earliest cycle a
+write can meet is therefore seven cycles after the command, or the first
+cycle in which the bit reads high if that is later, and the test fails when
+a write aimed at it or at the last cycle does not land there. No write can
+be performed in the cycles before, where the test only checks with reads
+that the bit is high from two cycles after the command. The mi_csr unit
+testbench also compares ``o_switch_pending`` with its model in every cycle.
+The flip point is sampled by ``ecc_race`` once the logs have been checked
+after a flip that met a table write of its word (in the cycle at whose end
+the write stores the word, and in the cycle after) or frame reads of it.
+``ecc_race`` writes a stateful ALU word. ``ecc_race_tables`` does the same
+for an exact-match way, a ternary result, an action program and a flow
+record, each of which the race frames read after every write, and samples
+the table point once both flips of a count have been checked. It then
+places a flip in another record of the flow-record word, and in the record
+itself, before a write of that record, which must log it. After each step
+the ECC log, ECC_UNCORR, IRQ_STATUS and ``o_irq`` are compared with the
+model, and IRQ_STATUS and ECC_UNCORR are cleared. On the reduced build,
+``fw_word_errors`` sends one flow-watched frame after each set of flips in
+the records of its word (one other record, two records with one kind of
+error, both kinds, and the frame's own record among them) and checks the
+same registers, the frame's report and an indirect read of all four
+records. Two more sets of flips are met first by an indirect read of one
+record, which must log the word and leave it, and then by that record's
+frame. It samples no cover point.
 
 ``ecc_em_row`` holds the race key in ways 1 and 3 of one exact-match row,
 each copy with its own action data, so the way that hits shows in the
@@ -310,8 +321,10 @@ Point                              Samples                     Bins             
 ``cg_refuse.cx_access_cycle``      Access and cycle            TBL_CMD, TBL_INDEX and TBL_WDATA    refuse
                                                                while busy, BANK_SWITCH, TBL_CMD
                                                                and a bank write while a switch
-                                                               is pending, each in the first and
-                                                               the last cycle
+                                                               is pending, each in the earliest
+                                                               reachable cycle (seven cycles
+                                                               after the command) and the last
+                                                               cycle
 ``cg_ecc_race.cx_meeting_flips``   Flip and what met it        Single and double flip, each        ecc_race
                                                                against a table write and against
                                                                frame reads
@@ -452,9 +465,13 @@ seventh step counted as a parse error
 
 The cover points were measured by ``make coverage`` over the 145 tests of
 ``make test`` that write coverage data, all of which passed, and all 285
-cover-point bins are hit (``.ci/run`` of commit 08447a3). The "Hit by"
-column names the tests of an earlier measurement over 17 top-level tests
-(``axil``, ``backpressure``, ``bitmap``, ``fw_reasons``, ``hops``,
+cover-point bins are hit (``.ci/run`` of commit 08447a3). The first-cycle
+bins of ``cg_refuse.cx_access_cycle`` have since been renamed for the
+earliest reachable cycle. They take the same samples as in that run (writes
+that land seven cycles after the command), which a run of ``refuse`` alone
+has hit, and ``make coverage`` has not been run since the change. The "Hit
+by" column names the tests of an earlier measurement over 17 top-level
+tests (``axil``, ``backpressure``, ``bitmap``, ``fw_reasons``, ``hops``,
 ``insert_128_129``, ``jumbo``, ``mtu``, ``parse_paths``, ``parser``,
 ``report_stall``, ``reset_mid``, ``reset_mid_report``, ``rx_errors``,
 ``smoke``, ``stage_ops`` and ``sweep``), and for the three bins that those

@@ -369,7 +369,8 @@ class tb_cover;
     cp_axil_r: coverpoint stall_rd {bins stalled = {1};}
   endgroup
 
-  // Access refused in the first or the last cycle of a pending command
+  // Access refused in the earliest reachable or the last cycle of a
+  // pending command
   covergroup cg_refuse;
     cp_access: coverpoint refusal {
       bins table_cmd_busy = {REFUSE_BUSY_CMD};
@@ -379,7 +380,7 @@ class tb_cover;
       bins table_cmd_pending = {REFUSE_PENDING_CMD};
       bins bank_write_pending = {REFUSE_PENDING_BANK};
     }
-    cp_cycle: coverpoint refusal_last {bins first = {0}; bins last = {1};}
+    cp_cycle: coverpoint refusal_last {bins earliest = {0}; bins last = {1};}
     cx_access_cycle: cross cp_access, cp_cycle;
   endgroup
 

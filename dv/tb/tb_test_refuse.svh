@@ -12,6 +12,14 @@
   localparam int REFUSE_PROBES = 6;
   localparam bit [15:0] REFUSE_SHIM_PORT = 16'h0904;
 
+  // A read performed this many cycles after the command's write sees the
+  // pending bit, so the first pending cycle is no later
+  localparam int REFUSE_SEEN_AFTER = 2;
+
+  // A write is performed no earlier than this many cycles after the write
+  // before it, so no write can meet the pending bit before this offset
+  localparam int REFUSE_WRITE_SPACING = 7;
+
   typedef enum int {
     REFUSE_ON_TABLE,
     REFUSE_ON_SWITCH
@@ -22,9 +30,11 @@
   int refuse_write_lead;
 
   // Offsets from the command's cycle to the first and the last cycle in
-  // which a read sees the pending bit
-  int refuse_first  [2];
-  int refuse_last   [2];
+  // which a read sees the pending bit, and to the earliest cycle in which
+  // a write can meet it
+  int refuse_first   [2];
+  int refuse_last    [2];
+  int refuse_earliest[2];
   int refuse_counter;
 
   function bit [15:0] refuse_status_addr(refuse_pending_e kind);
@@ -80,6 +90,25 @@
     refuse_write_lead = int'(req.perform_cycle - pushed);
     $display("MEASURE refuse read_lead=%0d write_lead=%0d", refuse_read_lead,
              refuse_write_lead);
+  endtask
+
+  // Two writes pushed in one cycle, the second performed as early as the
+  // slave allows
+  task refuse_measure_spacing();
+    tb_axil_req first;
+    tb_axil_req second;
+    int         spacing;
+    @(tick);
+    first  = env.axil.write(REG_NODE_ID, 32'h0);
+    second = env.axil.write(REG_NODE_ID, 32'h0);
+    wait_req(first);
+    wait_req(second);
+    spacing = int'(second.perform_cycle - first.perform_cycle);
+    $display("MEASURE refuse write_spacing=%0d", spacing);
+    if (spacing < REFUSE_WRITE_SPACING) begin
+      tb_error($sformatf("refuse: write performed %0d cycles after the one before it, before %0d",
+                         spacing, REFUSE_WRITE_SPACING));
+    end
   endtask
 
   // One command with one read performed offset cycles after it. Returns
@@ -145,42 +174,54 @@
       if (!busy) break;
       last++;
     end
-    refuse_first[kind] = first;
-    refuse_last[kind]  = last;
-    $display("MEASURE refuse kind=%0d first=%0d last=%0d", kind, first, last);
+    refuse_first[kind]    = first;
+    refuse_last[kind]     = last;
+    refuse_earliest[kind] = first > REFUSE_WRITE_SPACING ? first : REFUSE_WRITE_SPACING;
+    $display("MEASURE refuse kind=%0d first=%0d earliest=%0d last=%0d", kind, first,
+             refuse_earliest[kind], last);
+    if (first > REFUSE_SEEN_AFTER) begin
+      tb_error($sformatf("refuse: pending bit of kind %0d first read high at offset %0d, after %0d",
+                         kind, first, REFUSE_SEEN_AFTER));
+    end
+    if (refuse_earliest[kind] > last) begin
+      tb_error($sformatf("refuse: pending bit of kind %0d clear before offset %0d of a write",
+                         kind, refuse_earliest[kind]));
+    end
   endtask
 
   // --------------------------------------------------------------------------
   // One refused access
   // --------------------------------------------------------------------------
-  // The access is pushed so that it is performed at the offset. A write
-  // cannot be performed before the slave has answered the command, so when
-  // the first cycle is earlier than that, the access pushed together with
-  // the command lands as early as the slave allows. Its response is
+  // The access is pushed so that it is performed at the offset, which is
+  // the earliest cycle in which a write can meet the pending bit or the
+  // last cycle in which a read sees it. The response must refuse the
+  // access, except a table command during a bank switch, and is also
   // compared with the model, which still holds the command pending.
   task refuse_access(refuse_pending_e kind, bit last_cycle, bit [15:0] addr, bit [31:0] data);
-    int target = last_cycle ? refuse_last[kind] : refuse_first[kind];
-    int lead = refuse_write_lead;
+    int       target = last_cycle ? refuse_last[kind] : refuse_earliest[kind];
+    int       lead = refuse_write_lead;
+    bit [1:0] expected;
+    expected = kind == REFUSE_ON_SWITCH && addr == REG_TBL_CMD ? RESP_OKAY : RESP_SLVERR;
     for (int attempt = 0; attempt < REFUSE_TRIES && !stop_request; attempt++) begin
       tb_axil_req command;
       tb_axil_req access;
       longint     pushed;
-      longint     access_pushed;
       int         landed;
-      bit         earliest;
       refuse_prepare(kind);
       @(tick);
       pushed  = cycle;
       command = refuse_push_command(kind);
       wait_until_cycle(pushed + longint'(refuse_write_lead) + longint'(target) - longint'(lead));
-      access_pushed = cycle;
-      access        = env.axil.write(addr, data);
+      access = env.axil.write(addr, data);
       wait_req(access);
-      landed   = int'(access.perform_cycle - command.perform_cycle);
-      earliest = access_pushed == pushed && landed > target && landed <= refuse_last[kind];
+      landed = int'(access.perform_cycle - command.perform_cycle);
       refuse_complete(kind);
       if (kind == REFUSE_ON_SWITCH && addr == REG_TBL_CMD) refuse_complete(REFUSE_ON_TABLE);
-      if (landed == target || earliest) begin
+      if (landed == target) begin
+        if (access.resp != expected) begin
+          tb_error($sformatf("refuse: write to 0x%04h at offset %0d answered %0d, expected %0d",
+                             addr, landed, access.resp, expected));
+        end
         env.cover_points.sample_refuse(int'(kind), addr, last_cycle);
         $display("MEASURE refuse kind=%0d addr=0x%04h target=%0d landed=%0d resp=%0d", kind,
                  addr, target, landed, access.resp);
@@ -195,9 +236,10 @@
   // Refusals while a table command or a bank switch is pending
   // ==========================================================================
   // Each pending command is timed once from the bit a read sees, then
-  // repeated with one access landing in the first and in the last cycle of
-  // that bit. The entries, the indirect registers and the parse banks are
-  // read back against the model afterwards.
+  // repeated with one access landing in the earliest cycle a write can
+  // meet and in the last cycle of that bit. The entries, the indirect
+  // registers and the parse banks are read back against the model
+  // afterwards.
   task test_refuse();
     bit [31:0] status;
     bit [15:0] new_bank;
@@ -211,6 +253,7 @@
     mi_dpi_hold_commands(1);
     wait_quiet();
     refuse_measure_leads();
+    refuse_measure_spacing();
 
     // Table command busy
     refuse_calibrate(REFUSE_ON_TABLE);

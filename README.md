@@ -220,7 +220,7 @@ stages.
 | Report port held not ready, against the same frames with it ready | main path unchanged | identical throughput (331.7 Gb/s) and per-frame latency, 2,512 reports dropped and counted as FIFO full | make test (top_report_stall) |
 | Reports below the limit | match the model, none missed or duplicated | every reason and edge, 84 reports byte for byte and in sequence | make test (top_fw_reasons, top_reports) |
 | Line and branch coverage under rtl/ | at least 90% each | 94.57% of lines (1,167 of 1,234), 93.27% of branches (2,870 of 3,077), no exclusion for a false loop, over the data of 145 tests merged in a `.ci/run` of commit 08447a3 on a shared machine | make test, then make coverage-report (check_coverage.py on the merged data) |
-| Test plan cover points | every point hit | 285 of 285 hit, in the same run | make coverage-report |
+| Test plan cover points | every point hit | 285 of 285 hit, in the same run. The first-cycle bins of cg_refuse have since been renamed for the earliest reachable cycle, with the same samples, and make coverage-report has not been run since | make coverage-report |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
 | Timing at 360 MHz, slow corner, full size | no negative slack | with the 556 ps port budget on every unit port, on commit f3375ba: mi_rx -338.2 ps (its maintenance ready was combinational from its maintenance valid, a register since), the other six units that finished positive, +163.5 ps worst (mi_csr); mi_dep, the whole top and the unit boundary report not reached by the invocation of section Synthesis | make synth |
@@ -545,7 +545,7 @@ Each line gives an open item and its reason.
 | Full-size walk tests | top_fw_ageing and top_fw_scrub_frames at full size take about 19 CPU minutes each, because the walk reaches the flow records only after 2,073,600 cycles at the shortest SCRUB_INTERVAL, so they run by name outside `make test` and are not counted by make coverage. Their reduced versions (top_fw_ageing_reduced, top_fw_scrub_frames_reduced) run in `make test`. Both were last run by name on the current testbench and model (`build/tb/Vtb +TEST=fw_ageing +SEED=803 +verilator+seed+803`, and `fw_scrub_frames` with 804) and pass, in 1,142 and 1,134 CPU seconds. |
 | Refusal of a table command during a bank switch | The specification accepts a table command written while a parse bank switch is pending, because the two change different state, and top_refuse checks that. Only BANK_SWITCH and bank writes are refused during a switch. |
 | Error injection at the top level | top_ecc_race and top_ecc_race_tables flip words of every table type in and after the cycle in which a table write stores them, with frame and indirect reads after each flip. top_fw_word_errors_reduced flips the other records of a flow-watched frame's word, and its own, while no frame or command is in flight, and meets two of these sets with an indirect read of one record before its frame. top_fw_word_race_reduced flips another record of the word in and after the cycle in which a frame or a table write stores it. The specification does not give the cycle in which a frame or a table write reads a flow-record word, so the tests find the store cycle from the RAM word, and no test places a flip in the read cycle or between it and the store cycle. The mi_fw unit testbench places its flips only where no access of the word is in flight. |
-| Register write against a bank switch | top_refuse meets a pending bank switch with table commands and register writes. With the register bus registered once each way, a register write lands no earlier than 7 cycles into the switch, so the test no longer places a write in the first cycle of the switch. |
+| First cycles of a pending command | A read sees STATUS.switch_pending and TBL_STATUS.busy from 2 cycles after the command, but a write is performed no earlier than 7 cycles after the write before it (specification, access rules), so no write can meet the bit in cycles 2 to 6. top_refuse meets each command with writes at 7 and in the last pending cycle, and its reads only check that the bit is high from cycle 2. The mi_csr unit testbench compares `o_switch_pending` with its model in every cycle, and its accesses pass the same slave, so no testbench performs a write in those cycles. |
 | Register-bus request net | mi_top registers the request once for every unit, because Yosys merges identical copies of the register, so the request still reaches every unit of the die from one flop. Copies placed near each unit would need enables of their own. |
 | Exact-match errors at the top level | top_ecc_em_row flips ways 1 and 3 of one row of bank 0 only, and no top-level scrub meets a row with errors in two ways. |
 | Reduced build coverage | The reduced parse program takes five of the six parse steps, so only the VLAN-tag program of top_smoke_reduced reaches the sixth step and the step limit. No reduced top-level test fills the four-entry report FIFO or the smaller delay line and header-result FIFO, which the model does not hold (it compares their sizes with the RTL package only). The narrower header instance field is checked by reading it back, not by its effect on the header-valid metadata. unit_dep_reduced compiles the model at full size. |
