@@ -16,7 +16,8 @@ already holds: the transfers on the ports, the frames it built and the
 model's result for each frame. The model keeps a record of its decisions
 for each frame (receive errors, parse-graph entries taken, lookups, executed
 operations, stateful ALU outcome, telemetry case) for this purpose, so no
-point reads the RTL.
+point reads the RTL, except the FIFO point of section 5, which the ports
+cannot give.
 
 The points are covergroups of the class ``tb_cover`` (``dv/tb/tb_cover.svh``),
 which the environment calls after each model run, after each completed
@@ -259,6 +260,26 @@ Point                          Samples                         Bins             
                                the input                       interval
 =============================  ==============================  ==================================  ==============================
 
+The ports show a full report FIFO through RPT_DROP_FULL, and a full delay
+line when ``o_s_tready`` holds the input off with fewer than HRF_DEPTH
+frames started and no maintenance pending. They cannot show a full
+header-result FIFO in the reduced configuration, because DL_BEATS equals
+HRF_DEPTH there and every frame takes at least one beat, so the two limits
+are reached together. The FIFO point
+is therefore the one point that reads the RTL. It takes the used count of
+the report FIFO (``u_rpt.u_queue``), the delay line (``u_delay_line``) and
+the header-result FIFO (``u_hrf``) in every cycle outside reset and is
+sampled once each time a count reaches the configured depth. The netlist
+build of ``make gate`` has no such paths and does not sample it. The point
+is listed in the following table.
+
+=============================  ==============================  ==================================  ==============================
+Point                          Samples                         Bins                                Hit by
+=============================  ==============================  ==================================  ==============================
+``cg_fifo_full.cp_fifo``       FIFO whose used count reached   Report FIFO, delay line,            fill_reduced
+                               its depth                       header-result FIFO
+=============================  ==============================  ==================================  ==============================
+
 6. Pending Commands and Bit Flips
 =================================
 
@@ -294,8 +315,19 @@ and double, and a double below a single), sends frames that look the row
 up and reads each of the five ways of the row indirectly. The frames, the
 stage's hit and miss counters and the registers above are compared with
 the model after the frames and after each read, and the pair of flip
-counts is then sampled. On the reduced build, ``fw_word_race`` flips
-record 2 of flow-record word 0 in the cycle at whose end a flow-watched
+counts is then sampled. On the reduced build, ``ecc_em_scrub`` holds the
+race key in ways 1 and 3 of its bank 1 row, with its bank 0 row empty,
+flips both ways (each pair of single and double flips), and between frames
+that look the row up it lets the scrub walk pass every table once. A scrub
+slot reads one way, so each bad way is its own event, and the later
+lookups log only an uncorrectable way that the scrub left in place. The
+specification does not give the order of the two ways in the walk, so the
+model takes the order whose last logged error matches ECC_ADDR and
+ECC_INFO. The frames, the hit and miss counters and the registers above are
+compared with the model after the frames, after the walk and after an
+indirect read of each way, and the pair of flip counts is then sampled.
+Also on the reduced build, ``fw_word_race`` flips record 2 of flow-record
+word 0 in the cycle at whose end a flow-watched
 frame of record 1, or a table write of record 1, stores the word, and in
 the cycle after, while double flips wait in records 0 and 3. The ports do
 not show the store cycle, so the test measures it from the table RAM word
@@ -324,6 +356,9 @@ Point                              Samples                     Bins             
 ``cg_ecc_em_row.cx_low_high``      Flips in two ways of one    Single and double flip in the       ecc_em_row
                                    exact-match row             lower way, each with a single and
                                                                a double flip in the upper way
+``cg_ecc_em_scrub.cx_low_high``    Flips in two ways of a      As ``cg_ecc_em_row``                ecc_em_scrub_reduced
+                                   bank 1 row, met by the
+                                   scrub walk
 ``cg_ecc_flow_race.cx_meeting``    Flip in another record of   Frame and table write, each in the  fw_word_race_reduced
                                    a flow-record word, and     store cycle and the cycle after,
                                    the access that met it      with a single and a double flip
@@ -422,8 +457,45 @@ the ones the specification gives for the build. Because a netlist run
 keeps no coverage, the test itself fails unless a header of every class
 was parsed and an insertion of every word count from 0 to 12 was made.
 
-The points that the four reduced tests check are listed in the following
-table.
+The test ``fill_reduced`` (seed 66) fills the report FIFO, the delay line
+and the header-result FIFO of the reduced build. With the report port held
+not ready, sixteen frames that each raise a report arrive one at a time,
+and RPT_SENT and the three drop counters are read after each. Tokens are
+plentiful and reports are enabled, so at least RPT_FIFO_DEPTH reports must
+be placed before the first drop, every later report must be dropped and
+counted in RPT_DROP_FULL while the port is held, and the reports that leave
+once it is released must be the oldest ones, in order and with consecutive
+sequence numbers. The model is then told of the drops, and the counters and
+sequence numbers are compared with it. The output is then held not ready
+while frames of one kind arrive back to back with no maintenance pending:
+nine-beat frames (1,025 to 1,100 bytes), then two-beat frames, then one-beat
+frames. ``o_s_tready`` must stay high until DL_BEATS beats or HRF_DEPTH
+frames have been taken, no output beat may leave, and the input must then
+hold the frames off. The nine-beat and two-beat frames are held off with
+fewer than HRF_DEPTH frames started, which only a full delay line explains,
+and the one-beat frames only once HRF_DEPTH have started. Every frame is
+checked against the model after the output is released. The used counts
+of the delay line and the header-result FIFO must reach their depths in
+the two-beat and one-beat phases. The nine-beat frames are held off in the
+middle of a frame, and the delay line's own count then stops one beat short
+of DL_BEATS, while the two-beat frames are held off between frames with the
+count at DL_BEATS. This fits a receive unit that keeps the newest beat of an open
+frame until the next beat shows whether it ends the frame, as the abort
+rule of the specification's section 3.1 requires, but the RTL was not read
+to confirm it. The specification gives no storage for reports behind the
+report FIFO, nor for beats between the delay line and the output, so the
+test sets no upper bound on the reports placed or the beats taken before
+the input is held off, and prints both. The model holds none of the three
+FIFOs. The test fails unless the FIFO point of section 5 saw each FIFO
+reach its depth.
+
+The test ``ecc_em_scrub_reduced`` (seed 67) is described in section 6. On
+the reduced build the walk passes every table in 304 slots (4,864 cycles at
+the shortest interval), so each of its four steps lets the walk pass once,
+from a place halfway between the end of the exact-match words and the end
+of the walk.
+
+The points that the reduced tests check are listed in the following table.
 
 ====================================================  =================================
 Point                                                 Test
@@ -445,6 +517,14 @@ Graph entries and containers past 16 refused, and     smoke_reduced
 the three-bit instance fields of PG_NEXT and CMAP
 A frame of six steps parsed, and one that needs a     smoke_reduced
 seventh step counted as a parse error
+Report FIFO full: RPT_DROP_FULL counts from its       fill_reduced
+depth on, and the oldest reports leave
+Delay line full: input held off with fewer than       fill_reduced
+HRF_DEPTH frames started, in and between frames
+Header-result FIFO full with one-beat frames, input   fill_reduced
+ready until HRF_DEPTH frames have started
+Scrub of two bad ways of a bank 1 row, one event a    ecc_em_scrub_reduced
+way, and the row's later lookups
 ====================================================  =================================
 
 8. Status
@@ -463,4 +543,8 @@ bins of ``cg_maintenance``, ``cg_refuse``, ``cg_ecc_race``,
 ``cg_ecc_table``, ``cg_ecc_flow_word``, ``cg_ecc_em_row``,
 ``cg_ecc_flow_race`` and ``cg_parse_class`` were added after that
 measurement, and the column names the one test that samples each. The walk
-and stage-map tests of section 7 sample no bin.
+and stage-map tests of section 7 sample no bin. ``cg_ecc_em_scrub`` (eight
+bins) and ``cg_fifo_full`` (three bins) were added after the ``.ci/run``
+above, so the plan now has 296 bins. ``make coverage`` has not been run
+since. The coverage files of ``ecc_em_scrub_reduced`` and ``fill_reduced``
+hit all eleven new bins.

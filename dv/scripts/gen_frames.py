@@ -889,6 +889,26 @@ def fw_scrub(f):
               deq_depth=0)
 
 
+def fill(f):
+    """Frames that each raise a report, one flow spread over the four
+    collectors, then nine-beat, two-beat and one-beat frames with the flow
+    watch off, which the testbench offers in turn until the input holds them
+    off."""
+    report_templates(f)
+    f.settings.update(fw_refresh=1, fw_time_shift=0)
+    for index in range(16):
+        f.add(fw_packet(f, "10.23.0.1", length=200, bitmap=0xFFFF), ig_port=index % 4, qid=0,
+              deq_depth=f.rng.getrandbits(20))
+    groups = (("long_first", "10.23.0.2", 1025, 1100, 0xFFFF),
+              ("pair_first", "10.23.0.3", 129, 200, 0),
+              ("single_first", "10.23.0.4", 64, 64, 0))
+    for key, destination, shortest, longest, bitmap in groups:
+        f.settings[key] = len(f.frames)
+        for index in range(8):
+            f.add(fw_packet(f, destination, length=f.rng.randint(shortest, longest),
+                            bitmap=bitmap), ig_port=FW_DISABLE_PORT, qid=1)
+
+
 def fw_reasons(f):
     """Every report reason with its edges, on frozen time so that each
     frame's egress time and hop latency are exact."""
@@ -1073,7 +1093,7 @@ TESTS = {"smoke": smoke, "sweep": sweep, "jumbo": jumbo, "latency": latency,
          "reset_mid_report": reset_mid_report, "report_rate": report_rate,
          "race": race, "csum_form": csum_form,
          "fw_reasons": fw_reasons, "report_stall": report_stall, "fw_ageing": fw_ageing,
-         "fw_scrub": fw_scrub}
+         "fw_scrub": fw_scrub, "fill": fill}
 
 
 TESTS.update({"late_giant": late_giant, "throughput_random": throughput_random})

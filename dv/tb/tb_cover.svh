@@ -77,6 +77,12 @@ class tb_cover;
     MAINT_SCRUB
   } maint_kind_e;
 
+  typedef enum int {
+    FILL_REPORTS,
+    FILL_DELAY_LINE,
+    FILL_HEADER_RESULTS
+  } fill_fifo_e;
+
   // ==========================================================================
   // Sampled values
   // ==========================================================================
@@ -124,6 +130,7 @@ class tb_cover;
   int          row_high_bits;
   bit          flow_by_write;
   bit          flow_after_store;
+  fill_fifo_e  fill_fifo;
 
   // ==========================================================================
   // Covergroups
@@ -414,6 +421,13 @@ class tb_cover;
     cx_low_high: cross cp_low, cp_high;
   endgroup
 
+  // Flips in two ways of a bank 1 row, met by the scrub walk
+  covergroup cg_ecc_em_scrub;
+    cp_low: coverpoint row_low_bits {bins single = {1}; bins double = {2};}
+    cp_high: coverpoint row_high_bits {bins single = {1}; bins double = {2};}
+    cx_low_high: cross cp_low, cp_high;
+  endgroup
+
   // Flip in another record of a flow-record word, in the cycle in which a
   // frame or a table write stores the word or in the cycle after
   covergroup cg_ecc_flow_race;
@@ -421,6 +435,15 @@ class tb_cover;
     cp_cycle: coverpoint flow_after_store {bins store = {0}; bins after = {1};}
     cp_flips: coverpoint flip_bits {bins single = {1}; bins double = {2};}
     cx_meeting: cross cp_access, cp_cycle, cp_flips;
+  endgroup
+
+  // Report FIFO, delay line and header-result FIFO at their depth
+  covergroup cg_fifo_full;
+    cp_fifo: coverpoint fill_fifo {
+      bins report_fifo = {FILL_REPORTS};
+      bins delay_line = {FILL_DELAY_LINE};
+      bins header_results = {FILL_HEADER_RESULTS};
+    }
   endgroup
 
   // What the header path held when a reset arrived
@@ -450,6 +473,9 @@ class tb_cover;
   longint      last_slot           [int];
   int          classes_parsed      [8];
   int          words_inserted      [13];
+  bit          fill_was_full       [3];
+  int          fill_reached        [3];
+  int          fill_peak           [3];
   bit          prev_rst_n;
   bit   [15:0] read_addr           [$];
   longint      table_cycle;
@@ -487,6 +513,8 @@ class tb_cover;
     cg_ecc_flow_word = new();
     cg_ecc_em_row    = new();
     cg_ecc_flow_race = new();
+    cg_ecc_em_scrub  = new();
+    cg_fifo_full     = new();
     scrub_interval   = SCRUB_DEFAULT;
     if (mi_dpi_cov_parse_edges() != PARSE_EDGES) begin
       tb_error($sformatf("cover: default parse graph has %0d entries, the plan %0d",
@@ -729,11 +757,35 @@ class tb_cover;
     cg_ecc_em_row.sample();
   endfunction
 
+  function void sample_ecc_em_scrub(int low_flips, int high_flips);
+    row_low_bits  = low_flips;
+    row_high_bits = high_flips;
+    cg_ecc_em_scrub.sample();
+  endfunction
+
   function void sample_ecc_flow_race(bit by_write, bit after_store, int flips);
     flow_by_write    = by_write;
     flow_after_store = after_store;
     flip_bits        = flips;
     cg_ecc_flow_race.sample();
+  endfunction
+
+  // Used counts of the three FIFOs, sampled once each time one fills up
+  function void sample_fill(int reports, int beats, int results);
+    int used [3];
+    int depth[3];
+    used  = '{reports, beats, results};
+    depth = '{mi_pkg::RPT_FIFO_DEPTH, mi_pkg::DL_BEATS, mi_pkg::HRF_DEPTH};
+    foreach (used[k]) begin
+      bit full = used[k] >= depth[k];
+      if (used[k] > fill_peak[k]) fill_peak[k] = used[k];
+      if (full && !fill_was_full[k]) begin
+        fill_fifo = fill_fifo_e'(k);
+        fill_reached[k]++;
+        cg_fifo_full.sample();
+      end
+      fill_was_full[k] = full;
+    end
   endfunction
 
   function void sample_drop(drop_cause_e cause);

@@ -230,6 +230,7 @@ package tb_pkg;
   int unsigned error_limit = 20;
   bit stop_request;
   bit irq_level;
+  bit input_ready;
 
   function automatic void tb_error(string text);
     error_count++;

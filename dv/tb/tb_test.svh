@@ -83,6 +83,8 @@ class tb_test;
       "fw_word_errors":   test_fw_word_errors();
       "ecc_em_row":       test_ecc_em_row();
       "fw_word_race":     test_fw_word_race();
+      "ecc_em_scrub":     test_ecc_em_scrub();
+      "fill":             test_fill();
       "stage_map":        test_stage_map();
       "smoke_reduced":    test_smoke_reduced();
       default:            tb_error($sformatf("unknown test %s", name));
@@ -1074,5 +1076,6 @@ class tb_test;
   `include "tb_test_ecc_race.svh"
   `include "tb_test_ecc_meet.svh"
   `include "tb_test_reduced.svh"
+  `include "tb_test_fill.svh"
 
 endclass

@@ -243,3 +243,139 @@
     end
     finish();
   endtask
+
+  // ==========================================================================
+  // Errors in two ways of a bank 1 row met by the scrub walk
+  // ==========================================================================
+  // Stage 0 holds the race key in ways 1 and 3 of its bank 1 row and nothing
+  // in its bank 0 row. Each copy adds its own action data to Ethernet word 2
+  // (source address bytes 2 to 5), which every build maps, and a miss adds
+  // to word 1. Each step flips both ways and sends frames, whose lookups log
+  // the bank 1 row once per read. The walk then passes every table once. A
+  // scrub slot reads one way, so each bad way is its own event: a corrected
+  // way is written back and an uncorrectable one stays, and later lookups of
+  // the row log only what stayed. The order of the two ways in the walk is
+  // not given by the specification, so the model takes the order whose last
+  // logged error matches ECC_ADDR and ECC_INFO. Frames, counters, reads of
+  // all five ways, the logs, ECC_UNCORR, IRQ_STATUS and o_irq are checked.
+  localparam int EM_SCRUB_BANK = 1;
+  localparam int EM_SCRUB_CONT_HIT = 2;
+  localparam int EM_SCRUB_CONT_MISS = 1;
+  localparam int EM_SCRUB_SPACING = 16;
+  localparam int EM_SCRUB_WALK = WALK_SLOTS_TO_FLOW + mi_pkg::FW_RECORDS / ECC_FLOW_PER_WORD;
+  localparam int EM_SCRUB_EM_SLOTS = 2 * mi_pkg::EM_ROWS * 5;
+
+  // The walk is parked halfway between the end of the stage 0 exact-match
+  // words and the end of the walk, so a pass of the whole walk from there
+  // meets those words once with a wide margin on both sides
+  localparam int EM_SCRUB_PARK = EM_SCRUB_EM_SLOTS + (EM_SCRUB_WALK - EM_SCRUB_EM_SLOTS) / 2;
+
+  function int em_scrub_index(int way);
+    return race_em_index(EM_SCRUB_BANK, way);
+  endfunction
+
+  function void em_scrub_write(int way);
+    int unsigned words[17];
+    foreach (words[k]) words[k] = 0;
+    words[3] = race_key_word();
+    words[4] = way == EM_ROW_LOW ? 32'h0000_0011 : 32'h0000_3300;
+    words[8] = 32'h8000_0001;
+    tb_prog_table_write(TABLE_EM, ECC_RACE_STAGE, em_scrub_index(way), words, 9);
+  endfunction
+
+  // Scrub at the shortest interval for the time of the given slots
+  task em_scrub_run(int slots);
+    longint start;
+    reg_write(REG_CTRL, 32'h4);
+    start = cycle;
+    ecc_idle_until(start + longint'(slots) * longint'(EM_SCRUB_SPACING));
+    reg_write(REG_CTRL, 32'h0);
+    wait_cycles(4 * EM_SCRUB_SPACING);
+  endtask
+
+  // The model scrubs both ways, the lower first, and the other order when
+  // that does not give the last error the block logged
+  task em_scrub_place(int ram, string what);
+    bit [31:0]   address;
+    bit [31:0]   info;
+    int unsigned model_address;
+    int unsigned model_info;
+    int          low = em_scrub_index(EM_ROW_LOW) & 'hFFFF;
+    int          high = em_scrub_index(EM_ROW_HIGH) & 'hFFFF;
+    reg_read(REG_ECC_LOG + 16'(16 * ram + 8), address, 1'b0);
+    reg_read(REG_ECC_LOG + 16'(16 * ram + 12), info, 1'b0);
+    mi_dpi_save(0);
+    mi_dpi_ecc_scrub(ram, low, low);
+    mi_dpi_ecc_scrub(ram, high, high);
+    void'(mi_dpi_reg_read(32'(REG_ECC_LOG) + 32'(16 * ram + 8), model_address));
+    void'(mi_dpi_reg_read(32'(REG_ECC_LOG) + 32'(16 * ram + 12), model_info));
+    if (model_address != address || model_info != info) begin
+      mi_dpi_restore(0);
+      mi_dpi_ecc_scrub(ram, high, high);
+      mi_dpi_ecc_scrub(ram, low, low);
+      tb_note($sformatf("%s: the walk scrubbed way %0d before way %0d", what, EM_ROW_HIGH,
+                        EM_ROW_LOW));
+    end
+  endtask
+
+  task em_scrub_step(int low_flips, int high_flips);
+    int    ram = ecc_ram_em(ECC_RACE_STAGE, EM_SCRUB_BANK);
+    string what = $sformatf("bank %0d, %0d flip(s) in way %0d and %0d in way %0d", EM_SCRUB_BANK,
+                            low_flips, EM_ROW_LOW, high_flips, EM_ROW_HIGH);
+    ecc_inject(ram, em_scrub_index(EM_ROW_LOW) & 'hFFFF, low_flips);
+    ecc_inject(ram, em_scrub_index(EM_ROW_HIGH) & 'hFFFF, high_flips);
+    em_row_frames({what, ", lookups before the scrub"});
+    em_row_counters();
+
+    em_scrub_run(EM_SCRUB_WALK);
+    em_scrub_place(ram, what);
+    ecc_logs_and_irq({what, ", after the scrub"});
+
+    em_row_frames({what, ", lookups after the scrub"});
+    em_row_counters();
+    for (int way = 0; way < EM_ROW_WAYS; way++) begin
+      bit uncorrectable = (way == EM_ROW_LOW && low_flips == 2) ||
+                          (way == EM_ROW_HIGH && high_flips == 2);
+      ecc_read_entry(TABLE_EM, ECC_RACE_STAGE, em_scrub_index(way), 9, !uncorrectable);
+      ecc_check_logs($sformatf("%s, after the read of way %0d", what, way));
+    end
+    ecc_logs_and_irq({what, ", after the reads of the row"});
+    ecc_require_events();
+    env.cover_points.sample_ecc_em_scrub(low_flips, high_flips);
+
+    tb_prog_clear();
+    em_scrub_write(EM_ROW_LOW);
+    em_scrub_write(EM_ROW_HIGH);
+    send_program();
+    if (mi_dpi_ecc_faults() != 0) begin
+      tb_error($sformatf("%s: %0d corrupted words left after the rewrite", what,
+                         mi_dpi_ecc_faults()));
+    end
+    em_row_frames({what, ", row written again"});
+  endtask
+
+  task test_ecc_em_scrub();
+    race_setup();
+    tb_prog_clear();
+    race_keys(ECC_RACE_STAGE);
+    race_add_program(ECC_RACE_STAGE, 1, EM_SCRUB_CONT_HIT);
+    race_add_program(ECC_RACE_STAGE, 2, EM_SCRUB_CONT_MISS);
+    race_default(ECC_RACE_STAGE, 2, 32'h0001_0000);
+    em_scrub_write(EM_ROW_LOW);
+    em_scrub_write(EM_ROW_HIGH);
+    send_program();
+    reg_write(REG_IRQ_ENABLE, 32'h3);
+    reg_write(REG_SCRUB_INTERVAL, 32'(EM_SCRUB_SPACING));
+    em_row_next = 0;
+    em_scrub_run(EM_SCRUB_PARK);
+    em_row_frames("before the flips");
+    em_row_counters();
+
+    em_scrub_step(1, 1);
+    em_scrub_step(1, 2);
+    em_scrub_step(2, 1);
+    em_scrub_step(2, 2);
+    $display("MEASURE ecc_em_scrub walk_slots=%0d park=%0d spacing=%0d", EM_SCRUB_WALK,
+             EM_SCRUB_PARK, EM_SCRUB_SPACING);
+    finish();
+  endtask

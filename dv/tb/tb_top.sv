@@ -161,8 +161,9 @@ module tb_top;
       env.axil.step(cycle, i_rst_n, env.rst_n_next, o_axil_awready, o_axil_wready, o_axil_bvalid,
                     o_axil_bresp, o_axil_arready, o_axil_rvalid, o_axil_rdata, o_axil_rresp);
       env.step(cycle, i_rst_n, o_s_tready, i_time_ns);
-      irq_level  = o_irq;
-      prev_rst_n = i_rst_n;
+      irq_level   = o_irq;
+      input_ready = o_s_tready;
+      prev_rst_n  = i_rst_n;
 
       // Inputs of the next cycle
       i_rst_n        <= env.rst_n_next;
@@ -214,8 +215,10 @@ module tb_top;
 
 `ifndef MI_REDUCED
   `include "tb_ecc_paths.svh"
+  `include "tb_fill_paths.svh"
 `elsif TB_RAM_PATHS_REDUCED
   `include "tb_ecc_reduced.svh"
+  `include "tb_fill_paths.svh"
 `else
   `include "tb_ecc_none.svh"
 `endif

@@ -1,0 +1,13 @@
+// ============================================================================
+// tb_fill_paths.svh : fill levels of the top-level FIFOs
+// ============================================================================
+// Included in tb_top for the RTL builds. The ports do not show which of the
+// delay line and the header-result FIFO holds the input off, so the fill
+// cover point reads the used counts of the FIFOs themselves.
+
+always @(posedge clk) begin
+  if (env != null && !env.in_reset) begin
+    env.cover_points.sample_fill(int'(u_dut.u_rpt.u_queue.o_used),
+                                 int'(u_dut.u_delay_line.o_used), int'(u_dut.u_hrf.o_used));
+  end
+end

@@ -1,0 +1,216 @@
+// ============================================================================
+// tb_test_fill.svh : report FIFO, delay line and header results filled
+// ============================================================================
+// Included in the body of class tb_test.
+
+  localparam int FILL_REPORT_FRAMES = 16;
+  localparam int FILL_PACE = 64;
+  localparam int FILL_SETTLE = 256;
+  localparam int FILL_QUEUE = 4;
+  localparam int FILL_GROUP = 8;
+
+  // ==========================================================================
+  // Report FIFO
+  // ==========================================================================
+  // The report port is held not ready while frames that each raise a report
+  // arrive one at a time. Tokens are plentiful and reports are enabled, so
+  // every report that finds the FIFO full is dropped and counted as such.
+  // Nothing leaves the FIFO while the port is held, so once the first drop
+  // is counted every later report is dropped too, and the reports that
+  // leave when the port is released are the oldest ones, in order.
+  task fill_drop_counts(output bit [31:0] sent, output bit [31:0] token, output bit [31:0] full,
+                        output bit [31:0] off);
+    reg_read(REG_RPT_SENT, sent, 1'b0);
+    reg_read(REG_RPT_DROP_TOKEN, token, 1'b0);
+    reg_read(REG_RPT_DROP_FULL, full, 1'b0);
+    reg_read(REG_RPT_DROP_OFF, off, 1'b0);
+  endtask
+
+  task fill_report_fifo(int first);
+    bit [31:0]   sent_base;
+    bit [31:0]   token_base;
+    bit [31:0]   full_base;
+    bit [31:0]   off_base;
+    bit [31:0]   sent;
+    bit [31:0]   token;
+    bit [31:0]   full;
+    bit [31:0]   off;
+    int unsigned raised = 0;
+    int unsigned held = 0;
+    int unsigned dropped;
+    int unsigned skipped;
+    int unsigned checked;
+
+    begin_report_subset();
+    fill_drop_counts(sent_base, token_base, full_base, off_base);
+    env.col.ready_pct = 0;
+    for (int i = first; i < first + FILL_REPORT_FRAMES && !stop_request; i++) begin
+      tb_frame frame = make_frame(i);
+      env.tm.push(frame);
+      wait_quiet(FILL_PACE);
+      raised += 32'(frame.exp_report);
+      fill_drop_counts(sent, token, full, off);
+      sent -= sent_base;
+      full -= full_base;
+      if (token != token_base || off != off_base) begin
+        tb_error($sformatf("report FIFO: %0d token and %0d disabled drops counted",
+                           token - token_base, off - off_base));
+      end
+      if (sent + full != raised) begin
+        tb_error($sformatf("report FIFO: %0d placed and %0d dropped of %0d reports raised",
+                           sent, full, raised));
+      end
+      if (full != 0 && held == 0) begin
+        held = sent;
+        if (held < mi_pkg::RPT_FIFO_DEPTH) begin
+          tb_error($sformatf("report FIFO: first drop with %0d reports placed, depth %0d", held,
+                             mi_pkg::RPT_FIFO_DEPTH));
+        end
+      end else if (held != 0 && sent != held) begin
+        tb_error($sformatf("report FIFO: %0d reports placed after the first drop, %0d before",
+                           sent, held));
+      end
+    end
+    $display("MEASURE fill report_fifo raised=%0d placed=%0d dropped_full=%0d depth=%0d peak=%0d",
+             raised, sent, full, mi_pkg::RPT_FIFO_DEPTH,
+             env.cover_points.fill_peak[tb_cover::FILL_REPORTS]);
+    if (held == 0) begin
+      tb_error("report FIFO: no report was dropped while the report port was held");
+    end
+    fill_require(tb_cover::FILL_REPORTS, 0, "report FIFO");
+
+    // The oldest reports leave, so none is skipped before the last match
+    skipped = env.reports_skipped;
+    checked = env.reports_checked;
+    env.col.ready_pct = 100;
+    wait_quiet();
+    if (env.reports_skipped != skipped || env.reports_checked - checked != held) begin
+      tb_error($sformatf("report FIFO: %0d reports left after %0d skipped, %0d placed",
+                         env.reports_checked - checked, env.reports_skipped - skipped, held));
+    end
+    end_report_subset(1, dropped);
+    if (dropped != full) begin
+      tb_error($sformatf("report FIFO: %0d reports never left, %0d counted as FIFO full",
+                         dropped, full));
+    end
+  endtask
+
+  // ==========================================================================
+  // Delay line and header-result FIFO
+  // ==========================================================================
+  // The output is held not ready while frames of one kind, cycled from the
+  // file, arrive back to back. No beat leaves, so the delay line holds every
+  // beat taken and every frame started still has its header result. With no
+  // maintenance, o_s_tready must stay high until DL_BEATS beats or
+  // HRF_DEPTH frames have been taken, and the input must then hold the
+  // frames off. The output is then released and every frame is checked.
+  task fill_input(string what, int first, output longint beats, output int frames);
+    longint beat_base;
+    int     frame_base;
+    longint out_base;
+    longint prev_beats = 0;
+    int     prev_frames = 0;
+    int     idle = 0;
+    int     next = 0;
+    int     checked;
+
+    wait_quiet();
+    checked            = int'(env.frames_checked);
+    env.mac.ready_pct  = 0;
+    env.tm.gap_in_pct  = 0;
+    env.tm.gap_out_pct = 0;
+    wait_cycles(2);
+    beat_base  = env.tm.beats_accepted;
+    frame_base = env.tm.next_index;
+    out_base   = env.mac.beats;
+    env.cover_points.fill_peak[tb_cover::FILL_DELAY_LINE] = 0;
+    env.cover_points.fill_peak[tb_cover::FILL_HEADER_RESULTS] = 0;
+    while (!stop_request) begin
+      while (env.tm.queue.size() < FILL_QUEUE) begin
+        env.tm.push(make_frame(first + next % FILL_GROUP));
+        next++;
+      end
+      @(tick);
+      beats  = env.tm.beats_accepted - beat_base;
+      frames = env.tm.next_index - frame_base;
+      if (!input_ready && prev_beats < longint'(mi_pkg::DL_BEATS) &&
+          prev_frames < mi_pkg::HRF_DEPTH) begin
+        tb_error($sformatf("%s: o_s_tready low with %0d beats and %0d frames taken", what,
+                           prev_beats, prev_frames));
+      end
+      idle        = (beats == prev_beats) ? idle + 1 : 0;
+      prev_beats  = beats;
+      prev_frames = frames;
+      if (idle >= FILL_SETTLE) break;
+    end
+    $display("MEASURE fill %s beats=%0d frames=%0d mid_frame=%0d dl_peak=%0d hrf_peak=%0d", what,
+             beats, frames, env.tm.open != null,
+             env.cover_points.fill_peak[tb_cover::FILL_DELAY_LINE],
+             env.cover_points.fill_peak[tb_cover::FILL_HEADER_RESULTS]);
+    if (env.mac.beats != out_base) begin
+      tb_error($sformatf("%s: %0d output beats taken while the output was held", what,
+                         env.mac.beats - out_base));
+    end
+    if (input_ready) begin
+      tb_error($sformatf("%s: o_s_tready high with no beat taken for %0d cycles", what,
+                         FILL_SETTLE));
+    end
+
+    env.mac.ready_pct = 100;
+    wait_quiet();
+    if (int'(env.frames_checked) - checked != next) begin
+      tb_error($sformatf("%s: %0d of %0d frames checked after the release", what,
+                         int'(env.frames_checked) - checked, next));
+    end
+  endtask
+
+  // Input held off with fewer than HRF_DEPTH frames started, which only a
+  // full delay line explains
+  function void fill_line_full(string what, longint beats, int frames);
+    if (beats < longint'(mi_pkg::DL_BEATS) || frames >= mi_pkg::HRF_DEPTH) begin
+      tb_error($sformatf("%s: input held off at %0d beats and %0d frames", what, beats, frames));
+    end
+  endfunction
+
+  function void fill_require(tb_cover::fill_fifo_e fifo, int reached, string what);
+    if (env.cover_points.fill_reached[fifo] == reached) begin
+      tb_error($sformatf("%s: the used count never reached the depth", what));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+  // Nine-beat frames fill the delay line with far fewer than HRF_DEPTH frames
+  // started, and the input is held off in the middle of a frame. Two-beat
+  // frames do the same, but here the input is held off between frames. One-beat
+  // frames fill the header results as the delay line fills, and the two
+  // limits coincide when DL_BEATS equals HRF_DEPTH. The used counts of the
+  // delay line and the header-result FIFO must reach their depths in the last
+  // two phases.
+  task test_fill();
+    longint beats;
+    int     frames;
+    int     reached;
+    standard_setup("fill");
+    load_watch_program();
+    configure_watch(32'hFFFF_FFFF, 255);
+
+    fill_report_fifo(0);
+
+    fill_input("nine_beat_frames", int'(tb_meta(-1, "long_first", 0)), beats, frames);
+    fill_line_full("nine_beat_frames", beats, frames);
+
+    reached = env.cover_points.fill_reached[tb_cover::FILL_DELAY_LINE];
+    fill_input("two_beat_frames", int'(tb_meta(-1, "pair_first", 0)), beats, frames);
+    fill_line_full("two_beat_frames", beats, frames);
+    fill_require(tb_cover::FILL_DELAY_LINE, reached, "delay line");
+
+    reached = env.cover_points.fill_reached[tb_cover::FILL_HEADER_RESULTS];
+    fill_input("one_beat_frames", int'(tb_meta(-1, "single_first", 0)), beats, frames);
+    if (frames < mi_pkg::HRF_DEPTH) begin
+      tb_error($sformatf("one_beat_frames: input held off at %0d frames", frames));
+    end
+    fill_require(tb_cover::FILL_HEADER_RESULTS, reached, "header-result FIFO");
+    finish();
+  endtask

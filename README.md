@@ -84,9 +84,11 @@ runs the tests whose names end in `_reduced`: the two walk tests, whose
 walk reaches the flow records after 240 scrub slots instead of 129,600,
 the register map of absent stages, the bit flips in the records of a
 flow-watched frame's word, flips in another record of that word in and
-after the cycle in which a frame or a table write stores it, and a smoke
+after the cycle in which a frame or a table write stores it, a smoke
 test of every header class and hop word count, the parse bank map and the
-six-step limit.
+six-step limit, a fill of the report FIFO, the delay line and the
+header-result FIFO under backpressure, and the scrub walk meeting errors in
+two ways of a bank 1 exact-match row.
 
 Every test build carries Verilator line and user coverage, so `make test`
 also leaves one coverage file per test in `build/coverage`. `make coverage`
@@ -125,7 +127,7 @@ check's result, minutes and CPU minutes, and ends with `N passed, N failed`.
 
 The following figures are from two `.ci/run` of commit 27e097f. Since
 then the register boundaries, the reduced parse sizes, the FIFO and action
-splits and four tests have been added (146 tests in `dv/tests.txt`), and
+splits and six tests have been added (148 tests in `dv/tests.txt`), and
 the CI time has not been measured again on an idle machine. A `.ci/run` of
 commit 08447a3 on this machine, shared with a layout and other builds,
 ended `151 passed, 0 failed` (146 tests and the five other checks) in 30.2
@@ -505,8 +507,9 @@ Each line gives an open item and its reason.
 | Error injection at the top level | top_ecc_race and top_ecc_race_tables flip words of every table type in and after the cycle in which a table write stores them, with frame and indirect reads after each flip. top_fw_word_errors_reduced flips the other records of a flow-watched frame's word, and its own, while no frame or command is in flight, and meets two of these sets with an indirect read of one record before its frame. top_fw_word_race_reduced flips another record of the word in and after the cycle in which a frame or a table write stores it. The specification does not give the cycle in which a frame or a table write reads a flow-record word, so the tests find the store cycle from the RAM word, and no test places a flip in the read cycle or between it and the store cycle. The mi_fw unit testbench places its flips only where no access of the word is in flight. |
 | Register write against a bank switch | top_refuse meets a pending bank switch with table commands and register writes. With the register bus registered once each way, a register write lands no earlier than 7 cycles into the switch, so the test no longer places a write in the first cycle of the switch. |
 | Register-bus request net | mi_top registers the request once for every unit, because Yosys merges identical copies of the register, so the request still reaches every unit of the die from one flop. Copies placed near each unit would need enables of their own. |
-| Exact-match errors at the top level | top_ecc_em_row flips ways 1 and 3 of one row of bank 0 only, and no top-level scrub meets a row with errors in two ways. |
-| Reduced build coverage | The reduced parse program takes five of the six parse steps, so only the VLAN-tag program of top_smoke_reduced reaches the sixth step and the step limit. No reduced top-level test fills the four-entry report FIFO or the smaller delay line and header-result FIFO, which the model does not hold (it compares their sizes with the RTL package only). The narrower header instance field is checked by reading it back, not by its effect on the header-valid metadata. unit_dep_reduced compiles the model at full size. |
+| Exact-match errors at the top level | top_ecc_em_row flips two ways of a bank 0 row at full size, and top_ecc_em_scrub_reduced two ways of a bank 1 row on the reduced build, where the scrub walk meets them between lookups of the row. No full-size test puts the walk on a row with two bad ways, because at full size the walk comes back to a row only after 2,335,744 cycles at the shortest interval. The specification does not give the order of the ways in the walk, which decides ECC_ADDR and ECC_INFO after a pass over two bad ways, so the test takes the order from the log (the lower way came first in every step). |
+| Reduced build coverage | The reduced parse program takes five of the six parse steps, so only the VLAN-tag program of top_smoke_reduced reaches the sixth step and the step limit. top_fill_reduced fills the report FIFO, the delay line and the header-result FIFO, which the model does not hold (it compares their sizes with the RTL package only), so the test checks the drop counters, `o_s_tready` and the order of the reports that leave. A full header-result FIFO is seen only through the FIFO's used count, because DL_BEATS equals HRF_DEPTH in this configuration. The narrower header instance field is checked by reading it back, not by its effect on the header-valid metadata. unit_dep_reduced compiles the model at full size. |
+| Reports held behind the report FIFO | The specification gives the depth of the report FIFO (four reports in the reduced configuration) but not what the block holds behind it. With the report port held, the reduced block placed eight reports before the first drop (top_fill_reduced), which sets no upper bound. The full-size figure has not been measured. |
 | Reset test stimulus | The last reset of top_reset_mid_report waits, for up to 96 cycles, for an open table command when no earlier reset met one, because register writes now take longer and two random resets no longer always met one. The check that every kind of activity met a reset is unchanged. |
 | Window FIFO at full size | The bit slices of the window FIFO of mi_dep fall below the 4,096-bit macro threshold at both sizes, so its RAM is built from flops. The behaviour is the same, and the area and flop counts of the full-size design have not been measured since. |
 | Sweep with maintenance | top_sweep_maint sends its table writes to stages that no frame uses, so it tests throughput with maintenance slots, not ordering. The output is the bottleneck, so the input cycles that maintenance takes do not show in its figure. |
