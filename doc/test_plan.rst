@@ -487,7 +487,10 @@ report FIFO, nor for beats between the delay line and the output, so the
 test sets no upper bound on the reports placed or the beats taken before
 the input is held off, and prints both. The model holds none of the three
 FIFOs. The test fails unless the FIFO point of section 5 saw each FIFO
-reach its depth.
+reach its depth. Its frame counts and its two-beat phase suit the reduced
+sizes: on the full-size build, run by name, sixteen reports do not fill the
+report FIFO and two-beat frames reach HRF_DEPTH frames together with
+DL_BEATS beats, so the test fails its own checks there.
 
 The test ``ecc_em_scrub_reduced`` (seed 67) is described in section 6. On
 the reduced build the walk passes every table in 304 slots (4,864 cycles at

@@ -509,7 +509,7 @@ Each line gives an open item and its reason.
 | Register-bus request net | mi_top registers the request once for every unit, because Yosys merges identical copies of the register, so the request still reaches every unit of the die from one flop. Copies placed near each unit would need enables of their own. |
 | Exact-match errors at the top level | top_ecc_em_row flips two ways of a bank 0 row at full size, and top_ecc_em_scrub_reduced two ways of a bank 1 row on the reduced build, where the scrub walk meets them between lookups of the row. No full-size test puts the walk on a row with two bad ways, because at full size the walk comes back to a row only after 2,335,744 cycles at the shortest interval. The specification does not give the order of the ways in the walk, which decides ECC_ADDR and ECC_INFO after a pass over two bad ways, so the test takes the order from the log (the lower way came first in every step). |
 | Reduced build coverage | The reduced parse program takes five of the six parse steps, so only the VLAN-tag program of top_smoke_reduced reaches the sixth step and the step limit. top_fill_reduced fills the report FIFO, the delay line and the header-result FIFO, which the model does not hold (it compares their sizes with the RTL package only), so the test checks the drop counters, `o_s_tready` and the order of the reports that leave. A full header-result FIFO is seen only through the FIFO's used count, because DL_BEATS equals HRF_DEPTH in this configuration. The narrower header instance field is checked by reading it back, not by its effect on the header-valid metadata. unit_dep_reduced compiles the model at full size. |
-| Reports held behind the report FIFO | The specification gives the depth of the report FIFO (four reports in the reduced configuration) but not what the block holds behind it. With the report port held, the reduced block placed eight reports before the first drop (top_fill_reduced), which sets no upper bound. The full-size figure has not been measured. |
+| Reports held behind the report FIFO | The specification gives the depth of the report FIFO (four reports in the reduced configuration) but not what the block holds behind it. With the report port held, the reduced block counted eight reports in RPT_SENT before the first drop while the FIFO's used count stopped at four (top_fill_reduced), so four reports wait behind the FIFO, and the test sets no upper bound on that count. The same test run by name on the full-size build placed all of its 16 reports with the FIFO's used count at 12, which also leaves four behind it. |
 | Reset test stimulus | The last reset of top_reset_mid_report waits, for up to 96 cycles, for an open table command when no earlier reset met one, because register writes now take longer and two random resets no longer always met one. The check that every kind of activity met a reset is unchanged. |
 | Window FIFO at full size | The bit slices of the window FIFO of mi_dep fall below the 4,096-bit macro threshold at both sizes, so its RAM is built from flops. The behaviour is the same, and the area and flop counts of the full-size design have not been measured since. |
 | Sweep with maintenance | top_sweep_maint sends its table writes to stages that no frame uses, so it tests throughput with maintenance slots, not ordering. The output is the bottleneck, so the input cycles that maintenance takes do not show in its figure. |
