@@ -459,8 +459,8 @@ was parsed and an insertion of every word count from 0 to 12 was made.
 
 The test ``fill_reduced`` (seed 66) fills the report FIFO, the delay line
 and the header-result FIFO of the reduced build. With the report port held
-not ready, sixteen frames that each raise a report arrive one at a time,
-and RPT_SENT and the three drop counters are read after each. Tokens are
+not ready, sixteen frames that each raise a report arrive one at a time, and
+RPT_SENT and the three drop counters are read after each. Tokens are
 plentiful and reports are enabled, so at least RPT_FIFO_DEPTH reports must
 be placed before the first drop, every later report must be dropped and
 counted in RPT_DROP_FULL while the port is held, and the reports that leave
@@ -473,24 +473,26 @@ frames. ``o_s_tready`` must stay high until DL_BEATS beats or HRF_DEPTH
 frames have been taken, no output beat may leave, and the input must then
 hold the frames off. The nine-beat and two-beat frames are held off with
 fewer than HRF_DEPTH frames started, which only a full delay line explains,
-and the one-beat frames only once HRF_DEPTH have started. Every frame is
-checked against the model after the output is released. The used counts
-of the delay line and the header-result FIFO must reach their depths in
-the two-beat and one-beat phases. The nine-beat frames are held off in the
-middle of a frame, and the delay line's own count then stops one beat short
-of DL_BEATS, while the two-beat frames are held off between frames with the
-count at DL_BEATS. This fits a receive unit that keeps the newest beat of an open
-frame until the next beat shows whether it ends the frame, as the abort
-rule of the specification's section 3.1 requires, but the RTL was not read
-to confirm it. The specification gives no storage for reports behind the
-report FIFO, nor for beats between the delay line and the output, so the
-test sets no upper bound on the reports placed or the beats taken before
-the input is held off, and prints both. The model holds none of the three
-FIFOs. The test fails unless the FIFO point of section 5 saw each FIFO
+and the one-beat frames only once HRF_DEPTH have started. After the output
+is released, the frames that had fully arrived must leave with no idle
+output cycle between their beats, as the specification's section 3.3 gives
+for waiting frames, and every frame is checked against the model. The used
+counts of the delay line and the header-result FIFO must reach their depths
+in the two-beat and one-beat phases. The nine-beat frames are held off in
+the middle of a frame, and the delay line's own count then stops one beat
+short of DL_BEATS, while the two-beat frames are held off between frames
+with the count at DL_BEATS. This fits a receive unit that keeps the newest
+beat of an open frame until the next beat shows whether it ends the frame,
+as the abort rule of the specification's section 3.1 requires, but the RTL
+was not read to confirm it. The specification gives no storage for reports
+behind the report FIFO, nor for beats between the delay line and the output,
+so the test sets no upper bound on the reports placed or the beats taken
+before the input is held off, and prints both. The model holds none of the
+three FIFOs. The test fails unless the FIFO point of section 5 saw each FIFO
 reach its depth. Its frame counts and its two-beat phase suit the reduced
-sizes: on the full-size build, run by name, sixteen reports do not fill the
-report FIFO and two-beat frames reach HRF_DEPTH frames together with
-DL_BEATS beats, so the test fails its own checks there.
+sizes. Run by name on the full-size build, the test fails its own checks,
+because sixteen reports do not fill the report FIFO there and two-beat
+frames reach HRF_DEPTH frames together with DL_BEATS beats.
 
 The test ``ecc_em_scrub_reduced`` (seed 67) is described in section 6. On
 the reduced build the walk passes every table in 304 slots (4,864 cycles at

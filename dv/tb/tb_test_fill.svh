@@ -103,7 +103,8 @@
   // beat taken and every frame started still has its header result. With no
   // maintenance, o_s_tready must stay high until DL_BEATS beats or
   // HRF_DEPTH frames have been taken, and the input must then hold the
-  // frames off. The output is then released and every frame is checked.
+  // frames off. The output is then released, the frames already complete
+  // must leave back to back, and every frame is checked.
   task fill_input(string what, int first, output longint beats, output int frames);
     longint beat_base;
     int     frame_base;
@@ -113,6 +114,8 @@
     int     idle = 0;
     int     next = 0;
     int     checked;
+    int     backlog;
+    int     idle_out = 0;
 
     wait_quiet();
     checked            = int'(env.frames_checked);
@@ -156,7 +159,22 @@
                          FILL_SETTLE));
     end
 
+    // Every frame the model has already finished is waiting in the block, so
+    // its beats must leave with no idle cycle between them
+    backlog = 0;
+    foreach (env.expect_out[i]) begin
+      backlog += (env.expect_out[i].exp_bytes.size() + BUS_BYTES - 1) / BUS_BYTES;
+    end
     env.mac.ready_pct = 100;
+    while (env.mac.beats - out_base < longint'(backlog) && !stop_request) begin
+      @(tick);
+      idle_out += int'(!env.mac.prev_valid);
+    end
+    $display("MEASURE fill %s backlog_beats=%0d idle_cycles=%0d", what, backlog, idle_out);
+    if (idle_out != 0) begin
+      tb_error($sformatf("%s: %0d idle output cycles within the %0d beats waiting", what,
+                         idle_out, backlog));
+    end
     wait_quiet();
     if (int'(env.frames_checked) - checked != next) begin
       tb_error($sformatf("%s: %0d of %0d frames checked after the release", what,
