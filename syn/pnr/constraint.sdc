@@ -42,6 +42,106 @@ set_output_delay -max $output_delay_max -clock $clock_name -reference_pin $refer
 set_output_delay -min $output_delay_min -clock $clock_name -reference_pin $reference_pin $data_outputs
 
 # =============================================================================
+# Block port budgets
+# =============================================================================
+# A block of a hierarchical layout runs as its own design, with the nickname
+# <unit>_<block>, and its ports face unregistered logic of its unit, so the
+# unit rule does not hold there. The period of each path across a block
+# boundary, less the unit port budget where the path also crosses a unit
+# port, is split between the block and the rest of the unit in proportion to
+# the delays measured on each side, taking the worst bit of a port on each
+# side. A minimum delay is the fastest arrival at an input, or the fastest
+# path after an output less its hold time, measured at the fast corner. The
+# delays were measured before placement on the reduced unit synthesized with
+# its blocks as boxes and timed with their boundary models. A port not
+# listed keeps the unit rule (reset, unused outputs).
+#
+# The budgets guide the block layouts only. The layout of the unit times
+# every path across a block boundary through the block abstracts, and that
+# run is the check.
+set block_budgets [dict create]
+
+# Port, maximum and minimum delay (ps)
+dict set block_budgets mi_stage_mi_em {
+  i_key            1511    54
+  i_lookup         1631    58
+  i_maint           679    31
+  i_maint_valid    1236    59
+  i_sweep_active    590    32
+  i_sweep_addr      627    33
+  o_action         2363    18
+  o_data           1138    17
+  o_ecc            2222     0
+  o_hit            2403    38
+  o_maint          1412    28
+}
+dict set block_budgets mi_stage_mi_tcm {
+  i_key             626    43
+  i_lookup         1219    59
+  i_maint           573    44
+  i_maint_valid     458    44
+  i_sweep_active    569    32
+  i_sweep_addr      583    33
+  o_action         2381    33
+  o_data           1384    29
+  o_ecc            2222     0
+  o_hit            2416    55
+  o_maint           873     6
+}
+dict set block_budgets mi_stage_mi_act_op {
+  i_data           1198    57
+  i_hit            1205    58
+  i_op             1518    71
+  i_pred_bits      1021    59
+  i_prog_ok        2420    69
+  i_src             707    58
+  o_ctrl           2085    53
+  o_ctrl_mask      1969    38
+  o_ctrl_value     1973    38
+  o_dst            2341    79
+  o_result          725    55
+  o_write          2320    87
+}
+dict set block_budgets mi_rpt_mi_rpt_build {
+  i_entry           342    44
+  i_r_tready        806   158
+  i_template       1070    43
+  i_valid          1207   120
+  o_r_collector    1302    15
+  o_r_sof          1300    15
+  o_r_tdata        1302    15
+  o_r_tkeep        1301    15
+  o_r_tlast        1302    15
+  o_r_tvalid       2107    83
+  o_ready          1335    59
+}
+dict set block_budgets mi_rpt_mi_fifo_dw {
+  i_pop_ready      1444   195
+  i_push_data      2049    35
+  i_push_valid     1623    71
+  o_pop_data       2437    10
+  o_pop_valid      1572    54
+  o_push_ready     2430    13
+}
+
+set design $::env(DESIGN_NICKNAME)
+if {[dict exists $block_budgets $design]} {
+  foreach {port delay_max delay_min} [dict get $block_budgets $design] {
+    set ports [get_ports $port]
+    if {$ports eq ""} {
+      error "constraint.sdc: $design has no port $port"
+    }
+    if {[get_property [lindex $ports 0] direction] eq "input"} {
+      set_input_delay -max $delay_max -clock $clock_name -reference_pin $reference_pin $ports
+      set_input_delay -min $delay_min -clock $clock_name -reference_pin $reference_pin $ports
+    } else {
+      set_output_delay -max $delay_max -clock $clock_name -reference_pin $reference_pin $ports
+      set_output_delay -min $delay_min -clock $clock_name -reference_pin $reference_pin $ports
+    }
+  }
+}
+
+# =============================================================================
 # Port drive and load
 # =============================================================================
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

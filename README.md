@@ -425,19 +425,67 @@ elaborated mi_stage, with the abstract that the flow wrote from the
 mi_act_op floorplan, where it placed the four operations as macros, and on
 the elaborated mi_rpt, with a Liberty port list of the 505-bit slice
 written by hand, where it padded the last slice. Neither hierarchical
-layout has been run. The following steps were run for single blocks with
-`make pnr-hier-block` (`UNIT`, `BLOCK` and `STEP` as given), on a machine
-shared with a full-size synthesis.
+layout has been run.
 
-| Block | STEP | Result | Run time (wall) | Peak memory |
+A block boundary lies inside its unit and is not registered, so the unit
+rule below does not fit it (the result of mi_act_op leaves a register
+through 912.4 ps of logic in the measurement below, and mi_em hashes a key
+that mi_stage selects in the same cycle). Each block therefore has port budgets of its own in
+`syn/pnr/constraint.sdc`, looked up by the nickname that the flow runs it
+under (`<unit>_<block>`), with a maximum and a minimum delay on every port.
+The period of each path across a block boundary, less the unit port budget
+where the path also crosses a unit port, is split between the block and
+the rest of the unit in proportion to the delays measured on each side,
+taking the worst bit of a port on each side. A block that meets its budget
+thus leaves the path met wherever the rest of the unit meets its share. A
+minimum delay is the fastest arrival at an input, or the fastest path after
+an output less its hold time, at the fast corner. The budgets only guide
+the block layouts. The layout of the unit times every path across a block
+boundary through the block abstracts, and that run is the check.
+
+The delays were measured before placement on the reduced units synthesized
+by `syn/synth/synth.tcl` with their blocks as boxes, which is how the flow
+sees them (`make build/synth_reduced/<unit>/netlist.v` with
+`SYNTH_PARTS_<unit>` set to the blocks and the unit added to
+`SYNTH_REDUCED_CONCAT`, so that the block netlists are not linked, and each
+block synthesized as its own top, the FIFO slice with
+`SYNTH_PARAMS_mi_fifo_dw="DEPTH=4 WIDTH=505"`). Each block netlist was
+timed alone and written as a boundary model (`write_timing_model`), and the
+unit was timed with these models in OpenROAD, with the libraries, the SDC
+(`syn/synth/constraints.sdc`) and the buffering of `syn/synth/sta.tcl`, at
+the slow corner for maximum and the fast corner for minimum delays. That
+timing script is not kept in the repository. The full-size netlists of
+`make synth` are flat, so they have no block pins to measure at. The ports
+of the five blocks have the same names and widths at both sizes, except
+`o_used` of the FIFO slice (depth 16 at full size), which has no budget,
+so the budgets would apply to a full-size block by name, but their values
+hold for the reduced blocks only. With the models in place, mi_stage had a
+worst setup slack of +329.8 ps and mi_rpt +447.6 ps at the slow corner.
+The following table gives, for each block, the latest arrival at an input
+and the earliest required time at an output, after the clock edge at the
+slow corner, and the smallest share that a budget leaves the block less the
+block's own delay on that port.
+
+| Block | Latest input arrival | Earliest output required | Smallest block share less own delay |
+| --- | --- | --- | --- |
+| mi_em | 933.5 ps (i_key) | 556.0 ps (o_ecc, a unit output) | 275.7 ps (o_hit) |
+| mi_tcm | 569.9 ps (i_sweep_addr, from a unit input) | 556.0 ps (o_ecc, a unit output) | 262.7 ps (o_hit) |
+| mi_act_op | 827.4 ps (i_op) | 2,199.7 ps (o_dst) | 244.9 ps (i_prog_ok) |
+| mi_rpt_build | 381.3 ps (i_r_tready) | 2,145.1 ps (o_ready) | 570.4 ps (o_r_tvalid) |
+| mi_fifo_dw, 505 bits | 1,096.9 ps (i_push_valid) | 1,989.1 ps (o_pop_data) | 230.3 ps (o_pop_data) |
+
+The blocks were taken through the floorplan under these budgets with `make
+pnr-hier-block` (`UNIT`, `BLOCK` and `STEP=floorplan`), which runs the
+flow's synthesis first, on a machine shared with a full-size synthesis.
+Under the unit rule, the mi_act_op floorplan had -145.4 ps.
+
+| Block | Cells, flow's synthesis | Worst setup slack after floorplan | Run time (wall) | Peak memory |
 | --- | --- | --- | --- | --- |
-| mi_act_op of mi_stage | synth | 18,050 cells | 29 s | 0.36 GB |
-| mi_act_op of mi_stage | floorplan | 1,646 um2 of cells in a 4,036 um2 core, worst setup slack -145.4 ps (WC) | 47 s | 0.41 GB |
-| mi_fifo_dw of mi_rpt (DEPTH 4, WIDTH 505) | synth | 32,947 cells | 42 s | 0.40 GB |
-
-The floorplan slack of mi_act_op is set by the port budget below. Its
-result leaves a register through about 700 ps of logic, where the budget
-wants every output valid at 556 ps (known issues).
+| mi_em of mi_stage | 48,047 | +271.9 ps | 5 min 17 s | 0.51 GB |
+| mi_tcm of mi_stage | 24,934 | +258.9 ps | 1 min 53 s | 0.41 GB |
+| mi_act_op of mi_stage | 18,050 | +252.9 ps | 1 min 42 s | 0.40 GB |
+| mi_rpt_build of mi_rpt | 33,035 | +402.4 ps | 1 min 55 s | 0.47 GB |
+| mi_fifo_dw of mi_rpt (DEPTH 4, WIDTH 505) | 32,947 | +208.2 ps | 2 min 16 s | 0.45 GB |
 
 Every port but the clock has its own minimum and maximum delay at 360 MHz,
 taken from the clock arrival at one register of the unit. The partner flop
@@ -532,7 +580,7 @@ Each line gives an open item and its reason.
 | --- | --- |
 | make pnr, whole units | No unit has a passing layout of its current RTL under the current SDC. mi_csr and mi_rx passed on earlier RTL under the earlier SDC. mi_rx needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing needs more than the default 10 GB address-space cap (14.1 GB resident with 3 threads), so the Makefile gives it 18 GB (`PNR_MEMORY_mi_rx`). mi_tmd's third run, under the current SDC on RTL of before the reduced parse sizes, reached detailed routing with +377.2 ps setup and +20.1 ps hold after global routing, was killed by the kernel at 8.1 GB when the machine ran out of memory beside a CI run, and its rerun from global route had not finished. mi_fw was not started. These two are in `PNR_UNITS` but have no passing layout. |
 | make pnr, two units by parts | mi_prs and mi_dep are past the 60,000-cell limit at reduced size, and their parts (`PNR_PARTS_<unit>`, chosen from `make synth-reduced`) leave out submodules that are past the limit alone with no smaller submodule below them: mi_prs_extract (84,573 cells), mi_dep_wb (164,126) and the rest of mi_dep_csum (184,200). The FIFOs of mi_dep are mi_fifo_sliced, whose mi_fifo_dw slices are each under the limit, but they are not yet in `PNR_PARTS_mi_dep`. mi_dep outside its parts and FIFOs has not been counted since the split. The reduced parse sizes brought mi_prs_step and mi_prs_bank under the limit. mi_prs_extract and mi_dep_wb are byte selects between the 16 containers and the 256-byte window, and mi_dep_csum compares every header instance with every halfword of the window, so they shrink only with fewer containers, instances or window bytes, or with an RTL split into smaller modules. The split, or a larger machine, is needed before the two units can join `PNR_UNITS`. No part has been laid out. |
-| make pnr, hierarchical layouts | `make pnr-hier-mi_stage` and `make pnr-hier-mi_rpt` have not been run. Only the synthesis of two blocks and the floorplan of one were run (section Place and route). The mi_act_op floorplan has -145.4 ps against the port budget, because its result leaves a register through about 700 ps of logic inside mi_act, so its own check will fail unless placement recovers it. The 556 ps budget is the rule for unit boundaries. The block boundaries lie inside a unit and are not registered (mi_em also takes a key that mi_stage selects in the same cycle), so they need port delays of their own or a check through the unit's timing only, which is not decided. The unit's timing takes each block from its Liberty model, so the paths across a block boundary are checked there. The platform's grid for blocks has no macro grid for the 50 fakeram7_128x64 inside mi_em, and its grid for the unit connects macros from M5 to M6 only, while the power pins of the RAM macros (and of the two fakeregfile_64x64 of mi_sal in mi_stage) are on M4. Whether these RAM macros are powered has not been checked, and the flow's power-grid check is disabled. Block pins are placed by each block's own floorplan without the unit's placement. The unit's synthesis needs the block abstracts, so the blocks run first, and a block changed alone must be laid out again before its unit. blocks.tcl compares each instance with its macro by ports only, so an instance that differs from the block layout in a parameter that leaves the ports alone (STAGE of mi_em and mi_tcm, or a report FIFO depth of 6 in place of 4) would not be caught. Both units take the defaults of these parameters, and the slice parameters in config.mk are typed from the package, not derived from it. The cell count of each unit outside its blocks has not been measured. |
+| make pnr, hierarchical layouts | `make pnr-hier-mi_stage` and `make pnr-hier-mi_rpt` have not been run. Only the floorplans of the five blocks were run (section Place and route), each with positive setup slack under its own port budget. The block budgets were measured before placement on the project's synthesis of the reduced units, not the flow's, so wire delay on either side of a boundary is not in them, and the smallest margin that a budget leaves a block over its own delay is 230.3 ps (mi_fifo_dw `o_pop_data`). The minimum delays at both ends of a block boundary count on the other end keeping its measured fast-corner minimum, so hold across a block boundary rests on the unit run. The budgets were typed into the SDC from a timing script that is not in the repository, and must be measured again when a block or the logic around it changes. A path through a block from an input to an output (mi_rpt_build `i_r_tready` to `o_ready`) is held by both port budgets at once, and the measurement counted its delay outside the block as the block's own at the output. The platform's grid for blocks has no macro grid for the 50 fakeram7_128x64 inside mi_em, and its grid for the unit connects macros from M5 to M6 only, while the power pins of the RAM macros (and of the two fakeregfile_64x64 of mi_sal in mi_stage) are on M4. Whether these RAM macros are powered has not been checked, and the flow's power-grid check is disabled. Block pins are placed by each block's own floorplan without the unit's placement. The unit's synthesis needs the block abstracts, so the blocks run first, and a block changed alone must be laid out again before its unit. blocks.tcl compares each instance with its macro by ports only, so an instance that differs from the block layout in a parameter that leaves the ports alone (STAGE of mi_em and mi_tcm, or a report FIFO depth of 6 in place of 4) would not be caught. Both units take the defaults of these parameters, and the slice parameters in config.mk are typed from the package, not derived from it. The cell count of each unit outside its blocks has not been measured. |
 | make gate, reduced top | The netlist of the reduced top from `make synth-reduced` has 1,527,434 cells, and `make gate` has not been run on it. On the earlier netlist of 2,338,376 cells Icarus and Verilator both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. From the unit netlists, Icarus needs about 10 KB a cell (about 15 GB for the current top) and Verilator about 17 KB a cell, so neither fits this machine beside a layout and a full-size synthesis. top_smoke_reduced, the test that `make gate` runs on the netlist, passes on the reduced RTL (`tb_reduced`). Running each unit's netlist in place of its RTL inside the reduced top, one unit at a time, is the way left to a gate-level top-level test here. |
 | make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
 | make synth, whole top | The invocation of section Synthesis ended before mi_dep, the glue of mi_top and the top timing run against the unit models, so it gives no whole-top slack and no boundary report. A flat link of every unit netlist (about 5.6 million cells) was not tried, because it would not fit in memory. |
