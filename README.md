@@ -459,7 +459,11 @@ timing script is not kept in the repository. The full-size netlists of
 of the five blocks have the same names and widths at both sizes, except
 `o_used` of the FIFO slice (depth 16 at full size), which has no budget,
 so the budgets would apply to a full-size block by name, but their values
-hold for the reduced blocks only. With the models in place, mi_stage had a
+hold for the reduced blocks only. In the flat full-size netlist of mi_stage,
+with the registers of each block told apart by name, the worst path into
+or out of mi_act_op had 869.8 and 960.8 ps of slack, against 1,292.8 and
+1,550.6 ps across its ports at reduced size, so a full-size layout would
+need the budgets measured again. With the models in place, mi_stage had a
 worst setup slack of +329.8 ps and mi_rpt +447.6 ps at the slow corner.
 The following table gives, for each block, the latest arrival at an input
 and the earliest required time at an output, after the clock edge at the
