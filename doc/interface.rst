@@ -52,6 +52,7 @@ NUM_INST          Header instances                            16         8
 RPT_FIFO_DEPTH    Report FIFO entries                         16         4
 DL_BEATS          Delay line beats                            256        64
 HRF_DEPTH         Header-result FIFO entries                  128        64
+SIDE_DEPTH        Header-location entries                     64         16
 ================  ==========================================  =========  =======
 
 In the reduced configuration the parser keeps its full-size latency, so a
@@ -62,6 +63,15 @@ not exist, so the instance fields of PG_NEXT and CMAP hold three bits (bit
 MD_HDR_VALID bits 15:8 and the words MD_HDR_OFF2 and MD_HDR_OFF3 read as
 zero. Parse graph entries 16 to 63 and containers 16 to 63 are outside the
 register map.
+
+SIDE_DEPTH is the number of frames whose header locations, found by the
+parser for the deparser, can wait while their slots pass the stages and
+the telemetry unit. One slot enters that part of the header path per cycle
+and each takes a fixed number of cycles there, so at most 53 frames (13 in
+the reduced configuration) wait at once and the entries never run out.
+SIDE_DEPTH therefore sets no limit that is seen at the ports. It never
+holds the input off and does not bound the frames in flight, which are
+bounded by DL_BEATS and HRF_DEPTH (section 3.5).
 
 2. Ports
 ========
@@ -160,11 +170,10 @@ frame whose received length is zero is discarded whole and counted in
 RX_RUNT only.
 
 ``o_s_tready`` is low while ``i_rst_n`` is low, during the reset sweep
-(section 12), while the delay line is full, and while 128 frames have
-started and their header results have not yet been taken by the deparser.
-It can also be low for up to four cycles to make room for a maintenance
-slot (section 10.3), and for one cycle after a one-beat frame is aborted by
-a one-beat frame, to make room for the second header slot.
+(section 12), and while the delay line or the header-result FIFO is full
+(section 3.5). It can also be low for up to four cycles to make room for a
+maintenance slot (section 10.3), and for one cycle after a one-beat frame
+is aborted by a one-beat frame, to make room for the second header slot.
 
 The following input cases have a fixed outcome.
 
@@ -256,6 +265,39 @@ Longer, no IP header                       0                                    
 
 The outer IP header is the first header of class IPv4 or IPv6 found by the
 parser.
+
+3.5 Input hold-off
+------------------
+
+Every accepted beat counts against the delay line from the cycle in which
+it is accepted up to and including the cycle in which the deparser takes it
+from the delay line. ``o_s_tready`` is low in the cycle after any cycle in
+which DL_BEATS beats count. A beat that is never stored (a discarded beat, a
+last beat with ``tkeep`` all zero, or the beat of an empty frame) stops
+counting no later than three cycles after it was accepted. In the same way,
+a frame counts against the header-result FIFO from the cycle in which its
+first beat is accepted up to and including the cycle in which the deparser
+takes its header result, and ``o_s_tready`` is low in the cycle after any
+cycle at whose end HRF_DEPTH frames count. An empty frame stops counting
+when it is discarded.
+
+The receive unit passes a beat on to the delay line only after the next
+beat of the input has been accepted, because that beat decides whether the
+frame ends at the beat before it (section 3.1). A beat with ``i_s_tlast``
+high is passed on at once. While the input is held off inside a frame, the
+newest beat of that frame therefore waits in the receive unit and counts,
+and once the other beats are stored the delay line holds DL_BEATS - 1
+beats. While the input is held off between frames, it holds DL_BEATS.
+
+The deparser takes beats and header results ahead of the output, and goes
+on taking them while the output is held not ready until its own buffers
+are full. They hold at most 45 beats (the first one or two beats of up to
+12 frames, 16 later beats, two beats on their way in and three output
+beats) and the header results of at most 11 frames. When the output is
+held not ready from a time when the block holds no frame, and no
+maintenance slot is pending, ``o_s_tready`` stays high until DL_BEATS
+beats or HRF_DEPTH frames have been accepted, and the input takes no more
+than DL_BEATS + 45 stored beats and HRF_DEPTH + 11 frames in all.
 
 4. Header Processing
 ====================
@@ -795,12 +837,28 @@ There are four collectors. Each has a template, a sequence number and a
 token bucket. A reported frame takes one token from its collector's bucket
 and its report is placed in the report FIFO with the collector's next
 sequence number, which then increments. When the bucket has no whole token,
-the report FIFO (16 reports) is full, or CTRL.rpt_enable is low, the report
-is dropped and counted by cause. The main path never waits for the report path. Each
-bucket gains RPT_RATE x 2^-32 tokens per nanosecond of ``i_time_ns`` and
-holds at most RPT_BURST tokens. Which reports a bucket or a full FIFO drops
-depends on timing at the output, so a reference model predicts them only
-when neither limit is reached.
+the report FIFO (RPT_FIFO_DEPTH reports) is full, or CTRL.rpt_enable is
+low, the report is dropped and counted by cause. The main path never waits
+for the report path. Each bucket gains RPT_RATE x 2^-32 tokens per
+nanosecond of ``i_time_ns`` and holds at most RPT_BURST tokens. Which
+reports a bucket or a full FIFO drops depends on timing at the output, so a
+reference model predicts them only when neither limit is reached.
+
+A report is counted in RPT_SENT when it is placed in the report FIFO. The
+report path behind the FIFO takes reports from its head while it has room,
+and holds up to five reports that are counted and not yet sent: up to two
+in a two-beat buffer at the port, one waiting to enter that buffer, and
+two being assembled. A report of more than 128 bytes takes two beats, so
+when either of the two oldest reports is that long, these two fill the
+buffer and the waiting place, and the path holds four. While
+``i_r_tready`` is low, RPT_SENT therefore exceeds the reports whose last
+beat has been sent by at most RPT_FIFO_DEPTH + 5. When ``i_r_tready`` is
+held low from a time when no report is waiting, and the reports are
+placed at least 16 cycles apart, the first report dropped for a full FIFO
+comes after exactly RPT_FIFO_DEPTH + 5 reports have been placed if the
+first two have at most 128 bytes each, and after RPT_FIFO_DEPTH + 4
+otherwise (20 at full size and 8 in the reduced configuration for reports
+of two beats).
 
 10. Table Access
 ================
@@ -903,9 +961,14 @@ When CTRL.scrub_enable is high, the scrubber issues one scrub slot every
 SCRUB_INTERVAL cycles (values below 16 act as 16), walking the tables in
 turn: for each stage the exact-match ways, the ternary results, the action
 programs and the stateful ALU array, then the flow records one word of
-four records at a time. A scrub that has to wait delays the next one. The
-walk keeps its place while scrubbing is disabled and starts again from the
-beginning after reset. The scrub slot of a flow record word names its
+four records at a time. Within the exact-match words of a stage the walk
+takes bank 0 before bank 1 and the rows from row 0 up, and it reads the five
+ways of a row in consecutive scrub slots from way 0 to way 4. Every other
+table is walked from index 0 up. After a pass over a row with errors in two
+ways, and with no other access of the bank logging in between, ECC_ADDR and
+ECC_INFO of the bank therefore give the higher-numbered way. A scrub that
+has to wait delays the next one. The walk keeps its place while scrubbing
+is disabled and starts again from the beginning after reset. The scrub slot of a flow record word names its
 first record (word x 4). One walk takes the scrub slots of the following
 table, 145,984 in all at full size, so it lasts at least 145,984 x
 SCRUB_INTERVAL cycles.

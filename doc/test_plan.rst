@@ -269,8 +269,10 @@ are reached together. The FIFO point
 is therefore the one point that reads the RTL. It takes the used count of
 the report FIFO (``u_rpt.u_queue``), the delay line (``u_delay_line``) and
 the header-result FIFO (``u_hrf``) in every cycle outside reset and is
-sampled once each time a count reaches the configured depth. The netlist
-build of ``make gate`` has no such paths and does not sample it. The point
+sampled once each time a count reaches the configured depth. The test
+``fill_reduced`` also takes the latest counts from it to check the input
+hold-off rule (section 7). The netlist build of ``make gate`` has no such
+paths and does not sample it. The point
 is listed in the following table.
 
 =============================  ==============================  ==================================  ==============================
@@ -332,9 +334,9 @@ flips both ways (each pair of single and double flips), and between frames
 that look the row up it lets the scrub walk pass every table once. A scrub
 slot reads one way, so each bad way is its own event, and the later
 lookups log only an uncorrectable way that the scrub left in place. The
-specification does not give the order of the two ways in the walk, so the
-model takes the order whose last logged error matches ECC_ADDR and
-ECC_INFO. The frames, the hit and miss counters and the registers above are
+walk reads the ways of a row from way 0 up (datasheet, section 11), so the
+model scrubs way 1 before way 3, and the test fails unless ECC_ADDR and
+ECC_INFO then match the model and name way 3. The frames, the hit and miss counters and the registers above are
 compared with the model after the frames, after the walk and after an
 indirect read of each way, and the pair of flip counts is then sampled.
 Also on the reduced build, ``fw_word_race`` flips record 2 of flow-record
@@ -474,9 +476,12 @@ The test ``fill_reduced`` (seed 66) fills the report FIFO, the delay line
 and the header-result FIFO of the reduced build. With the report port held
 not ready, sixteen frames that each raise a report arrive one at a time, and
 RPT_SENT and the three drop counters are read after each. Tokens are
-plentiful and reports are enabled, so at least RPT_FIFO_DEPTH reports must
-be placed before the first drop, every later report must be dropped and
-counted in RPT_DROP_FULL while the port is held, and the reports that leave
+plentiful, reports are enabled and the reports are placed far more than 16
+cycles apart, so the first drop must come after exactly RPT_FIFO_DEPTH + 5
+placed reports when the first two reports have one beat each, and after
+RPT_FIFO_DEPTH + 4 otherwise (datasheet, section 9.2). RPT_SENT may never
+pass RPT_FIFO_DEPTH + 5 while the port is held, every later report must be
+dropped and counted in RPT_DROP_FULL, and the reports that leave
 once it is released must be the oldest ones, in order and with consecutive
 sequence numbers. The model is then told of the drops, and the counters and
 sequence numbers are compared with it. The output is then held not ready
@@ -484,24 +489,26 @@ while frames of one kind arrive back to back with no maintenance pending:
 nine-beat frames (1,025 to 1,100 bytes), then two-beat frames, then one-beat
 frames. ``o_s_tready`` must stay high until DL_BEATS beats or HRF_DEPTH
 frames have been taken, no output beat may leave, and the input must then
-hold the frames off. The nine-beat and two-beat frames are held off with
-fewer than HRF_DEPTH frames started, which only a full delay line explains,
-and the one-beat frames only once HRF_DEPTH have started. After the output
+hold the frames off with no more than DL_BEATS + 45 beats and HRF_DEPTH +
+11 frames taken (datasheet, section 3.5). Once the input is held off, the
+delay line must hold DL_BEATS - 1 beats when a frame is open at the input,
+because its newest beat waits in the receive unit, and DL_BEATS otherwise,
+unless the header-result FIFO holds HRF_DEPTH results. The nine-beat and
+two-beat frames are held off with fewer than HRF_DEPTH frames started,
+which only a full delay line explains, and the test fails unless the
+nine-beat frames are held off inside a frame and the two-beat frames
+between frames, so that both cases of the rule are met. The one-beat
+frames are held off only once HRF_DEPTH have started. After the output
 is released, the frames that had fully arrived must leave with no idle
 output cycle between their beats, as the specification's section 3.3 gives
 for waiting frames, and every frame is checked against the model. The used
 counts of the delay line and the header-result FIFO must reach their depths
-in the two-beat and one-beat phases. The nine-beat frames are held off in
-the middle of a frame, and the delay line's own count then stops one beat
-short of DL_BEATS, while the two-beat frames are held off between frames
-with the count at DL_BEATS. This fits a receive unit that keeps the newest
-beat of an open frame until the next beat shows whether it ends the frame,
-as the abort rule of the specification's section 3.1 requires, but the RTL
-was not read to confirm it. The specification gives no storage for reports
-behind the report FIFO, nor for beats between the delay line and the output,
-so the test sets no upper bound on the reports placed or the beats taken
-before the input is held off, and prints both. The model holds none of the
-three FIFOs. The test fails unless the FIFO point of section 5 saw each FIFO
+in the two-beat and one-beat phases. The datasheet gives only upper bounds
+for the beats and header results that the deparser takes ahead of a held
+output, so the test cannot predict from the ports the cycle in which
+``o_s_tready`` falls. It checks the rule through the used counts once the
+input is held off, and prints the beats and frames taken. The model holds
+none of the three FIFOs. The test fails unless the FIFO point of section 5 saw each FIFO
 reach its depth. Its frame counts and its two-beat phase suit the reduced
 sizes. Run by name on the full-size build, the test fails its own checks,
 because sixteen reports do not fill the report FIFO there and two-beat
@@ -535,10 +542,12 @@ Graph entries and containers past 16 refused, and     smoke_reduced
 the three-bit instance fields of PG_NEXT and CMAP
 A frame of six steps parsed, and one that needs a     smoke_reduced
 seventh step counted as a parse error
-Report FIFO full: RPT_DROP_FULL counts from its       fill_reduced
-depth on, and the oldest reports leave
+Report FIFO full: RPT_DROP_FULL counts from           fill_reduced
+RPT_FIFO_DEPTH + 4 placed reports of two beats on,
+and the oldest reports leave
 Delay line full: input held off with fewer than       fill_reduced
-HRF_DEPTH frames started, in and between frames
+HRF_DEPTH frames started, in and between frames,
+with DL_BEATS - 1 and DL_BEATS beats in the line
 Header-result FIFO full with one-beat frames, input   fill_reduced
 ready until HRF_DEPTH frames have started
 Scrub of two bad ways of a bank 1 row, one event a    ecc_em_scrub_reduced

@@ -295,14 +295,16 @@ void mi_dpi_rpt_dropped(int collector, int cause, unsigned int count)
 int mi_dpi_size_mismatch(int stages, int containers, int operations, int em_rows,
                          int tcm_entries, int programs, int sal_words, int flow_records,
                          int pg_entries, int parse_steps, int instances, int rpt_fifo,
-                         int dl_beats, int hrf_depth)
+                         int dl_beats, int hrf_depth, int side_depth)
 {
   const int given[]  = {stages,      containers,  operations,   em_rows,     tcm_entries,
                         programs,    sal_words,   flow_records, pg_entries,  parse_steps,
-                        instances,   rpt_fifo,    dl_beats,     hrf_depth};
+                        instances,   rpt_fifo,    dl_beats,     hrf_depth,
+                        side_depth};
   const int model[]  = {MI_STAGES,   MI_CONTS,    MI_OPS,       MI_EM_ROWS,  MI_TCM_ENTRIES,
                         MI_PROGS,    MI_SAL_REGS, MI_FW_RECORDS, MI_PG_ENTRIES, MI_PARSE_STEPS,
-                        MI_HDRS,     MI_RPT_FIFO, MI_DL_BEATS,  MI_HRF_DEPTH};
+                        MI_HDRS,     MI_RPT_FIFO, MI_DL_BEATS,  MI_HRF_DEPTH,
+                        MI_SIDE_DEPTH};
   int       i;
 
   for (i = 0; i < (int)(sizeof(model) / sizeof(model[0])); i++) {

@@ -17,7 +17,8 @@ import "DPI-C" function int mi_dpi_size_mismatch(
   input int instances,
   input int rpt_fifo,
   input int dl_beats,
-  input int hrf_depth
+  input int hrf_depth,
+  input int side_depth
 );
 import "DPI-C" function void mi_dpi_reset();
 import "DPI-C" function int mi_dpi_reg_write(

@@ -32,6 +32,7 @@ extern "C" {
 #define MI_RPT_FIFO     4
 #define MI_DL_BEATS     64
 #define MI_HRF_DEPTH    64
+#define MI_SIDE_DEPTH   16
 #else
 #define MI_STAGES       6
 #define MI_CONTS        64
@@ -47,9 +48,10 @@ extern "C" {
 #define MI_RPT_FIFO     16
 #define MI_DL_BEATS     256
 #define MI_HRF_DEPTH    128
+#define MI_SIDE_DEPTH   64
 #endif
 
-/* The last three sizes are not modelled and serve the testbench's check of
+/* The last four sizes are not modelled and serve the testbench's check of
  * the model against mi_pkg */
 
 /* Container numbers at and above MI_CONTS read as zero */

@@ -477,6 +477,7 @@ class tb_cover;
   bit          fill_was_full       [3];
   int          fill_reached        [3];
   int          fill_peak           [3];
+  int          fill_now            [3];
   bit          prev_rst_n;
   bit   [15:0] read_addr           [$];
   longint      table_cycle;
@@ -779,6 +780,7 @@ class tb_cover;
     depth = '{mi_pkg::RPT_FIFO_DEPTH, mi_pkg::DL_BEATS, mi_pkg::HRF_DEPTH};
     foreach (used[k]) begin
       bit full = used[k] >= depth[k];
+      fill_now[k] = used[k];
       if (used[k] > fill_peak[k]) fill_peak[k] = used[k];
       if (full && !fill_was_full[k]) begin
         fill_fifo = fill_fifo_e'(k);

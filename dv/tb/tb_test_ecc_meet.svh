@@ -254,10 +254,11 @@
   // the bank 1 row once per read. The walk then passes every table once. A
   // scrub slot reads one way, so each bad way is its own event: a corrected
   // way is written back and an uncorrectable one stays, and later lookups of
-  // the row log only what stayed. The order of the two ways in the walk is
-  // not given by the specification, so the model takes the order whose last
-  // logged error matches ECC_ADDR and ECC_INFO. Frames, counters, reads of
-  // all five ways, the logs, ECC_UNCORR, IRQ_STATUS and o_irq are checked.
+  // the row log only what stayed. The walk reads the ways of a row from way
+  // 0 up, so the model scrubs way 1 before way 3, and ECC_ADDR and ECC_INFO
+  // must then name way 3. Frames, counters, reads
+  // of all five ways, the logs, ECC_UNCORR, IRQ_STATUS and o_irq are
+  // checked.
   localparam int EM_SCRUB_BANK = 1;
   localparam int EM_SCRUB_CONT_HIT = 2;
   localparam int EM_SCRUB_CONT_MISS = 1;
@@ -293,8 +294,7 @@
     wait_cycles(4 * EM_SCRUB_SPACING);
   endtask
 
-  // The model scrubs both ways, the lower first, and the other order when
-  // that does not give the last error the block logged
+  // The walk met the lower way first
   task em_scrub_place(int ram, string what);
     bit [31:0]   address;
     bit [31:0]   info;
@@ -304,17 +304,14 @@
     int          high = em_scrub_index(EM_ROW_HIGH) & 'hFFFF;
     reg_read(REG_ECC_LOG + 16'(16 * ram + 8), address, 1'b0);
     reg_read(REG_ECC_LOG + 16'(16 * ram + 12), info, 1'b0);
-    mi_dpi_save(0);
     mi_dpi_ecc_scrub(ram, low, low);
     mi_dpi_ecc_scrub(ram, high, high);
     void'(mi_dpi_reg_read(32'(REG_ECC_LOG) + 32'(16 * ram + 8), model_address));
     void'(mi_dpi_reg_read(32'(REG_ECC_LOG) + 32'(16 * ram + 12), model_info));
-    if (model_address != address || model_info != info) begin
-      mi_dpi_restore(0);
-      mi_dpi_ecc_scrub(ram, high, high);
-      mi_dpi_ecc_scrub(ram, low, low);
-      tb_note($sformatf("%s: the walk scrubbed way %0d before way %0d", what, EM_ROW_HIGH,
-                        EM_ROW_LOW));
+    if (model_address != address || model_info != info || 16'(address) != 16'(high)) begin
+      tb_error($sformatf({"%s: after the walk ECC_ADDR 0x%0h and ECC_INFO 0x%0h, expected",
+                          " 0x%0h and 0x%0h from way %0d scrubbed after way %0d"}, what, address,
+                         info, model_address, model_info, EM_ROW_HIGH, EM_ROW_LOW));
     end
   endtask
 

@@ -9,6 +9,12 @@
   localparam int FILL_QUEUE = 4;
   localparam int FILL_GROUP = 8;
 
+  // Storage behind the report FIFO and the delay line
+  localparam int FILL_REPORT_PATH = 5;
+  localparam int FILL_REPORT_PATH_LONG = 4;
+  localparam int FILL_DEPARSER_BEATS = 45;
+  localparam int FILL_DEPARSER_RESULTS = 11;
+
   // ==========================================================================
   // Report FIFO
   // ==========================================================================
@@ -17,7 +23,10 @@
   // every report that finds the FIFO full is dropped and counted as such.
   // Nothing leaves the FIFO while the port is held, so once the first drop
   // is counted every later report is dropped too, and the reports that
-  // leave when the port is released are the oldest ones, in order.
+  // leave when the port is released are the oldest ones, in order. The
+  // reports are placed far more than 16 cycles apart, so the path behind
+  // the FIFO fills with five reports, or four when either of the first two
+  // has two beats, before the first drop.
   task fill_drop_counts(output bit [31:0] sent, output bit [31:0] token, output bit [31:0] full,
                         output bit [31:0] off);
     reg_read(REG_RPT_SENT, sent, 1'b0);
@@ -40,6 +49,8 @@
     int unsigned dropped;
     int unsigned skipped;
     int unsigned checked;
+    int unsigned first_bytes[$];
+    int unsigned expected;
 
     begin_report_subset();
     fill_drop_counts(sent_base, token_base, full_base, off_base);
@@ -49,6 +60,9 @@
       env.tm.push(frame);
       wait_quiet(FILL_PACE);
       raised += 32'(frame.exp_report);
+      if (frame.exp_report && first_bytes.size() < 2) begin
+        first_bytes.push_back(frame.exp_rpt.size());
+      end
       fill_drop_counts(sent, token, full, off);
       sent -= sent_base;
       full -= full_base;
@@ -60,11 +74,20 @@
         tb_error($sformatf("report FIFO: %0d placed and %0d dropped of %0d reports raised",
                            sent, full, raised));
       end
+      if (sent > mi_pkg::RPT_FIFO_DEPTH + FILL_REPORT_PATH) begin
+        tb_error($sformatf("report FIFO: %0d reports placed and none sent, depth %0d", sent,
+                           mi_pkg::RPT_FIFO_DEPTH));
+      end
       if (full != 0 && held == 0) begin
         held = sent;
-        if (held < mi_pkg::RPT_FIFO_DEPTH) begin
-          tb_error($sformatf("report FIFO: first drop with %0d reports placed, depth %0d", held,
-                             mi_pkg::RPT_FIFO_DEPTH));
+        expected = mi_pkg::RPT_FIFO_DEPTH + FILL_REPORT_PATH_LONG;
+        if (first_bytes.size() == 2 && first_bytes[0] <= BUS_BYTES && first_bytes[1] <= BUS_BYTES)
+        begin
+          expected = mi_pkg::RPT_FIFO_DEPTH + FILL_REPORT_PATH;
+        end
+        if (held != expected) begin
+          tb_error($sformatf("report FIFO: first drop with %0d reports placed, not %0d (depth %0d)",
+                             held, expected, mi_pkg::RPT_FIFO_DEPTH));
         end
       end else if (held != 0 && sent != held) begin
         tb_error($sformatf("report FIFO: %0d reports placed after the first drop, %0d before",
@@ -74,6 +97,9 @@
     $display("MEASURE fill report_fifo raised=%0d placed=%0d dropped_full=%0d depth=%0d peak=%0d",
              raised, sent, full, mi_pkg::RPT_FIFO_DEPTH,
              env.cover_points.fill_peak[tb_cover::FILL_REPORTS]);
+    $display("MEASURE fill report_fifo first_drop_after=%0d first_report_bytes=%0d,%0d", held,
+             first_bytes.size() > 0 ? first_bytes[0] : 0,
+             first_bytes.size() > 1 ? first_bytes[1] : 0);
     if (held == 0) begin
       tb_error("report FIFO: no report was dropped while the report port was held");
     end
@@ -103,9 +129,15 @@
   // beat taken and every frame started still has its header result. With no
   // maintenance, o_s_tready must stay high until DL_BEATS beats or
   // HRF_DEPTH frames have been taken, and the input must then hold the
-  // frames off. The output is then released, the frames already complete
-  // must leave back to back, and every frame is checked.
-  task fill_input(string what, int first, output longint beats, output int frames);
+  // frames off with no more than DL_BEATS + 45 beats and HRF_DEPTH + 11
+  // frames taken. Once the input is held off, the beats that count against
+  // the delay line, which are the ones in it and the newest beat of a frame
+  // held off in its middle, must number DL_BEATS, or else the header-result
+  // FIFO must hold HRF_DEPTH results. The output is then released, the
+  // frames already complete must leave back to back, and every frame is
+  // checked.
+  task fill_input(string what, int first, output longint beats, output int frames,
+                  output bit line_full);
     longint beat_base;
     int     frame_base;
     longint out_base;
@@ -116,6 +148,10 @@
     int     checked;
     int     backlog;
     int     idle_out = 0;
+    int     line_count;
+    int     result_count;
+    bit     waiting;
+    bit     results_full;
 
     wait_quiet();
     checked            = int'(env.frames_checked);
@@ -146,10 +182,24 @@
       prev_frames = frames;
       if (idle >= FILL_SETTLE) break;
     end
+    waiting      = env.tm.open != null;
+    line_count   = env.cover_points.fill_now[tb_cover::FILL_DELAY_LINE];
+    result_count = env.cover_points.fill_now[tb_cover::FILL_HEADER_RESULTS];
+    line_full    = line_count + int'(waiting) == mi_pkg::DL_BEATS;
+    results_full = !waiting && result_count == mi_pkg::HRF_DEPTH;
     $display("MEASURE fill %s beats=%0d frames=%0d mid_frame=%0d dl_peak=%0d hrf_peak=%0d", what,
-             beats, frames, env.tm.open != null,
-             env.cover_points.fill_peak[tb_cover::FILL_DELAY_LINE],
+             beats, frames, waiting, env.cover_points.fill_peak[tb_cover::FILL_DELAY_LINE],
              env.cover_points.fill_peak[tb_cover::FILL_HEADER_RESULTS]);
+    $display("MEASURE fill %s dl_used=%0d hrf_used=%0d", what, line_count, result_count);
+    if (beats - longint'(mi_pkg::DL_BEATS) > longint'(FILL_DEPARSER_BEATS) ||
+        frames > mi_pkg::HRF_DEPTH + FILL_DEPARSER_RESULTS) begin
+      tb_error($sformatf("%s: %0d beats and %0d frames taken with the output held", what, beats,
+                         frames));
+    end
+    if (!line_full && !results_full) begin
+      tb_error($sformatf("%s: input held off with %0d beats in the delay line%s and %0d results",
+                         what, line_count, waiting ? " and one waiting" : "", result_count));
+    end
     if (env.mac.beats != out_base) begin
       tb_error($sformatf("%s: %0d output beats taken while the output was held", what,
                          env.mac.beats - out_base));
@@ -184,9 +234,10 @@
 
   // Input held off with fewer than HRF_DEPTH frames started, which only a
   // full delay line explains
-  function void fill_line_full(string what, longint beats, int frames);
-    if (beats < longint'(mi_pkg::DL_BEATS) || frames >= mi_pkg::HRF_DEPTH) begin
-      tb_error($sformatf("%s: input held off at %0d beats and %0d frames", what, beats, frames));
+  function void fill_line_full(string what, longint beats, int frames, bit line_full);
+    if (beats < longint'(mi_pkg::DL_BEATS) || frames >= mi_pkg::HRF_DEPTH || !line_full) begin
+      tb_error($sformatf("%s: input held off at %0d beats and %0d frames, delay line %sfull",
+                         what, beats, frames, line_full ? "" : "not "));
     end
   endfunction
 
@@ -205,27 +256,35 @@
   // frames fill the header results as the delay line fills, and the two
   // limits coincide when DL_BEATS equals HRF_DEPTH. The used counts of the
   // delay line and the header-result FIFO must reach their depths in the last
-  // two phases.
+  // two phases. The first two phases must stop inside and between frames, so
+  // that both cases of the hold-off rule are met.
   task test_fill();
     longint beats;
     int     frames;
     int     reached;
+    bit     line_full;
     standard_setup("fill");
     load_watch_program();
     configure_watch(32'hFFFF_FFFF, 255);
 
     fill_report_fifo(0);
 
-    fill_input("nine_beat_frames", int'(tb_meta(-1, "long_first", 0)), beats, frames);
-    fill_line_full("nine_beat_frames", beats, frames);
+    fill_input("nine_beat_frames", int'(tb_meta(-1, "long_first", 0)), beats, frames, line_full);
+    fill_line_full("nine_beat_frames", beats, frames, line_full);
+    if (beats % 9 == 0) begin
+      tb_error("nine_beat_frames: input held off between frames, not inside one");
+    end
 
     reached = env.cover_points.fill_reached[tb_cover::FILL_DELAY_LINE];
-    fill_input("two_beat_frames", int'(tb_meta(-1, "pair_first", 0)), beats, frames);
-    fill_line_full("two_beat_frames", beats, frames);
+    fill_input("two_beat_frames", int'(tb_meta(-1, "pair_first", 0)), beats, frames, line_full);
+    fill_line_full("two_beat_frames", beats, frames, line_full);
+    if (beats % 2 != 0) begin
+      tb_error("two_beat_frames: input held off inside a frame, not between frames");
+    end
     fill_require(tb_cover::FILL_DELAY_LINE, reached, "delay line");
 
     reached = env.cover_points.fill_reached[tb_cover::FILL_HEADER_RESULTS];
-    fill_input("one_beat_frames", int'(tb_meta(-1, "single_first", 0)), beats, frames);
+    fill_input("one_beat_frames", int'(tb_meta(-1, "single_first", 0)), beats, frames, line_full);
     if (frames < mi_pkg::HRF_DEPTH) begin
       tb_error($sformatf("one_beat_frames: input held off at %0d frames", frames));
     end

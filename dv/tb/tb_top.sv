@@ -252,7 +252,8 @@ module tb_top;
         mi_pkg::NUM_INST,
         mi_pkg::RPT_FIFO_DEPTH,
         mi_pkg::DL_BEATS,
-        mi_pkg::HRF_DEPTH
+        mi_pkg::HRF_DEPTH,
+        mi_pkg::SIDE_DEPTH
     );
     if (mismatch != 0) begin
       $fatal(1, "the reference model was built for other sizes than mi_pkg (size %0d differs)",
