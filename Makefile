@@ -604,6 +604,22 @@ GATE_TOP_DIR     := $(BUILD)/gate_test_mi_top
 GATE_TOP_MEM_KB  ?= 4718592
 gate_top_limit    = prlimit --as=$$(( $(GATE_TOP_MEM_KB) * 1024 ))
 
+# Runs GATE_TOP_TESTS on the testbench of folder $(1) for target $(2), each
+# under the cap, with its time and peak memory in <test>.time
+gate_top_run = for test in $(GATE_TOP_TESTS); do \
+	  log=$(1)/$$test.log; \
+	  status=0; \
+	  $(gate_top_limit) /usr/bin/time -v -o $(1)/$$test.time $(1)/Vtb +verilator+rand+reset+2 \
+	    +OUT_DIR=$(1) $$(awk -v name=$$test \
+	    '$$1 == name { for (i = 3; i <= NF; i++) printf "%s ", $$i }' dv/tests.txt) \
+	    > $$log 2>&1 || status=$$?; \
+	  if [ $$status -ne 0 ] || grep -qE 'ERROR|FATAL|%Error|%Fatal' $$log \
+	      || ! grep -q '^ *TEST PASSED *$$' $$log; then \
+	    echo "$(2): $$test FAIL, see $$log"; exit 1; \
+	  fi; \
+	  echo "$(2): $$test PASS"; \
+	done
+
 GATE_COMPARE_DESIGNS := $(filter mi_csr,$(GATE_DESIGNS))
 GATE_COMPARE_SEED    ?= 11
 GATE_COMPARE_CYCLES  ?= 200000
@@ -611,7 +627,8 @@ GATE_COMPARE_CYCLES  ?= 200000
 .PHONY: pnr gate gate-compare-mi_csr gate-reset-mi_top gate-test-mi_top
 pnr: $(addprefix pnr-,$(PNR_DESIGNS))
 gate: $(addprefix gate-reset-,$(GATE_DESIGNS)) $(addprefix gate-test-,$(GATE_DESIGNS)) \
-      $(addprefix gate-compare-,$(GATE_COMPARE_DESIGNS)) gate-reset-mi_top gate-test-mi_top
+      $(addprefix gate-compare-,$(GATE_COMPARE_DESIGNS)) gate-reset-mi_top gate-test-mi_top \
+      $(addprefix gate-unit-reset-,$(GATE_UNITS)) $(addprefix gate-unit-,$(GATE_UNITS))
 
 # The flow's synthesis step alone, for any design of the reduced configuration
 pnr-synth-%:
@@ -637,19 +654,71 @@ gate-test-mi_top: $(GATE_TOP_NETLIST)
 	  $(GATE_TOP_DIR)/netlist.v $(GATE_CELLS) \
 	  $(GATE_TOP_MODELS) rtl/mi_pkg.sv dv/gate/gate_mi_top.sv dv/unit/common/mi_secded_ref_pkg.sv \
 	  dv/tb/tb_pkg.sv dv/tb/tb_top.sv dv/tb/tb_pcap.c dv/tb/tb_prog.c $(TB_MODEL_C)
-	@for test in $(GATE_TOP_TESTS); do \
-	  log=$(GATE_TOP_DIR)/$$test.log; \
-	  status=0; \
-	  $(gate_top_limit) $(GATE_TOP_DIR)/Vtb +verilator+rand+reset+2 +OUT_DIR=$(GATE_TOP_DIR) \
-	    $$(awk -v name=$$test \
-	    '$$1 == name { for (i = 3; i <= NF; i++) printf "%s ", $$i }' dv/tests.txt) \
-	    > $$log 2>&1 || status=$$?; \
-	  if [ $$status -ne 0 ] || grep -qE 'ERROR|FATAL|%Error|%Fatal' $$log \
-	      || ! grep -q '^ *TEST PASSED *$$' $$log; then \
-	    echo "gate-test-mi_top: $$test FAIL, see $$log"; exit 1; \
-	  fi; \
-	  echo "gate-test-mi_top: $$test PASS"; \
-	done
+	@$(call gate_top_run,$(GATE_TOP_DIR),gate-test-mi_top)
+
+# The whole reduced top does not fit in memory beside the other runs of this
+# machine, so gate-unit-<unit> runs GATE_TOP_TESTS on the reduced top with one
+# unit as its netlist of make synth-reduced and the others as RTL. The netlist
+# module is renamed <unit>_netlist and takes the place of the unit's own RTL
+# file, through the wrapper dv/gate/gate_<unit>.sv, which delays its outputs
+# as for the unit tests. Its RAM macros run on the project's models. The
+# testbench leaves out only the bit-flip paths into that unit
+# (TB_GATE_<unit>), and the test compares with the same reference model as
+# on the RTL. Units built by parts (mi_prs, mi_dep) are not offered, because
+# their part modules would meet the RTL ones. The build and each run are held
+# under GATE_TOP_MEM_KB, with time and peak memory in build.time and
+# <test>.time.
+GATE_UNIT_CHOICES := mi_csr mi_rx mi_tmd mi_fw mi_stage mi_rpt
+GATE_UNITS        := mi_csr mi_rx mi_tmd mi_fw mi_stage mi_rpt
+
+# rtl/mi_top.f with its nested lists expanded, less the file of unit $(1)
+gate_unit_list = awk -v unit=$(1) 'function expand(list, line) { \
+	  while ((getline line < list) > 0) { \
+	    if (line ~ /^-f /) expand(substr(line, 4)); \
+	    else if (line !~ /^(\/\/|$$)/ && line !~ ("/" unit "\\.sv$$")) print line; } \
+	  close(list) } BEGIN { expand("$(TOP_LIST)") }'
+
+.PHONY: $(addprefix gate-unit-,$(GATE_UNIT_CHOICES))
+$(addprefix gate-unit-,$(GATE_UNIT_CHOICES)): gate-unit-%: $(SYNTH_REDUCED_DIR)/%/netlist.v
+	@mkdir -p $(BUILD)/gate_unit_$*
+	awk -v unit=$* '{ sub("^module " unit "\\(", "module " unit "_netlist(") } \
+	  length > 10000 { gsub(/ , /, " ,\n") } { print }' $< > $(BUILD)/gate_unit_$*/netlist.v
+	$(call gate_unit_list,$*) > $(BUILD)/gate_unit_$*/rtl.f
+	$(gate_top_limit) /usr/bin/time -v -o $(BUILD)/gate_unit_$*/build.time \
+	  $(VERILATOR) --binary $(GATE_FLAGS) $(tb_reduced_FLAGS) +define+TB_GATE_$(shell echo $* | tr a-z A-Z) \
+	  --top-module $(tb_reduced_TOP) -Mdir $(BUILD)/gate_unit_$* -o Vtb \
+	  $(BUILD)/gate_unit_$*/netlist.v $(GATE_CELLS) $(GATE_TOP_MODELS) \
+	  $(subst -f $(TOP_LIST),-f $(BUILD)/gate_unit_$*/rtl.f dv/gate/gate_$*.sv,$(tb_reduced_SOURCES))
+	@$(call gate_top_run,$(BUILD)/gate_unit_$*,gate-unit-$*)
+
+# Icarus does not read the RTL (concurrent assertions, packed array
+# parameters), so for the reset check the other units are the RTL as
+# elaborated by Yosys (read_slang and proc, with no optimization or mapping),
+# and the unit netlist keeps its own name in place of the boxed unit. slang
+# leaves every parameter of the instance on the box, which the netlist does
+# not have, so they are cut from the instance as in synthesis (mi_stage is
+# synthesized with STAGE 0, the one stage of the reduced top).
+# tb_gate_reset.sv then takes the whole top from unknown state through reset
+# as for the top netlist.
+
+.PHONY: $(addprefix gate-unit-reset-,$(GATE_UNIT_CHOICES))
+$(addprefix gate-unit-reset-,$(GATE_UNIT_CHOICES)): gate-unit-reset-%: $(SYNTH_REDUCED_DIR)/%/netlist.v
+	@mkdir -p $(BUILD)/gate_unit_reset_$*
+	rm -f $(BUILD)/gate_unit_reset_$*/tb.vvp
+	$(gate_top_limit) /usr/bin/time -v -o $(BUILD)/gate_unit_reset_$*/elab.time \
+	  $(YOSYS) -q -l $(BUILD)/gate_unit_reset_$*/elab.log -p "read_slang --ignore-assertions \
+	  -D MI_REDUCED -f $(TOP_LIST) --top mi_top --blackboxed-module $*; \
+	  proc; bwmuxmap; opt_clean; write_verilog -noattr $(BUILD)/gate_unit_reset_$*/rtl_params.v"
+	awk -v unit=$* '$$0 == "  " unit " #(" { skip = 1; next } \
+	  skip && /^  \) / { sub(/^  \) /, "  " unit " "); skip = 0 } !skip' \
+	  $(BUILD)/gate_unit_reset_$*/rtl_params.v > $(BUILD)/gate_unit_reset_$*/rtl.v
+	$(gate_top_limit) /usr/bin/time -v -o $(BUILD)/gate_unit_reset_$*/compile.time \
+	  iverilog -g2012 -DMI_REDUCED -DMI_GATE_MI_TOP -o $(BUILD)/gate_unit_reset_$*/tb.vvp \
+	  rtl/mi_pkg.sv $(GATE_TOP_MODELS) dv/gate/tb_gate_reset.sv $(BUILD)/gate_unit_reset_$*/rtl.v $< \
+	  $(STDCELL_MODELS) 2>&1 | { grep -v "sorry: ifnone" || true; }
+	$(gate_top_limit) /usr/bin/time -v -o $(BUILD)/gate_unit_reset_$*/run.time \
+	  vvp -n $(BUILD)/gate_unit_reset_$*/tb.vvp | tee $(BUILD)/gate_unit_reset_$*/run.log
+	grep -q '^PASS:' $(BUILD)/gate_unit_reset_$*/run.log
 
 gate-compare-mi_csr:
 	@test -f $(call gate_netlist,mi_csr) || { echo "ERROR: no netlist, run make pnr-mi_csr"; exit 1; }
