@@ -550,7 +550,8 @@ PNR_MEMORY_mi_fw ?= 18000000000
 pnr_memory        = $(or $(PNR_MEMORY_$(1)),$(PNR_MEMORY))
 
 # make gate runs checks on the synthesized netlist that the flow wrote, for
-# each design of GATE_DESIGNS and for the reduced top. The Icarus testbench
+# each design of GATE_DESIGNS, and on the reduced top, whole and with one
+# unit of GATE_UNITS at a time as its netlist. The Icarus testbench
 # releases reset from unknown state and requires every control output known.
 # The unit testbench runs its listed tests on the
 # netlist in place of the RTL, through a wrapper in dv/gate that delays the
@@ -566,6 +567,7 @@ GATE_CELLS     := $(foreach model,$(STDCELL_MODELS),$(if $(findstring _SEQ_,$(mo
 GATE_FLAGS     := --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
                   --x-initial unique -j $(JOBS) +define+MI_REDUCED -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 GATE_DESIGNS   := mi_csr mi_tmd
+GATE_UNITS     := mi_csr mi_rx mi_tmd mi_fw mi_stage mi_rpt
 gate_netlist    = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 
 GATE_TB_mi_csr    := tb_csr
@@ -664,12 +666,10 @@ gate-test-mi_top: $(GATE_TOP_NETLIST)
 # as for the unit tests. Its RAM macros run on the project's models. The
 # testbench leaves out only the bit-flip paths into that unit
 # (TB_GATE_<unit>), and the test compares with the same reference model as
-# on the RTL. Units built by parts (mi_prs, mi_dep) are not offered, because
-# their part modules would meet the RTL ones. The build and each run are held
-# under GATE_TOP_MEM_KB, with time and peak memory in build.time and
+# on the RTL. Units built by parts (mi_prs, mi_dep) are not in the list,
+# because their part modules would meet the RTL ones. The build and each run
+# are held under GATE_TOP_MEM_KB, with time and peak memory in build.time and
 # <test>.time.
-GATE_UNIT_CHOICES := mi_csr mi_rx mi_tmd mi_fw mi_stage mi_rpt
-GATE_UNITS        := mi_csr mi_rx mi_tmd mi_fw mi_stage mi_rpt
 
 # rtl/mi_top.f with its nested lists expanded, less the file of unit $(1)
 gate_unit_list = awk -v unit=$(1) 'function expand(list, line) { \
@@ -678,8 +678,8 @@ gate_unit_list = awk -v unit=$(1) 'function expand(list, line) { \
 	    else if (line !~ /^(\/\/|$$)/ && line !~ ("/" unit "\\.sv$$")) print line; } \
 	  close(list) } BEGIN { expand("$(TOP_LIST)") }'
 
-.PHONY: $(addprefix gate-unit-,$(GATE_UNIT_CHOICES))
-$(addprefix gate-unit-,$(GATE_UNIT_CHOICES)): gate-unit-%: $(SYNTH_REDUCED_DIR)/%/netlist.v
+.PHONY: $(addprefix gate-unit-,$(GATE_UNITS))
+$(addprefix gate-unit-,$(GATE_UNITS)): gate-unit-%: $(SYNTH_REDUCED_DIR)/%/netlist.v
 	@mkdir -p $(BUILD)/gate_unit_$*
 	awk -v unit=$* '{ sub("^module " unit "\\(", "module " unit "_netlist(") } \
 	  length > 10000 { gsub(/ , /, " ,\n") } { print }' $< > $(BUILD)/gate_unit_$*/netlist.v
@@ -700,9 +700,8 @@ $(addprefix gate-unit-,$(GATE_UNIT_CHOICES)): gate-unit-%: $(SYNTH_REDUCED_DIR)/
 # synthesized with STAGE 0, the one stage of the reduced top).
 # tb_gate_reset.sv then takes the whole top from unknown state through reset
 # as for the top netlist.
-
-.PHONY: $(addprefix gate-unit-reset-,$(GATE_UNIT_CHOICES))
-$(addprefix gate-unit-reset-,$(GATE_UNIT_CHOICES)): gate-unit-reset-%: $(SYNTH_REDUCED_DIR)/%/netlist.v
+.PHONY: $(addprefix gate-unit-reset-,$(GATE_UNITS))
+$(addprefix gate-unit-reset-,$(GATE_UNITS)): gate-unit-reset-%: $(SYNTH_REDUCED_DIR)/%/netlist.v
 	@mkdir -p $(BUILD)/gate_unit_reset_$*
 	rm -f $(BUILD)/gate_unit_reset_$*/tb.vvp
 	$(gate_top_limit) /usr/bin/time -v -o $(BUILD)/gate_unit_reset_$*/elab.time \

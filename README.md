@@ -195,9 +195,10 @@ The following features are in the RTL and run at the top level.
 ## Results
 
 This is a release candidate, because `make pnr` does not yet pass for every
-unit, no top-level test has run on a gate-level netlist of the top, and
-`make synth` has not timed every path of the whole top. Every feature of
-the specification is in the RTL and runs at the top level, and every target
+unit, no top-level test has run on the gate-level netlist of the whole top
+(only on the top with one unit at a time as its netlist), and `make synth`
+has not timed every path of the whole top. Every feature of the
+specification is in the RTL and runs at the top level, and every target
 measured by simulation is met. Known issues lists what remains. No test of
 `dv/tests.txt` is a known failure.
 
@@ -225,7 +226,7 @@ stages.
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
 | Timing at 360 MHz, slow corner, full size | no negative slack | with the 556 ps port budget on every unit port, on commit f3375ba: mi_rx -338.2 ps (its maintenance ready was combinational from its maintenance valid, a register since), the other six units that finished positive, +163.5 ps worst (mi_csr); mi_dep, the whole top and the unit boundary report not reached by the invocation of section Synthesis | make synth |
 | Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +1,211.2 ps, hold +34.9 ps) and mi_rx (setup +978.3 ps, hold +16.1 ps) passed with no DRC on earlier RTL under the earlier SDC; none passes on the current RTL and SDC, and mi_tmd's run had not finished detailed routing | make pnr |
-| Gate-level netlist | one top-level test passes, known outputs after reset from X | unit tests and the reset check pass on the mi_csr and mi_tmd netlists; the reduced top's netlist (1,527,434 cells, `make synth-reduced`) has not been run, and the earlier one of 2,338,376 cells did not fit the simulators in memory, so no top-level test has run on a netlist | make gate |
+| Gate-level netlist | one top-level test passes, known outputs after reset from X | top_smoke_reduced passes and every control output is known after reset from X on the reduced top with one unit as its netlist of `make synth-reduced`, for each of mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt; the netlist of the whole reduced top (1,527,434 cells) needs about 15 GB in Icarus and has not been run, and mi_prs, mi_dep and the glue of mi_top have not run as netlists at the top level | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`) |
 
 ## Synthesis
 
@@ -423,8 +424,22 @@ then runs the unit testbench on the netlist in Verilator and, for mi_csr,
 compares the netlist with the RTL cycle by cycle under random inputs. For
 the reduced top it takes the netlist of `make synth-reduced`, because the
 flow's synthesis of the reduced top does not finish, does the same reset
-check and runs top_smoke_reduced on the netlist against the reference
-model built for the reduced sizes. The Verilator runs take their flops from
+check and runs top_smoke_reduced on the netlist against the reference model
+built for the reduced sizes. The whole reduced top does not fit in memory
+on this machine (known issues), so `make gate` also runs both checks on the
+reduced top with one unit as its netlist of `make synth-reduced` and the
+other units as RTL, for each unit of `GATE_UNITS` (`gate-unit-<unit>` and
+`gate-unit-reset-<unit>`). In Verilator the netlist takes the place of the
+unit's RTL file through the wrapper `dv/gate/gate_<unit>.sv`, which delays
+its outputs by 1 ps as for the unit tests, and the testbench leaves out
+only its bit-flip paths into that unit (`TB_GATE_<unit>`, into the RAMs of
+mi_stage and mi_fw), which top_smoke_reduced does not use. Icarus does not
+read the RTL (concurrent assertions and packed array parameters), so in the
+reset check the other units are the RTL as elaborated by Yosys (read_slang
+and proc, with no optimization or mapping). Its multiplexers are
+conditional operators, which give an unknown result for an unknown select
+where the inputs differ, while an if statement of the RTL would take its
+else branch. The Verilator runs take their flops from
 `dv/gate/gate_cells.sv`, because Verilator compiles the table primitive of
 the platform's flops into a level-sensitive blocking assignment, with which
 one flop could take the new value of another at the same edge.
@@ -467,6 +482,29 @@ run on the current RTL.
 | mi_tmd | Control outputs after reset from unknown state | Known from the first reset edge | make gate (gate-reset-mi_tmd) |
 | mi_tmd | tmd_all_reduced | Passes | make gate (gate-test-mi_tmd) |
 | mi_top, reduced (1,527,434 cells, `make synth-reduced`) | Reset from unknown state, top_smoke_reduced | Not run on this netlist. On the earlier netlist of 2,338,376 cells both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`), Icarus in its compile and Verilator in its first read of the netlist. From the unit netlists Icarus needs about 15 GB for the current netlist. | make gate (gate-reset-mi_top, gate-test-mi_top) |
+| mi_top, reduced, with one unit of `GATE_UNITS` as its netlist and the others as RTL | Control outputs after reset from unknown state | Known from the first reset edge, for each unit in the next table | make gate (`gate-unit-reset-<unit>`) |
+| mi_top, reduced, with one unit of `GATE_UNITS` as its netlist and the others as RTL | top_smoke_reduced | Passes, for each unit in the next table | make gate (`gate-unit-<unit>`) |
+
+The one-unit checks gave the following figures, on the RTL of commit
+1c0ba12, on a machine shared with a full-size synthesis, a layout and other
+builds. Cells are counted by `make synth-reduced`, whose netlists the
+checks take (211 cells more for mi_csr and 19 fewer for mi_rx than the
+counts of the layout table, which are of earlier RTL). Time and peak memory
+were measured with `/usr/bin/time -v` by the make targets named, and the
+peak is that of the largest process. The Verilator build (`build.time`) is
+compiled with 2 jobs. The reset check takes the Yosys elaboration of the
+rest of the top (`elab.time`), the Icarus compile (`compile.time`) and the
+run (`run.time`). Every step stayed under the 4.5 GB cap
+(`GATE_TOP_MEM_KB`).
+
+| Unit as netlist | Cells | Verilator build | top_smoke_reduced run | Reset check: elaboration, compile, run | Result | Make target |
+| --- | --- | --- | --- | --- | --- | --- |
+| mi_csr | 15,885 | 1.6 min, 1.05 GB | 29 s, 0.18 GB | 19 s, 1.28 GB; 4.1 min, 0.92 GB; 7 s, 0.27 GB | Both pass | gate-unit-mi_csr, gate-unit-reset-mi_csr |
+| mi_rx | 23,287 | 1.3 min, 1.09 GB | 29 s, 0.18 GB | 27 s, 1.24 GB; 5.8 min, 0.98 GB; 10 s, 0.29 GB | Both pass | gate-unit-mi_rx, gate-unit-reset-mi_rx |
+| mi_tmd | 35,230 | 1.6 min, 1.04 GB | 26 s, 0.18 GB | 47 s, 1.23 GB; 7.1 min, 1.10 GB; 13 s, 0.33 GB | Both pass | gate-unit-mi_tmd, gate-unit-reset-mi_tmd |
+| mi_fw | 41,619 | 2.5 min, 1.06 GB | 30 s, 0.18 GB | 20 s, 1.21 GB; 6.3 min, 1.15 GB; 10 s, 0.36 GB | Both pass | gate-unit-mi_fw, gate-unit-reset-mi_fw |
+| mi_stage | 122,009 | 6.4 min, 2.38 GB | 33 s, 0.18 GB | 19 s, 1.10 GB; 5.6 min, 1.86 GB; 19 s, 0.63 GB | Both pass | gate-unit-mi_stage, gate-unit-reset-mi_stage |
+| mi_rpt | 156,894 | 10.5 min, 2.94 GB | 34 s, 0.19 GB | 20 s, 1.17 GB; 6.1 min, 2.21 GB; 21 s, 0.74 GB | Both pass | gate-unit-mi_rpt, gate-unit-reset-mi_rpt |
 
 ## Formal
 
@@ -491,7 +529,8 @@ Each line gives an open item and its reason.
 | --- | --- |
 | make pnr, whole units | No unit has a passing layout of its current RTL under the current SDC. mi_csr and mi_rx passed on earlier RTL under the earlier SDC. mi_rx needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing needs more than the default 10 GB address-space cap (14.1 GB resident with 3 threads), so the Makefile gives it 18 GB (`PNR_MEMORY_mi_rx`). mi_tmd's third run, under the current SDC on RTL of before the reduced parse sizes, reached detailed routing with +377.2 ps setup and +20.1 ps hold after global routing, was killed by the kernel at 8.1 GB when the machine ran out of memory beside a CI run, and its rerun from global route had not finished. mi_fw was not started. These two are in `PNR_UNITS` but have no passing layout. |
 | make pnr, four units by parts | mi_prs, mi_stage, mi_dep and mi_rpt are past the 60,000-cell limit at reduced size, and their parts (`PNR_PARTS_<unit>`, chosen from `make synth-reduced`) leave out submodules that are past the limit alone with no smaller submodule below them: mi_prs_extract (84,573 cells), mi_dep_wb (164,126) and the rest of mi_dep_csum (184,200). The FIFOs of mi_dep and mi_rpt are mi_fifo_sliced, whose mi_fifo_dw slices are each under the limit, but a slice of each FIFO has its own width, and config.mk selects parameters by module name only, so they are not yet in `PNR_PARTS_<unit>`. mi_dep outside its parts and FIFOs has not been counted since the split. The reduced parse sizes brought mi_prs_step and mi_prs_bank under the limit. mi_prs_extract and mi_dep_wb are byte selects between the 16 containers and the 256-byte window, and mi_dep_csum compares every header instance with every halfword of the window, so they shrink only with fewer containers, instances or window bytes, or with an RTL split into smaller modules. The split, or a larger machine, is needed before the four units can join `PNR_UNITS`. No part has been laid out. |
-| make gate, reduced top | The netlist of the reduced top from `make synth-reduced` has 1,527,434 cells, and `make gate` has not been run on it. On the earlier netlist of 2,338,376 cells Icarus and Verilator both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. From the unit netlists, Icarus needs about 10 KB a cell (about 15 GB for the current top) and Verilator about 17 KB a cell, so neither fits this machine beside a layout and a full-size synthesis. top_smoke_reduced, the test that `make gate` runs on the netlist, passes on the reduced RTL (`tb_reduced`). Running each unit's netlist in place of its RTL inside the reduced top, one unit at a time, is the way left to a gate-level top-level test here. |
+| make gate, reduced top | The netlist of the whole reduced top from `make synth-reduced` has 1,527,434 cells, and the reset check and top_smoke_reduced (gate-reset-mi_top, gate-test-mi_top) have not run on it, because it does not fit in memory. From the unit netlists, Icarus needs about 10 KB a cell (about 15 GB for this top) and Verilator about 17 KB a cell (about 26 GB), and the machine has 24 GB, shared with a full-size synthesis of up to 15 GB and a layout. On the earlier netlist of 2,338,376 cells both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. In their place both checks pass on the reduced top with one unit at a time as its netlist (mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt, `gate-unit-<unit>` and `gate-unit-reset-<unit>`). mi_prs and mi_dep are built by parts, whose netlists hold modules of the same names as the RTL, so they are not offered by these targets, and they and the glue of mi_top have not run as netlists at the top level. In the reset check the other units are the RTL as elaborated by Yosys, not their netlists. |
+| make gate, one-unit test scope | top_smoke_reduced loads a parse program only, with no match table, action or flow-watch setting, and raises no report, so with mi_stage, mi_fw or mi_rpt as a netlist it checks their pass-through of every slot, their reset and their register responses, not table lookups, actions, flow records or report frames. The reduced tests that reach these (top_fw_ageing_reduced, top_fw_scrub_frames_reduced, top_fw_word_errors_reduced, top_fw_word_race_reduced) flip bits in the RAMs of mi_stage or mi_fw through RTL paths, which a netlist of that unit does not have. Run by hand on the builds of `gate-unit-<unit>`, not by `make gate`, top_fw_ageing_reduced (13 reports) passed with mi_fw, mi_rpt, mi_rx or mi_tmd as the netlist, top_stage_map_reduced with mi_stage or mi_csr, and top_fw_scrub_frames_reduced with mi_csr. top_fw_ageing_reduced failed with mi_stage as the netlist, and top_fw_scrub_frames_reduced with mi_fw, each on its refused bit flips. |
 | make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
 | make synth, whole top | The invocation of section Synthesis ended before mi_dep, the glue of mi_top and the top timing run against the unit models, so it gives no whole-top slack and no boundary report. A flat link of every unit netlist (about 5.6 million cells) was not tried, because it would not fit in memory. |
 | make synth, one invocation | `make synth` has not yet run to its end in one invocation. The invocation of section Synthesis, from an empty build folder, one run at a time, passed every cap it reached (largest peak 4.7 GB, the mi_prs timing run) and was stopped after 2 hours 34 minutes, in the synthesis of mi_dep_wb, to free the machine for a CI run. A second invocation was stopped for the same reason before it reached mi_dep. Run serially on a quiet machine, the whole invocation is expected to take about four hours. |
