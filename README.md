@@ -226,7 +226,7 @@ stages.
 | Test plan cover points | every point hit | 285 of 285 hit, in the same run. The first-cycle bins of cg_refuse have since been renamed for the earliest reachable cycle, with the same samples, and make coverage-report has not been run since | make coverage-report |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
-| Timing at 360 MHz, slow corner, full size | no negative slack | with the 556 ps port budget on every unit port, on commit f3375ba: mi_rx -338.2 ps (its maintenance ready was combinational from its maintenance valid, a register since), the other six units that finished positive, +163.5 ps worst (mi_csr); mi_dep, the whole top and the unit boundary report not reached by the invocation of section Synthesis | make synth |
+| Timing at 360 MHz, slow corner, full size | no negative slack | +24.4 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, on RTL commit 1c0ba12; every unit boundary within the 556 ps rule | make synth |
 | Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +1,211.2 ps, hold +34.9 ps) and mi_rx (setup +978.3 ps, hold +16.1 ps) passed with no DRC on earlier RTL under the earlier SDC; none passes on the current RTL and SDC, and mi_tmd's run had not finished detailed routing | make pnr |
 | Gate-level netlist | one top-level test passes, known outputs after reset from X | top_smoke_reduced passes and every control output is known after reset from X on the reduced top with one unit as its netlist of `make synth-reduced`, for each of mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt; the netlist of the whole reduced top (1,527,434 cells) needs about 15 GB in Icarus and has not been run, and mi_prs, mi_dep and the glue of mi_top have not run as netlists at the top level | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`) |
 
@@ -246,9 +246,13 @@ differ only in the STAGE constant (the register page base and the stage
 number that a maintenance slot is compared with). Every Yosys and OpenROAD
 run is held under its own address-space cap (`SYNTH_MEM_KB_<unit>`,
 `STA_MEM_KB_<unit>`), and a run that passes it fails its make rule and
-leaves no netlist. `make synth` is run without `-j`, so the runs go one at
-a time in make order and the peak of the invocation is that of its largest
-run. Netlists depend only on the RTL, `synth.tcl` and the libraries.
+leaves no netlist. Without `-j` the runs go one at a time in make order,
+and with `-j2` two at a time, the longest chains of runs (mi_dep, then
+mi_prs) first. Netlists depend only on the RTL, `synth.tcl` and the
+libraries, and each netlist folder names the last commit of the RTL and
+`synth.tcl` it was built from (`rtl_commit.txt`). `syn/synth/report.py`
+fails unless every unit and part names the same commit, with no
+uncommitted change.
 
 mi_prs and mi_dep do not fit a flattened run, so they are built by parts.
 Each part (`SYNTH_PARTS_<unit>`) is synthesized once as its own top, the
@@ -297,60 +301,79 @@ its row in the key cycle and registers the RAM request once per way, so no
 address net reaches more than one way's 18 tiles. The bank 0 address net
 had -1,503.7 ps before buffering and now has +2,479.8 ps.
 
-The following table gives the results per unit of one `make synth`
-invocation of commit f3375ba, started from an empty build folder on this
-machine (8 cores, 23 GB) while other builds and a layout shared it, with
-load averages of 12 to 24. Every figure is read from the reports by
-`syn/synth/report.py`.
-That commit has the RTL from before the register boundaries, the reduced
-parse sizes, the split of mi_act into operations and the split of the wide
-FIFOs into bit slices (doc/microarchitecture.rst, sections 7 and 8), so
-mi_rx, mi_csr, mi_stage, mi_dep, mi_rpt and the glue have changed since,
-and none of them has been synthesized at full size since. Yosys times and
-peaks are over the runs of a unit built by parts. The worst
-path is the one after buffering, with the cells on it.
+The following table gives the results of one `make -j2 synth` invocation,
+started from an empty build folder and run to its end in 1 hour 43
+minutes, on RTL commit 1c0ba12 (the RTL of release 1.0), on this machine (8
+cores, 23 GB) beside a layout, a full-size placement and testbench builds.
+Every figure is read from the reports by `syn/synth/report.py`. Yosys
+times and peaks are over the runs of a unit built by parts. The worst path
+is the one after buffering, with the cells on it. The top row is the glue
+of mi_top timed with the unit models, and the total counts the six stages.
 
 | Unit | Cells | Flops | RAM macros | Area (um2) | Worst setup slack (ps) | Before buffering (ps) | Worst path | Yosys time | Yosys peak (MB) | Timing run | Timing peak (MB) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mi_rx | 24,149 | 7,071 | none | 4,110.7 | -338.2 | -361.7 | i_maint_valid to o_maint_ready, combinational, 11 cells | 0:29 | 188 | 0:50 | 325 |
-| mi_prs, by parts | 945,647 | 90,102 | none | 117,630.8 | +441.3 | +436.2 | extract side register to o_side, 2 cells | 14:40 over 3 runs | 3,746 | 29:06 | 4,625 |
-| mi_stage | 427,988 | 54,579 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 194,440.0 | +301.4 | +333.8 | slot register to o_ecc, 7 cells | 19:11 | 1,779 | 26:16 | 2,363 |
-| mi_tmd | 45,204 | 17,375 | none | 9,064.9 | +441.3 | +441.3 | o_events register to o_events, 2 cells | 1:22 | 218 | 7:47 | 415 |
-| mi_fw | 134,271 | 12,686 | 640 fakeregfile_128x64 | 193,371.5 | +378.4 | +448.6 | record row register to execute register, 63 cells | 13:43 | 587 | 16:11 | 1,090 |
-| mi_rpt | 133,933 | 23,277 | 12 fakeram7_64x256 | 37,192.5 | +447.5 | +443.8 | o_r_tlast register to o_r_tlast, 2 cells | 8:56 | 511 | 11:45 | 828 |
-| mi_csr | 34,778 | 6,628 | none | 5,175.1 | +163.5 | +210.0 | scrub table register to o_maint, 10 cells | 1:06 | 277 | 1:35 | 360 |
+| mi_rx | 24,236 | 7,072 | none | 4,119.9 | +440.4 | +440.4 | slot register to o_slot, 2 cells | 0:08 | 188 | 0:20 | 327 |
+| mi_prs, by parts | 945,587 | 90,102 | none | 117,628.2 | +441.3 | +436.2 | extract side register to o_side, 2 cells | 5:15 over 3 runs | 3,760 | 19:10 | 4,652 |
+| mi_stage | 412,715 | 54,579 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 193,345.0 | +322.4 | +335.9 | slot register to o_ecc, 6 cells | 7:04 | 1,730 | 9:00 | 2,340 |
+| mi_tmd | 45,204 | 17,375 | none | 9,064.9 | +441.3 | +441.3 | o_events register to o_events, 2 cells | 0:12 | 222 | 0:55 | 416 |
+| mi_fw | 134,271 | 12,686 | 640 fakeregfile_128x64 | 193,371.5 | +378.4 | +448.6 | record row register to execute register, 63 cells | 2:47 | 600 | 5:48 | 1,092 |
+| mi_dep, by parts | 1,490,666 | 94,779 | 34 fakeram7_128x64, 20 fakeram7_64x256 | 212,152.9 | +24.4 | +78.7 | body FIFO push data to o_dl_ready, 15 cells | 24:04 over 5 runs | 8,462 | 1:03:25 | 7,082 |
+| mi_rpt | 134,655 | 23,321 | 12 fakeram7_64x256 | 37,275.8 | +447.6 | +442.9 | o_r_collector register to o_r_collector, 2 cells | 1:26 | 521 | 2:14 | 833 |
+| mi_csr | 34,716 | 6,713 | none | 5,178.3 | +168.0 | +218.9 | scrub table register to o_maint, 10 cells | 0:18 | 284 | 0:30 | 361 |
+| mi_top glue, with the unit models | 257,185 | 47,691 | 37 fakeram7_128x64, 38 fakeram7_64x256 | 107,526.5 | +419.8 | +412.9 | mi_rx ready to o_s_tready, 3 cells | 1:40 | 1,219 | 3:24 | 1,801 |
+| Whole top | 5,542,810 | 627,213 | 3,469 | 1,846,388.1 | +24.4 | +78.7 | mi_dep o_dl_ready | | | | |
 
-The invocation was stopped 2 hours 34 minutes after its start, 45 seconds
-into the synthesis of mi_dep_wb, to free the machine for a CI run, so it
-gives no figures for mi_dep, the glue of mi_top or the boundary report
-(known issues). Its largest run was the timing of mi_prs, at 4,625 MB.
-The runs of mi_prs peaked at 238 MB (mi_prs_step, 2:52), 1,006 MB
-(mi_prs_extract, 6:42) and 3,746 MB (the link, 5:05).
+No unit and no path of the top has negative setup slack at 360 MHz at the
+slow corner before placement. mi_dep has the least margin, on its delay
+line ready, which is an exception of the boundary rule (doc/
+microarchitecture.rst, section 8.2) and leaves at 531.6 ps against the
+556 ps allowed. The largest runs were the link of mi_dep (8,462 MB) and its
+timing run (7,082 MB, of which about 50 minutes writing its boundary
+model). With `-j2` the largest pair that ran together was the mi_dep link
+and the mi_prs timing run, about 13 GB.
 
-With the port budget in the unit constraints, the worst path of most units
-is now a registered output, which leaves its flop about 110 ps after the
-edge against the 556 ps allowed. Only mi_rx breaks the budget on its own:
-the maintenance ready is a combinational function of the maintenance
-valid, so it leaves at 894.2 ps. The following table gives the worst path
-of each unit from an input port to a register and to an output port, with
-its arrival (inputs arrive at 556 ps).
+The following table gives the worst path of each unit from an input port to
+a register and to an output port, with its arrival. Inputs arrive at 556 ps
+and outputs are required by 556 ps.
 
 | Unit | Input to register (ps) | Arrival (ps) | Path | To output (ps) | Arrival (ps) | Path |
 | --- | --- | --- | --- | --- | --- | --- |
-| mi_rx | +1,613.0 | 1,145.5 | i_hrf_pop to the ready register, 16 cells | -338.2 | 894.2 | i_maint_valid to o_maint_ready, 11 cells |
-| mi_prs | +1,121.6 | 1,636.0 | i_slot to the step 0 port flag, 29 cells | +441.3 | 114.7 | extract side register to o_side, 2 cells |
-| mi_stage | +950.5 | 1,777.5 | i_sweep_active to a ternary-match macro, 33 cells | +301.4 | 254.6 | slot register to o_ecc, 7 cells |
-| mi_tmd | +1,600.8 | 1,158.3 | i_rb_req to the register-bus response, 19 cells | +441.3 | 114.7 | o_events register, 2 cells |
+| mi_rx | +1,638.6 | 1,120.1 | i_hrf_pop to the ready register, 16 cells | +440.4 | 115.6 | slot register, 2 cells |
+| mi_prs | +1,151.3 | 1,606.3 | i_slot to the step 0 port flag, 27 cells | +441.3 | 114.7 | extract side register to o_side, 2 cells |
+| mi_stage | +938.2 | 1,789.8 | i_sweep_active to a ternary-match macro, 32 cells | +322.4 | 233.6 | slot register to o_ecc, 6 cells |
+| mi_tmd | +1,600.8 | 1,158.3 | i_rb_req to the register-bus answer, 19 cells | +441.3 | 114.7 | o_events register, 2 cells |
 | mi_fw | +1,420.7 | 1,338.2 | i_slot to the hash, 17 cells | +448.6 | 107.4 | o_collector register, 2 cells |
-| mi_rpt | +1,061.9 | 1,697.6 | i_req to the sequence register, 29 cells | +447.5 | 108.5 | o_r_tlast register, 2 cells |
-| mi_csr | +1,684.0 | 1,075.5 | i_maint_ready to the scrub index, 15 cells | +163.5 | 392.5 | scrub table register to o_maint, 10 cells |
+| mi_dep | +198.0 | 2,571.6 | i_hrf to the write-back select, 58 cells | +24.4 | 531.6 | body FIFO push data to o_dl_ready, 15 cells |
+| mi_rpt | +1,096.0 | 1,663.5 | i_req to the sequence register, 28 cells | +447.6 | 108.4 | o_r_collector register, 2 cells |
+| mi_csr | +1,709.0 | 1,050.5 | i_maint_ready to the scrub index, 14 cells | +168.0 | 388.0 | scrub table register to o_maint, 10 cells |
 
-The maintenance ready of mi_rx has since been made a register. On the
-current RTL, synthesized alone and timed under the layout SDC, every mi_rx
-output leaves its flop 103 to 133 ps after the edge, and the unit has no
-arc from an input to an output. The register bus and the returning
-maintenance slot are registered in mi_top once each way
-(doc/microarchitecture.rst, section 5.1).
+The top run reports the unit boundaries with `syn/synth/boundary.tcl`. The
+following table gives, for each unit instance, the latest arrival at its
+inputs and the earliest required time at its outputs over the paths between
+units and glue registers, against inputs by 556 ps and outputs free from
+556 ps. The six stages are given by their worst.
+
+| Instance | Latest input arrival (ps) | Pin | Earliest output required (ps) | Pin |
+| --- | --- | --- | --- | --- |
+| u_rx | 376.1 | i_maint | 1,707.3 | o_slot |
+| u_prs | 174.9 | i_rb_req | 1,755.7 | o_slot |
+| g_stage[0..5].u_stage | 240.1 | i_rb_req | 1,755.7 | o_slot |
+| u_tmd | 178.1 | i_tx_lport | 1,969.9 | o_slot |
+| u_fw | 206.9 | i_rb_req | 2,513.0 | o_collector |
+| u_dep | 265.7 | i_dl_valid | 1,652.0 | o_rpt |
+| u_rpt | 176.0 | i_rb_req | 2,676.7 | o_rb_rsp |
+| u_csr | 220.5 | i_ecc | 1,494.2 | o_sweep_active |
+
+No unit pin between units and glue is past the rule. Over every path,
+1,552 input pins arrive after 556 ps and one output pin is required before
+it, all on paths from or to a top-level port: a unit input fed straight
+from a block input arrives after the SDC's input delay and driving cell,
+and the input ready of mi_rx reaches the block output `o_s_tready` through
+the reset gate of mi_top (required at 522.6 ps). Each unit's own run times
+these paths against the port budget. Of the unit pins, 24 have no
+net, 830 no arc in their unit's model (inputs a unit does not use and
+outputs it drives from a constant), 292 no timed start point before them
+and 133 no check after them, and none is untimed for another reason.
 
 ## Place and route
 
@@ -628,10 +651,6 @@ Each line gives an open item and its reason.
 | make gate, reduced top | The netlist of the whole reduced top from `make synth-reduced` has 1,527,434 cells, and the reset check and top_smoke_reduced (gate-reset-mi_top, gate-test-mi_top) have not run on it, because it does not fit in memory. From the unit netlists, Icarus needs about 10 KB a cell (about 15 GB for this top) and Verilator about 17 KB a cell (about 26 GB), and the machine has 24 GB, shared with a full-size synthesis of up to 15 GB and a layout. On the earlier netlist of 2,338,376 cells both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. In their place both checks pass on the reduced top with one unit at a time as its netlist (mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt, `gate-unit-<unit>` and `gate-unit-reset-<unit>`). mi_prs and mi_dep are built by parts, whose netlists hold modules of the same names as the RTL, so they are not offered by these targets, and they and the glue of mi_top have not run as netlists at the top level. In the reset check the other units are the RTL as elaborated by Yosys, not their netlists. |
 | make gate, one-unit test scope | top_smoke_reduced loads a parse program only, with no match table, action or flow-watch setting, and raises no report, so with mi_stage, mi_fw or mi_rpt as a netlist it checks their pass-through of every slot, their reset and their register responses, not table lookups, actions, flow records or report frames. The reduced tests that reach these (top_fw_ageing_reduced, top_fw_scrub_frames_reduced, top_fw_word_errors_reduced, top_fw_word_race_reduced) flip bits in the RAMs of mi_stage or mi_fw through RTL paths, which a netlist of that unit does not have. Run by hand on the builds of `gate-unit-<unit>`, not by `make gate`, top_fw_ageing_reduced (13 reports) passed with mi_fw, mi_rpt, mi_rx or mi_tmd as the netlist, top_stage_map_reduced with mi_stage or mi_csr, and top_fw_scrub_frames_reduced with mi_csr. top_fw_ageing_reduced failed with mi_stage as the netlist, and top_fw_scrub_frames_reduced with mi_fw, each on its refused bit flips. |
 | make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
-| make synth, whole top | The invocation of section Synthesis ended before mi_dep, the glue of mi_top and the top timing run against the unit models, so it gives no whole-top slack and no boundary report. A flat link of every unit netlist (about 5.6 million cells) was not tried, because it would not fit in memory. |
-| make synth, one invocation | `make synth` has not yet run to its end in one invocation. The invocation of section Synthesis, from an empty build folder, one run at a time, passed every cap it reached (largest peak 4.7 GB, the mi_prs timing run) and was stopped after 2 hours 34 minutes, in the synthesis of mi_dep_wb, to free the machine for a CI run. A second invocation was stopped for the same reason before it reached mi_dep. Run serially on a quiet machine, the whole invocation is expected to take about four hours. |
-| make synth, part link memory | mi_dep's link run and its flatten for statistics have the largest cap, 10.5 GB, which is what the machine leaves beside a layout. Their peak has not been measured by an invocation of the current scripts. |
-| Unit boundaries past the port budget | With the 556 ps budget on its ports, mi_rx had -338.2 ps in its own run of commit f3375ba, because o_maint_ready was combinational from i_maint_valid and left at 894.2 ps. It is now a register, and mi_rx alone meets the budget (section Synthesis), but no `make synth` has run on the current RTL. The other finished units meet the budget on their own ports. The boundaries between units are checked only by the top run against the unit models, which has not finished, so the port delays of the layouts are not yet shown to hold at the top. |
 | make synth, flow-record read | The flow record decodes and compares the RAM word in one cycle, after the row select across 128 tile rows, with +378.4 ps after buffering and before placement (63 cells). The full-size unit was taken through the flow (`make pnr-place-full-mi_fw`): its synthesis took 69 minutes and its floorplan 16 minutes, with +426.6 ps worst slack after the floorplan, but the placement of its 640 register-file macros had not finished after about an hour and was stopped to free the machine, so the read has not been timed after global placement, and wire delay across the tiles will take part of that margin. |
 | make synth, figures before placement | Every figure of the synthesis table is before placement and without wire load. |
 | Port delay model | Port delays are taken from one register's clock arrival. In the mi_csr layout that register is within the 31.8 ps skew of the unit's own tree. The skew of the top-level tree is not known, so hold across unit boundaries under this model is not proven. With ideal port clocks instead, mi_csr missed hold at clock tree synthesis (-74.7 ps after 3,914 buffers). |
