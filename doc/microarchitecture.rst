@@ -425,30 +425,32 @@ of mi_rx to one of its outputs.
 
 The outputs that leave a unit a few gates after its registers are listed
 in the following table. The arrival is the latest arrival after the clock
-edge, taken from synthesis.
+edge at the slow corner, before placement, from ``make synth`` of RTL commit
+1c0ba12: the unit's own run for a unit output, and the top run with the
+unit models for a net of mi_top.
 
 ==============================  ===================================  =====================================  ==============
 Output                          Gates                                Reason                                 Arrival
 ==============================  ===================================  =====================================  ==============
-mi_csr ``o_maint_valid``        OR2 of the queue count, AND2 with    Valid follows the queue count          not yet timed
+mi_csr ``o_maint_valid``        OR2 of the queue count, AND2 with    Valid follows the queue count          257.6 ps
                                 the inverted sweep flag              register
-mi_csr ``o_maint``,             Select of the command, bank or       The head of the queue names the        not yet timed
+mi_csr ``o_maint``,             Select of the command, bank or       The head of the queue names the        388.0 ps, ``o_maint_long`` 303.0 ps
 ``o_maint_long``                scrub request on the head kind       request
-mi_stage ``o_ecc`` (RAM_SAL)    AND3 of the route flag and the two   A table write's own read logs          not yet timed
+mi_stage ``o_ecc`` (RAM_SAL)    AND3 of the route flag and the two   A table write's own read logs          233.6 ps
                                 opcode bits, ANDN2 into each error   nothing
                                 bit
-mi_dep ``o_dl_ready``           Select of a queue's push ready on    A read-ahead beat moves on in the      not yet timed
+mi_dep ``o_dl_ready``           Select of a queue's push ready on    A read-ahead beat moves on in the      531.6 ps
                                 ``fetch_pos_r``, OR2 with the        cycle its successor arrives
                                 inverted ``fetch_valid_r``
-mi_dep ``o_hrf_ready``          OR3 of the window queue count,       The window and the result credit       not yet timed
+mi_dep ``o_hrf_ready``          OR3 of the window queue count,       The window and the result credit       285.2 ps
                                 AND2 with the inverted credit bit    are both needed
-Delay line and header-result    OR3 of the staging count             Valid follows the count register       not yet timed
+Delay line and header-result    OR3 of the staging count             Valid follows the count register       265.7 ps (delay line), 222.2 ps (header-result FIFO)
 FIFO ``o_pop_valid``
-mi_top ``i_hrf_pop`` of mi_rx   AND2 of the header-result FIFO       The credit returns on the pop          not yet timed
+mi_top ``i_hrf_pop`` of mi_rx   AND2 of the header-result FIFO       The credit returns on the pop          350.9 ps
                                 ``o_pop_valid`` and ``o_hrf_ready``
-mi_top ``i_tx_beat`` of mi_tmd  AND2 of ``o_m_tvalid`` and the       Utilization counts accepted beats      not yet timed
+mi_top ``i_tx_beat`` of mi_tmd  AND2 of ``o_m_tvalid`` and the       Utilization counts accepted beats      148.7 ps from mi_dep, 596.9 ps from the block input ``i_m_tready``
                                 block input ``i_m_tready``
-mi_top ``i_tx_lport`` of        MUX2 of ``o_m_eg_port`` and          The port is sampled on the first       not yet timed
+mi_top ``i_tx_lport`` of        MUX2 of ``o_m_eg_port`` and          The port is sampled on the first       178.1 ps
 mi_tmd                          ``tx_lport_r`` on ``o_m_sof``        beat
-mi_top ``i_events`` of mi_csr   OR4 of the four event registers      mi_csr registers it on entry           not yet timed
+mi_top ``i_events`` of mi_csr   OR4 of the four event registers      mi_csr registers it on entry           137.8 ps
 ==============================  ===================================  =====================================  ==============
