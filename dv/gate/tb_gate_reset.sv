@@ -136,7 +136,7 @@ module tb_gate_reset;
 
   // Maintenance fields count only in a maintenance slot
   assign maint_known = (o_slot.kind != SLOT_MAINT) || !$isunknown(
-      {o_slot.maint.op, o_slot.maint.done}
+      {o_slot.body.maint.req.op, o_slot.body.maint.req.done}
   );
   assign control_known = !$isunknown(control_flags) && (maint_known === 1'b1);
 
