@@ -667,13 +667,25 @@ gate-compare-mi_csr:
 
 # The flow-record read of mi_fw selects across the rows of 640 register-file
 # tiles at full size, so its timing depends on wire delay. The full-size unit
-# is taken through the flow's floorplan and placement, whose reports give the
-# slack with parasitics estimated from the placement.
+# is taken through the flow's floorplan and placement, with the tiles placed
+# on a grid by syn/pnr/macro_grid.tcl (config.mk). place_timing.tcl then
+# gives the worst setup paths at WC with parasitics estimated from the
+# placement, after global placement (on nets that the resizer has not yet
+# buffered) and after detailed placement, and the worst path through the row
+# register of the read select and through the tile outputs.
+PNR_READ_mi_fw := *u_tiles.rd_row_r*/Q *u_macro/rdata_out*
+
 .PHONY: pnr-place-full-mi_fw
 pnr-place-full-mi_fw:
 	prlimit --as=$(call pnr_memory,mi_fw) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  DESIGN_NAME=mi_fw MI_SIZE=full WORK_HOME=$(PNR_DIR)/mi_fw_full NUM_CORES=$(PNR_CORES) place
-	grep -A3 'report_worst_slack' $(PNR_DIR)/mi_fw_full/reports/asap7/mi_fw/base/3_global_place.rpt
+	for stage in 3_3_place_gp 3_place; do \
+	  PLACE_ODB=$$stage.odb PLACE_THROUGH='$(PNR_READ_mi_fw)' prlimit --as=$(call pnr_memory,mi_fw) \
+	    $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=mi_fw MI_SIZE=full \
+	    WORK_HOME=$(PNR_DIR)/mi_fw_full RUN_SCRIPT=$(CURDIR)/syn/pnr/place_timing.tcl \
+	    RUN_LOG_NAME_STEM=place_timing_$$stage run || exit 1; \
+	done
+	grep -h '^place_timing:\|^worst slack' $(PNR_DIR)/mi_fw_full/logs/asap7/mi_fw/base/place_timing_*.log
 
 define pnr_design
 .PHONY: pnr-$(1)

@@ -60,7 +60,28 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # gets a larger die (mi_rx: 5,928 pins need a 569 um perimeter)
 MI_UTILIZATION_mi_rx = 20
 
-export CORE_UTILIZATION ?= $(or $(MI_UTILIZATION_$(DESIGN_NAME)),40)
+# The full-size mi_fw holds 640 fakeregfile_128x64 tiles (8.36 x 33.6 um,
+# 179,776 um2 of its 193,372 um2), which the automatic macro placer did not
+# place in over an hour. macro_grid.tcl places them instead, in two banks of
+# 20 columns by 16 rows at the left and right core edges (303.3 x 600.6 um
+# each, with 2 um halos and 10 um pin channels). Twenty columns make a bank
+# half as wide as it is tall, which gives the shortest path from its far
+# corner to the record logic between the banks. The core leaves 61 um for
+# that logic, so it is set here (48% utilization) rather than from a
+# utilization.
+MI_LAYOUT = $(DESIGN_NAME)$(if $(filter full,$(MI_SIZE)),_full)
+
+MI_MACRO_COLUMNS_mi_fw_full = 40
+MI_DIE_AREA_mi_fw_full      = 0 0 672 608
+MI_CORE_AREA_mi_fw_full     = 2 2 670 606
+
+export MI_MACRO_COLUMNS    = $(MI_MACRO_COLUMNS_$(MI_LAYOUT))
+export MI_MACRO_CHANNEL    = 10
+export MACRO_PLACEMENT_TCL = $(if $(MI_MACRO_COLUMNS),$(MI_ROOT)/syn/pnr/macro_grid.tcl)
+export DIE_AREA            = $(MI_DIE_AREA_$(MI_LAYOUT))
+export CORE_AREA           = $(MI_CORE_AREA_$(MI_LAYOUT))
+
+export CORE_UTILIZATION ?= $(if $(CORE_AREA),,$(or $(MI_UTILIZATION_$(DESIGN_NAME)),40))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
