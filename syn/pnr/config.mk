@@ -82,6 +82,13 @@ export DIE_AREA            = $(MI_DIE_AREA_$(MI_LAYOUT))
 export CORE_AREA           = $(MI_CORE_AREA_$(MI_LAYOUT))
 
 export CORE_UTILIZATION ?= $(if $(CORE_AREA),,$(or $(MI_UTILIZATION_$(DESIGN_NAME)),40))
+
+# The full-size mi_fw is placed only to time it, so its global placement is
+# timing driven but not routability driven. With both, it took 48.5 minutes,
+# most of them in 32 routability iterations that did not reach their target.
+ifeq ($(MI_LAYOUT),mi_fw_full)
+export GPL_ROUTABILITY_DRIVEN = 0
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
