@@ -67,7 +67,7 @@ MI_UTILIZATION_mi_rx = 20
 # each, with 2 um halos and 10 um pin channels). Twenty columns make a bank
 # half as wide as it is tall, which gives the shortest path from its far
 # corner to the record logic between the banks. The core leaves 61 um for
-# that logic, so it is set here (48% utilization) rather than from a
+# that logic, so it is set here (49% utilization) rather than from a
 # utilization.
 MI_LAYOUT = $(DESIGN_NAME)$(if $(filter full,$(MI_SIZE)),_full)
 

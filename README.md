@@ -454,6 +454,54 @@ when this table was written. Its first attempt, under the earlier SDC, had
 | mi_rx, reduced | 22,634 synthesized, 27,568 placed | 4,603 | +978.3 (WC) | +16.1 (WC) | 0 | 0 | 162.5 min, of which about 55 min stopped in detailed routing | 14.1 GB (detailed routing, 3 threads) | Pass |
 | mi_tmd, reduced | 40,763 synthesized, 43,478 placed | 6,902 | +377.2 (WC) after global routing | +20.1 after global routing | not measured | not measured | 88 min to global routing | 12.1 GB (detailed routing, 4 threads, not finished) | Not finished, in its first detailed-routing iteration |
 
+The full-size mi_fw is taken through the flow's floorplan and placement only
+(`make pnr-place-full-mi_fw`), so that the flow-record read is timed with
+the wire delay across its 640 fakeregfile_128x64 tiles. The tiles are
+placed by `syn/pnr/macro_grid.tcl`, which the flow runs as its macro
+placement script, because the automatic macro placer had not placed them
+after an hour. The script takes the macros in name order and fills two
+banks of 20 columns by 16 rows at the left and right core edges, so that
+each group of eight tile rows lies in two grid rows of one bank. Each pair
+of columns faces a 10 um channel with its pin edges. The record logic is
+placed in the 61 um between the banks, so no tile is farther from it than
+one bank width (303 um) and half the bank height (300 um). The die is 672 x
+608 um (49.1% utilization, `config.mk`). Global placement is timing driven
+but not routability driven, because the unit is placed only to be timed.
+With both, it took 48.5 minutes, most of them in 32 routability
+iterations, and that run was stopped before it wrote its result.
+`syn/pnr/place_timing.tcl` reports the setup paths at WC with parasitics
+estimated from the placement. The run started from the flow's synthesis of
+the current RTL (160,932 cells, 12,686 flops), on the machine shared with
+other builds (load 6 to 12). The steps from floorplan to detailed
+placement took 44:38 in all, with a peak of 3.5 GB.
+
+The placement steps gave the following run times and peaks.
+
+| Step | Run time | Peak memory |
+| --- | --- | --- |
+| Floorplan | 3:08 | 1.3 GB |
+| Macro placement (`macro_grid.tcl`) | 0:09 | 0.6 GB |
+| Tap cells and power grid | 0:54 | 1.0 GB |
+| Global placement without I/O, I/O placement | 5:09 | 1.2 GB |
+| Global placement | 24:56 | 2.8 GB |
+| Resizing | 9:41 | 2.3 GB |
+| Detailed placement | 9:48 | 3.5 GB |
+
+The timing after placement is given in the following table. The worst path
+of the unit is the flow-record read, from the row register of the read
+select (rd_row_r in mi_ram_tiles) through the buffer tree of the select,
+the row multiplexer, the SECDED decode and the record compare to the
+execute register. Wire delay is the sum of the interconnect delays on the
+path, and it leaves out the delay that wire load adds to the cells.
+
+| Stage | Worst setup slack (ps) | Total negative slack (ps) | Read path from the row register | Read path from a tile output |
+| --- | --- | --- | --- | --- |
+| Before placement (`make synth`, section Synthesis) | +378.4 | not reported | 63 cells | not reported |
+| After floorplan | +426.6 | 0 | not reported | not reported |
+| After global placement | -689.9 | -22,033.9 | -689.9 ps, 53 cells, 295.6 ps of wire in a 3,447.1 ps arrival (9%) | -104.8 ps, 47 cells, 216.6 ps of wire (8%) |
+| After resizing (flow's report) | -689.9 | -21,988.5 | not reported | not reported |
+| After detailed placement | -690.4 | -21,076.5 | -690.4 ps, 53 cells, 287.2 ps of wire in a 3,447.5 ps arrival (8%) | -90.8 ps, 46 cells, 199.3 ps of wire (7%) |
+
 The gate-level checks gave the following results. The mi_csr checks ran on
 the netlist of the layout above, and the mi_tmd checks on the netlist of
 its first attempt, both of RTL that has changed since, so they were not
@@ -497,7 +545,7 @@ Each line gives an open item and its reason.
 | make synth, one invocation | `make synth` has not yet run to its end in one invocation. The invocation of section Synthesis, from an empty build folder, one run at a time, passed every cap it reached (largest peak 4.7 GB, the mi_prs timing run) and was stopped after 2 hours 34 minutes, in the synthesis of mi_dep_wb, to free the machine for a CI run. A second invocation was stopped for the same reason before it reached mi_dep. Run serially on a quiet machine, the whole invocation is expected to take about four hours. |
 | make synth, part link memory | mi_dep's link run and its flatten for statistics have the largest cap, 10.5 GB, which is what the machine leaves beside a layout. Their peak has not been measured by an invocation of the current scripts. |
 | Unit boundaries past the port budget | With the 556 ps budget on its ports, mi_rx had -338.2 ps in its own run of commit f3375ba, because o_maint_ready was combinational from i_maint_valid and left at 894.2 ps. It is now a register, and mi_rx alone meets the budget (section Synthesis), but no `make synth` has run on the current RTL. The other finished units meet the budget on their own ports. The boundaries between units are checked only by the top run against the unit models, which has not finished, so the port delays of the layouts are not yet shown to hold at the top. |
-| make synth, flow-record read | The flow record decodes and compares the RAM word in one cycle, after the row select across 128 tile rows, with +378.4 ps after buffering and before placement (63 cells). The full-size unit was taken through the flow (`make pnr-place-full-mi_fw`): its synthesis took 69 minutes and its floorplan 16 minutes, with +426.6 ps worst slack after the floorplan, but the placement of its 640 register-file macros had not finished after about an hour and was stopped to free the machine, so the read has not been timed after global placement, and wire delay across the tiles will take part of that margin. |
+| make pnr-place-full-mi_fw, flow-record read | The read fails setup at full size once placed. After global placement of the full-size unit (`make pnr-place-full-mi_fw`, section Place and route) the worst path of the unit is the read, with -689.9 ps at WC (total -22,033.9 ps), against +378.4 ps before placement. It starts at the row register of the read select, whose net reaches the first multiplexer gate 962 ps after the clock edge through seven buffers, and then passes the row multiplexer, the SECDED decode and the record compare to the execute register (53 cells, 3,447.1 ps). Interconnect delay is 295.6 ps of it, so most of the loss is the buffering and cell delay of a select that spans both banks of tiles. The worst path from a tile output has -104.8 ps. Detailed placement leaves these figures nearly unchanged (-690.4 ps, the select at the first multiplexer gate after 996 ps, and -90.8 ps from a tile output). The flow's timing repair after placement and clock tree synthesis was not run, and it is not expected to recover a quarter of the period, so the read needs an RTL change before a full-size layout can meet the clock. |
 | make synth, figures before placement | Every figure of the synthesis table is before placement and without wire load. |
 | Port delay model | Port delays are taken from one register's clock arrival. In the mi_csr layout that register is within the 31.8 ps skew of the unit's own tree. The skew of the top-level tree is not known, so hold across unit boundaries under this model is not proven. With ideal port clocks instead, mi_csr missed hold at clock tree synthesis (-74.7 ps after 3,914 buffers). |
 | Full-size walk tests | top_fw_ageing and top_fw_scrub_frames at full size take about 19 CPU minutes each, because the walk reaches the flow records only after 2,073,600 cycles at the shortest SCRUB_INTERVAL, so they run by name outside `make test` and are not counted by make coverage. Their reduced versions (top_fw_ageing_reduced, top_fw_scrub_frames_reduced) run in `make test`. Both were last run by name on the current testbench and model (`build/tb/Vtb +TEST=fw_ageing +SEED=803 +verilator+seed+803`, and `fw_scrub_frames` with 804) and pass, in 1,142 and 1,134 CPU seconds. |
