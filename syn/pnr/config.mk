@@ -61,7 +61,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 MI_UTILIZATION_mi_rx = 20
 
 # The full-size mi_fw holds 640 fakeregfile_128x64 tiles (8.36 x 33.6 um,
-# 179,776 um2 of its 193,372 um2), which the automatic macro placer did not
+# 179,776 um2 of the 198,192 um2 placed), which the automatic macro placer did not
 # place in over an hour. macro_grid.tcl places them instead, in two banks of
 # 20 columns by 16 rows at the left and right core edges (303.3 x 600.6 um
 # each, with 2 um halos and 10 um pin channels). Twenty columns make a bank
