@@ -512,26 +512,12 @@ mutants:
 # negative setup or hold slack at the WC and BC corners. It runs outside CI.
 # The flow is run under an address-space limit so that a runaway run dies.
 #
-# One layout routes about 60,000 cells on an 8-core machine with 24 GB, so a
-# unit past that after the flow's synthesis is laid out as the submodules of
-# PNR_PARTS_<unit>, each its own DESIGN_NAME. A unit without a parts list is
-# laid out whole.
-PNR_UNITS   := mi_csr mi_rx mi_tmd mi_fw
-PNR_DESIGNS ?= $(foreach unit,$(PNR_UNITS),$(or $(PNR_PARTS_$(unit)),$(unit)))
-
-# Parts of the two units past the limit that are not yet laid out, chosen
-# from the cell counts of the project's reduced synthesis (make
-# synth-reduced), each under 60,000. Every part has the parameters of its
-# instance by default, and one layout of a part serves all of its instances.
-# These units are not in PNR_UNITS, because no layout yet covers the logic of
-# a unit outside its parts, and because the following submodules are past the
-# limit, with no submodule below them that would bring a part under it:
-# mi_prs_extract (84,573 cells), mi_dep_wb (164,126) and mi_dep_csum outside
-# its trees (184,200). The FIFOs and skid buffers of mi_dep are left out as
-# well.
-PNR_PARTS_mi_prs   := mi_prs_step mi_prs_bank
-PNR_PARTS_mi_dep   := mi_dep_ins mi_dep_csum_tree
-PNR_PLANNED        := $(foreach unit,mi_prs mi_dep,$(PNR_PARTS_$(unit)))
+# One layout routes about 60,000 cells on an 8-core machine with 24 GB.
+# mi_csr, mi_rx, mi_tmd and mi_fw are laid out whole, and mi_stage and mi_rpt
+# around their largest parts (below). mi_prs and mi_dep, whose 1,024-bit
+# crossbars keep them far past that size, are not laid out, and their timing
+# rests on make synth at full size.
+PNR_DESIGNS ?= mi_csr mi_rx mi_tmd mi_fw
 
 # mi_stage and mi_rpt are laid out in the flow's hierarchical mode, from the
 # blocks that config.mk lists for them under MI_HIER. The flow lays out every
@@ -826,7 +812,7 @@ gate-test-$(1):
 	done
 endef
 
-$(foreach design,$(sort $(PNR_DESIGNS) $(PNR_PLANNED)),$(eval $(call pnr_design,$(design))))
+$(foreach design,$(PNR_DESIGNS),$(eval $(call pnr_design,$(design))))
 $(foreach unit,$(PNR_HIER_UNITS),$(eval $(call pnr_hier,$(unit))))
 $(foreach design,$(GATE_DESIGNS),$(eval $(call gate_design,$(design))))
 

@@ -196,12 +196,17 @@ The following features are in the RTL and run at the top level.
 
 ## Results
 
-This is a release candidate, because `make pnr` does not yet pass for every
-unit, no top-level test has run on the gate-level netlist of the whole top
-(only on the top with one unit at a time as its netlist), and `make synth`
-has not timed every path of the whole top. Every feature of the
-specification is in the RTL and runs at the top level, and every target
-measured by simulation is met. Known issues lists what remains. No test of
+This is a release candidate. `make synth` has run to its end on RTL commit
+1c0ba12 and finds no negative slack in any unit or in the whole top timed
+with the unit models, but the flow-record read of mi_fw misses the clock by
+690.4 ps once the full-size unit is placed. Of the reduced layouts, mi_csr
+and mi_tmd pass on that RTL, mi_rx passed on earlier RTL only, the
+hierarchical layouts of mi_stage and mi_rpt have not been run, and mi_prs
+and mi_dep are not laid out on this machine. No top-level test has run on
+the netlist of the whole top, only on the reduced top with one unit at a
+time as its netlist. Every feature of the specification is in the RTL and
+runs at the top level, and every target measured by simulation is met.
+Known issues lists what remains. No test of
 `dv/tests.txt` is a known failure.
 
 The following table gives each target of the specification, the figure
@@ -226,8 +231,8 @@ stages.
 | Test plan cover points | every point hit | 285 of 285 hit, in the same run. The first-cycle bins of cg_refuse have since been renamed for the earliest reachable cycle, with the same samples, and make coverage-report has not been run since | make coverage-report |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
-| Timing at 360 MHz, slow corner, full size | no negative slack | +24.4 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, on RTL commit 1c0ba12; every unit boundary within the 556 ps rule | make synth |
-| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +1,211.2 ps, hold +34.9 ps) and mi_rx (setup +978.3 ps, hold +16.1 ps) passed with no DRC on earlier RTL under the earlier SDC; none passes on the current RTL and SDC, and mi_tmd's run had not finished detailed routing | make pnr |
+| Timing at 360 MHz, slow corner, full size | no negative slack | +24.4 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, on RTL commit 1c0ba12, with every unit boundary within the 556 ps rule; after placement the flow-record read of mi_fw misses by 690.4 ps (missed, known issues) | make synth, make pnr-place-full-mi_fw |
+| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +67.7 ps, hold +32.9 ps) and mi_tmd (setup +383.7 ps, hold +22.5 ps) pass on RTL commit 1c0ba12 with no DRC; MIFW_ROW; mi_rx passed on earlier RTL only; mi_stage and mi_rpt (hierarchical) not run; mi_prs and mi_dep not laid out | make pnr |
 | Gate-level netlist | one top-level test passes, known outputs after reset from X | top_smoke_reduced passes and every control output is known after reset from X on the reduced top with one unit as its netlist of `make synth-reduced`, for each of mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt; the netlist of the whole reduced top (1,527,434 cells) needs about 15 GB in Icarus and has not been run, and mi_prs, mi_dep and the glue of mi_top have not run as netlists at the top level | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`) |
 
 ## Synthesis
@@ -387,11 +392,16 @@ platform's macros. The 1,024-bit buses, the 256-byte header window and the
 12-word insertion are the same as at full size.
 The reduced top keeps the 1,024-bit data path and is far past 40,000 cells,
 so the units are laid out alone. One layout routes about 60,000 cells on
-this machine (8 cores, 24 GB), so a unit past that after the flow's
-synthesis (`make pnr-synth-<unit>`) is laid out as the submodules of
-`PNR_PARTS_<unit>`, each its own design from the same configuration and
-SDC, or around its largest parts in the flow's hierarchical mode (mi_stage
-and mi_rpt, described below). Hold is repaired to a margin of 20 ps (`HOLD_SLACK_MARGIN`), so that
+this machine (8 cores, 24 GB). mi_csr, mi_rx, mi_tmd and mi_fw are laid out
+whole, and mi_stage and mi_rpt around their largest parts in the flow's
+hierarchical mode (described below). mi_prs (262,817 cells reduced) and
+mi_dep (748,243 before its FIFO split) are not laid out on this machine,
+because their 1,024-bit crossbars between the 16 containers, the header
+instances and the 256-byte window keep them, and several of their
+submodules alone (mi_prs_extract 84,573 cells, mi_dep_wb 164,126, mi_dep_csum
+outside its trees 184,200), far past that size. No RTL is split only to fit
+a layout here, so the timing of these two units rests on `make synth` at
+full size. Hold is repaired to a margin of 20 ps (`HOLD_SLACK_MARGIN`), so that
 routed parasitics do not turn a zero margin after clock tree synthesis
 negative. `syn/pnr/check_pnr.py` passes only with every net routed, no
 router DRC violation, and no negative setup or hold slack at the WC and BC
@@ -407,11 +417,7 @@ pnr-synth-<unit>`) counted the four units under the limit before the parse
 sizes were reduced and was not run again, and on five submodules it gave
 between 4% and 13% more or fewer cells than the project's. mi_rx, mi_tmd,
 mi_fw and mi_csr are laid out whole, and mi_stage and mi_rpt around blocks
-of their largest parts. The parts of mi_prs and mi_dep are listed in
-`PNR_PARTS_<unit>`, but these two units are not yet in `PNR_UNITS`, because
-no layout covers their logic outside the parts, and several of their
-submodules are past the limit alone with no smaller submodule below them
-(known issues). The reduced top's netlist has 1,527,434 cells, against
+of their largest parts. The reduced top's netlist has 1,527,434 cells, against
 2,338,376 before the parse sizes were reduced.
 
 | Unit | Cells, project's synthesis | Cells, flow's synthesis | Laid out as |
@@ -420,9 +426,9 @@ submodules are past the limit alone with no smaller submodule below them
 | mi_rx | 23,306 | 22,634 | whole |
 | mi_tmd | 35,230 | 40,763 | whole |
 | mi_fw | 41,619 | 57,520 | whole |
-| mi_prs | 262,817 | not run | mi_prs_step (23,220, six instances), mi_prs_bank (20,993); mi_prs_extract (84,573) past the limit, and about 17,900 cells of latency padding and glue in mi_prs itself |
+| mi_prs | 262,817 | not run | not laid out (mi_prs_step 23,220 a step, mi_prs_bank 20,993, mi_prs_extract 84,573) |
 | mi_stage | 122,009 | not run | blocks mi_em (42,786), mi_tcm (21,480) and mi_act_op (16,021, one layout placed four times), with mi_sal (5,128), mi_stage_regs (5,239) and mi_act outside its operations (about 8,400 cells, from its 72,507 less its four operations) in the unit around them |
-| mi_dep | 748,243 before the FIFO split, not counted since | not run | mi_dep_ins (28,576), mi_dep_csum_tree (11,916, eight instances), the mi_fifo_dw slices of its three FIFOs (window 34,098, four instances, with a RAM of flops, body 24,758, two instances, result 31,250, four instances); mi_dep_wb (164,126) and the rest of mi_dep_csum (184,200) past the limit, and mi_dep outside its parts and FIFOs (its header pipeline and output slice) not counted since the split |
+| mi_dep | 748,243 before the FIFO split, not counted since | not run | not laid out (mi_dep_wb 164,126, mi_dep_csum outside its trees 184,200) |
 | mi_rpt | 156,894 | not run | blocks mi_rpt_build (30,979) and the mi_fifo_dw slice of its report FIFO (33,082, one layout placed three times), whose RAM of 2,020 bits is built from flops where the unsliced FIFO had a macro (134,633 cells for mi_rpt before the split), with mi_rpt_regs (10,168) and mi_rpt_bucket (3,697, four instances) in the unit around them |
 | Glue of mi_top | 144,367 | not run | not planned |
 
@@ -562,89 +568,31 @@ else branch. The Verilator runs take their flops from
 the platform's flops into a level-sensitive blocking assignment, with which
 one flop could take the new value of another at the same edge.
 
-The layouts of `make pnr` gave the following results. Slack is the worst
-path over the WC and BC corners after detailed routing, with the corner
-that sets it. Run time is summed over the flow steps, on a machine shared
-with other builds (load 10 to 26). Each run had an address-space cap
-(`PNR_MEMORY`, or `PNR_MEMORY_<unit>` where the Makefile sets one) of 16 or 18 GB. Every row is of earlier RTL: mi_csr
-and mi_rx before the register bus and the maintenance ready were
-registered, and mi_tmd before the reduced parse sizes changed the width of
-the header slot. mi_csr and mi_rx were also laid out under the earlier SDC
-of the port-delay paragraph above, so neither pass stands for the current
-RTL and SDC. mi_csr was laid out from the start with 2 cores, and mi_rx with 3, resumed at detailed routing
-from its own global route after its first detailed routing passed a 10 GB
-cap, and stopped for about 55 minutes during the CI measurement. The mi_tmd row is from a third
-attempt, under the current SDC, with 4 cores, on RTL of before the reduced
-parse sizes. Its detailed routing was killed by the kernel at 8.1 GB when
-the machine ran out of memory beside a CI run, and a rerun from its global
-route was still in the first detailed-routing iteration (70%, 12.1 GB)
-when this table was written. Its first attempt, under the earlier SDC, had
-+909.7 ps setup and +4.7 ps hold after global routing.
+The layouts of `make pnr` gave the following results. Slack is after
+detailed routing at each corner. Run time is summed over the flow steps by
+check_pnr.py, and peak memory is that of the largest step. The mi_csr and
+mi_tmd rows are of RTL commit 1c0ba12 (the RTL of the synthesis table) under
+the current SDC, laid out with 3 and 4 cores beside the full-size
+synthesis. Each was run to global routing first and held there, and its
+detailed routing was started once the memory it needs was free, which
+check_pnr.py counts once. The mi_rx row is of RTL from before the register
+bus and the maintenance ready were registered, under the earlier SDC of
+the port-delay paragraph above, so it does not stand for the current RTL.
 
-| Design | Cells | Area (um2) | Worst setup slack (ps) | Worst hold slack (ps) | Router DRC | Unrouted nets | Run time | Peak memory | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mi_csr, reduced | 17,430 synthesized, 18,213 placed | 2,579 | +1,211.2 (WC) | +34.9 (BC) | 0 | 0 | 52.6 min | 7.9 GB | Pass |
-| mi_rx, reduced | 22,634 synthesized, 27,568 placed | 4,603 | +978.3 (WC) | +16.1 (WC) | 0 | 0 | 162.5 min, of which about 55 min stopped in detailed routing | 14.1 GB (detailed routing, 3 threads) | Pass |
-| mi_tmd, reduced | 40,763 synthesized, 43,478 placed | 6,902 | +377.2 (WC) after global routing | +20.1 after global routing | not measured | not measured | 88 min to global routing | 12.1 GB (detailed routing, 4 threads, not finished) | Not finished, in its first detailed-routing iteration |
+| Design | RTL | Cells, synthesized and placed | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Router DRC | Unrouted nets | Run time | Peak memory | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| mi_csr, reduced | 1c0ba12 | 17,590 and 18,428 | 2,620.5 | +67.7 | +314.8 | +43.7 | +32.9 | 0 | 0 | 18.8 min | 6.6 GB (detailed routing, 4 threads) | Pass |
+| mi_tmd, reduced | 1c0ba12 | 40,187 and 40,606 | 6,632.5 | +383.7 | +470.4 | +23.2 | +22.5 | 0 | 0 | 56.9 min | 14.1 GB (detailed routing, 4 threads) | Pass |
+| mi_rx, reduced | earlier | 22,634 and 27,568 | 4,603 | +978.3 | not kept | +16.1 | not kept | 0 | 0 | 162.5 min | 14.1 GB (detailed routing, 3 threads) | Pass on earlier RTL and SDC, not run on 1c0ba12 |
 
-The full-size mi_fw is taken through the flow's floorplan and placement only
-(`make pnr-place-full-mi_fw`), so that the flow-record read is timed with
-the wire delay across its 640 fakeregfile_128x64 tiles. The tiles are
-placed by `syn/pnr/macro_grid.tcl`, which the flow runs as its macro
-placement script, because the automatic macro placer had not placed them
-after an hour. The script takes the macros in name order and fills two
-banks of 20 columns by 16 rows at the left and right core edges, so that
-each group of eight tile rows lies in two grid rows of one bank. Each pair
-of columns faces a 10 um channel with its pin edges. The record logic is
-placed in the 61 um between the banks, so no tile is farther from it than
-one bank width (303 um) and half the bank height (300 um). The die is 672 x
-608 um (49.1% utilization, `config.mk`). Global placement is timing driven
-but not routability driven, because the unit is placed only to be timed.
-With both, it took 48.5 minutes, most of them in 32 routability
-iterations, and that run was stopped before it wrote its result.
-`syn/pnr/place_timing.tcl` reports the setup paths at WC with parasitics
-estimated from the placement. The run started from the flow's synthesis of
-the current RTL (160,932 cells, 12,686 flops), on the machine shared with
-other builds (load 6 to 12). The steps from floorplan to detailed
-placement took 44:38 in all, with a peak of 3.5 GB.
-
-The placement steps gave the following run times and peaks.
-
-| Step | Run time | Peak memory |
-| --- | --- | --- |
-| Floorplan | 3:08 | 1.3 GB |
-| Macro placement (`macro_grid.tcl`) | 0:09 | 0.6 GB |
-| Tap cells and power grid | 0:54 | 1.0 GB |
-| Global placement without I/O, I/O placement | 5:09 | 1.2 GB |
-| Global placement | 24:56 | 2.8 GB |
-| Resizing | 9:41 | 2.3 GB |
-| Detailed placement | 9:48 | 3.5 GB |
-
-The timing after placement is given in the following table. The worst path
-of the unit is the flow-record read, from the row register of the read
-select (rd_row_r in mi_ram_tiles) through the buffer tree of the select,
-the row multiplexer, the SECDED decode and the record compare to the
-execute register. Wire delay is the sum of the interconnect delays on the
-path, and it leaves out the delay that wire load adds to the cells.
-
-| Stage | Worst setup slack (ps) | Total negative slack (ps) | Read path from the row register | Read path from a tile output |
-| --- | --- | --- | --- | --- |
-| Before placement (`make synth`, section Synthesis) | +378.4 | not reported | 63 cells | not reported |
-| After floorplan | +426.6 | 0 | not reported | not reported |
-| After global placement | -689.9 | -22,033.9 | -689.9 ps, 53 cells, 295.6 ps of wire in a 3,447.1 ps arrival (9%) | -104.8 ps, 47 cells, 216.6 ps of wire (8%) |
-| After resizing (flow's report) | -689.9 | -21,988.5 | not reported | not reported |
-| After detailed placement | -690.4 | -21,076.5 | -690.4 ps, 53 cells, 287.2 ps of wire in a 3,447.5 ps arrival (8%) | -90.8 ps, 46 cells, 199.3 ps of wire (7%) |
-
-The gate-level checks gave the following results. The mi_csr checks ran on
-the netlist of the layout above, and the mi_tmd checks on the netlist of
-its first attempt, both of RTL that has changed since, so they were not
-run on the current RTL.
+The gate-level checks gave the following results. The mi_csr and mi_tmd
+checks ran on the netlists of the layouts above (RTL commit 1c0ba12).
 
 | Netlist | Check | Result | Make target |
 | --- | --- | --- | --- |
 | mi_csr | Control outputs after reset from unknown state | Known from the first reset edge | make gate (gate-reset-mi_csr) |
 | mi_csr | csr_directed_reduced | Passes | make gate (gate-test-mi_csr) |
-| mi_csr | Outputs against the RTL over 200,000 cycles of random inputs (seed 11), with 38,336 register-bus requests and 514 maintenance slots | Equal in every cycle | make gate (gate-compare-mi_csr) |
+| mi_csr | Outputs against the RTL over 199,976 cycles of random inputs (seed 11), with 29,758 register-bus requests and 551 maintenance slots | Equal in every cycle | make gate (gate-compare-mi_csr) |
 | mi_tmd | Control outputs after reset from unknown state | Known from the first reset edge | make gate (gate-reset-mi_tmd) |
 | mi_tmd | tmd_all_reduced | Passes | make gate (gate-test-mi_tmd) |
 | mi_top, reduced (1,527,434 cells, `make synth-reduced`) | Reset from unknown state, top_smoke_reduced | Not run on this netlist. On the earlier netlist of 2,338,376 cells both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`), Icarus in its compile and Verilator in its first read of the netlist. From the unit netlists Icarus needs about 15 GB for the current netlist. | make gate (gate-reset-mi_top, gate-test-mi_top) |
@@ -694,7 +642,7 @@ Each line gives an open item and its reason.
 | Item | Reason |
 | --- | --- |
 | make pnr, whole units | No unit has a passing layout of its current RTL under the current SDC. mi_csr and mi_rx passed on earlier RTL under the earlier SDC. mi_rx needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing needs more than the default 10 GB address-space cap (14.1 GB resident with 3 threads), so the Makefile gives it 18 GB (`PNR_MEMORY_mi_rx`). mi_tmd's third run, under the current SDC on RTL of before the reduced parse sizes, reached detailed routing with +377.2 ps setup and +20.1 ps hold after global routing, was killed by the kernel at 8.1 GB when the machine ran out of memory beside a CI run, and its rerun from global route had not finished. mi_fw was not started. These two are in `PNR_UNITS` but have no passing layout. |
-| make pnr, two units by parts | mi_prs and mi_dep are past the 60,000-cell limit at reduced size, and their parts (`PNR_PARTS_<unit>`, chosen from `make synth-reduced`) leave out submodules that are past the limit alone with no smaller submodule below them: mi_prs_extract (84,573 cells), mi_dep_wb (164,126) and the rest of mi_dep_csum (184,200). The FIFOs of mi_dep are mi_fifo_sliced, whose mi_fifo_dw slices are each under the limit, but they are not yet in `PNR_PARTS_mi_dep`. mi_dep outside its parts and FIFOs has not been counted since the split. The reduced parse sizes brought mi_prs_step and mi_prs_bank under the limit. mi_prs_extract and mi_dep_wb are byte selects between the 16 containers and the 256-byte window, and mi_dep_csum compares every header instance with every halfword of the window, so they shrink only with fewer containers, instances or window bytes, or with an RTL split into smaller modules. The split, or a larger machine, is needed before the two units can join `PNR_UNITS`. No part has been laid out. |
+| make pnr, mi_prs and mi_dep | Not laid out on this machine. At the reduced size mi_prs has 262,817 cells and mi_dep about 750,000, and submodules of each alone (mi_prs_extract 84,573, mi_dep_wb 164,126, mi_dep_csum outside its trees 184,200) are past the 60,000 cells that one layout routes here in 18 GB, because they are byte selects and compares across the 1,024-bit path, the 16 containers and the 256-byte window. No RTL is split only to fit a layout, so their timing rests on `make synth` at full size, before placement. |
 | make pnr, hierarchical layouts | `make pnr-hier-mi_stage` and `make pnr-hier-mi_rpt` have not been run. Only the floorplans of the five blocks were run (section Place and route), each with positive setup slack under its own port budget. The block budgets were measured before placement on the project's synthesis of the reduced units, not the flow's, so wire delay on either side of a boundary is not in them, and the smallest margin that a budget leaves a block over its own delay is 230.3 ps (mi_fifo_dw `o_pop_data`). The minimum delays at both ends of a block boundary count on the other end keeping its measured fast-corner minimum, so hold across a block boundary rests on the unit run. The budgets were typed into the SDC from a timing script that is not in the repository, and must be measured again when a block or the logic around it changes. A path through a block from an input to an output (mi_rpt_build `i_r_tready` to `o_ready`) is held by both port budgets at once, and the measurement counted its delay outside the block as the block's own at the output. The platform's grid for blocks has no macro grid for the 50 fakeram7_128x64 inside mi_em, and its grid for the unit connects macros from M5 to M6 only, while the power pins of the RAM macros (and of the two fakeregfile_64x64 of mi_sal in mi_stage) are on M4. Whether these RAM macros are powered has not been checked, and the flow's power-grid check is disabled. Block pins are placed by each block's own floorplan without the unit's placement. The unit's synthesis needs the block abstracts, so the blocks run first, and a block changed alone must be laid out again before its unit. blocks.tcl compares each instance with its macro by ports only, so an instance that differs from the block layout in a parameter that leaves the ports alone (STAGE of mi_em and mi_tcm, or a report FIFO depth of 6 in place of 4) would not be caught. Both units take the defaults of these parameters, and the slice parameters in config.mk are typed from the package, not derived from it. The cell count of each unit outside its blocks has not been measured. |
 | make gate, reduced top | The netlist of the whole reduced top from `make synth-reduced` has 1,527,434 cells, and the reset check and top_smoke_reduced (gate-reset-mi_top, gate-test-mi_top) have not run on it, because it does not fit in memory. From the unit netlists, Icarus needs about 10 KB a cell (about 15 GB for this top) and Verilator about 17 KB a cell (about 26 GB), and the machine has 24 GB, shared with a full-size synthesis of up to 15 GB and a layout. On the earlier netlist of 2,338,376 cells both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. In their place both checks pass on the reduced top with one unit at a time as its netlist (mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt, `gate-unit-<unit>` and `gate-unit-reset-<unit>`). mi_prs and mi_dep are built by parts, whose netlists hold modules of the same names as the RTL, so they are not offered by these targets, and they and the glue of mi_top have not run as netlists at the top level. In the reset check the other units are the RTL as elaborated by Yosys, not their netlists. |
 | make gate, one-unit test scope | top_smoke_reduced loads a parse program only, with no match table, action or flow-watch setting, and raises no report, so with mi_stage, mi_fw or mi_rpt as a netlist it checks their pass-through of every slot, their reset and their register responses, not table lookups, actions, flow records or report frames. The reduced tests that reach these (top_fw_ageing_reduced, top_fw_scrub_frames_reduced, top_fw_word_errors_reduced, top_fw_word_race_reduced) flip bits in the RAMs of mi_stage or mi_fw through RTL paths, which a netlist of that unit does not have. Run by hand on the builds of `gate-unit-<unit>`, not by `make gate`, top_fw_ageing_reduced (13 reports) passed with mi_fw, mi_rpt, mi_rx or mi_tmd as the netlist, top_stage_map_reduced with mi_stage or mi_csr, and top_fw_scrub_frames_reduced with mi_csr. top_fw_ageing_reduced failed with mi_stage as the netlist, and top_fw_scrub_frames_reduced with mi_fw, each on its refused bit flips. |
