@@ -585,6 +585,56 @@ the port-delay paragraph above, so it does not stand for the current RTL.
 | mi_tmd, reduced | 1c0ba12 | 40,187 and 40,606 | 6,632.5 | +383.7 | +470.4 | +23.2 | +22.5 | 0 | 0 | 56.9 min | 14.1 GB (detailed routing, 4 threads) | Pass |
 | mi_rx, reduced | earlier | 22,634 and 27,568 | 4,603 | +978.3 | not kept | +16.1 | not kept | 0 | 0 | 162.5 min | 14.1 GB (detailed routing, 3 threads) | Pass on earlier RTL and SDC, not run on 1c0ba12 |
 
+The full-size mi_fw is taken through the flow's floorplan and placement only
+(`make pnr-place-full-mi_fw`), so that the flow-record read is timed with
+the wire delay across its 640 fakeregfile_128x64 tiles. The tiles are
+placed by `syn/pnr/macro_grid.tcl`, which the flow runs as its macro
+placement script, because the automatic macro placer had not placed them
+after an hour. The script takes the macros in name order and fills two
+banks of 20 columns by 16 rows at the left and right core edges, so that
+each group of eight tile rows lies in two grid rows of one bank. Each pair
+of columns faces a 10 um channel with its pin edges. The record logic is
+placed in the 61 um between the banks, so no tile is farther from it than
+one bank width (303 um) and half the bank height (300 um). The die is 672 x
+608 um (49.1% utilization, `config.mk`). Global placement is timing driven
+but not routability driven, because the unit is placed only to be timed.
+With both, it took 48.5 minutes, most of them in 32 routability
+iterations, and that run was stopped before it wrote its result.
+`syn/pnr/place_timing.tcl` reports the setup paths at WC with parasitics
+estimated from the placement. The run started from the flow's synthesis of
+the current RTL (160,932 cells, 12,686 flops), on the machine shared with
+other builds (load 6 to 12). The steps from floorplan to detailed
+placement took 44:38 in all, with a peak of 3.5 GB. The steps were run as the make
+target runs them, by hand in the build folder of `make synth`, and the
+target itself was not run end to end.
+
+The placement steps gave the following run times and peaks.
+
+| Step | Run time | Peak memory |
+| --- | --- | --- |
+| Floorplan | 3:08 | 1.3 GB |
+| Macro placement (`macro_grid.tcl`) | 0:09 | 0.6 GB |
+| Tap cells and power grid | 0:54 | 1.0 GB |
+| Global placement without I/O, I/O placement | 5:09 | 1.2 GB |
+| Global placement | 24:56 | 2.8 GB |
+| Resizing | 9:41 | 2.3 GB |
+| Detailed placement | 9:48 | 3.5 GB |
+
+The timing after placement is given in the following table. The worst path
+of the unit is the flow-record read, from the row register of the read
+select (rd_row_r in mi_ram_tiles) through the buffer tree of the select,
+the row multiplexer, the SECDED decode and the record compare to the
+execute register. Wire delay is the sum of the interconnect delays on the
+path, and it leaves out the delay that wire load adds to the cells.
+
+| Stage | Worst setup slack (ps) | Total negative slack (ps) | Read path from the row register | Read path from a tile output |
+| --- | --- | --- | --- | --- |
+| Before placement (`make synth`, section Synthesis) | +378.4 | not reported | 63 cells | not reported |
+| After floorplan | +426.6 | 0 | not reported | not reported |
+| After global placement | -689.9 | -22,033.9 | -689.9 ps, 53 cells, 295.6 ps of wire in a 3,447.1 ps arrival (9%) | -104.8 ps, 47 cells, 216.6 ps of wire (8%) |
+| After resizing (flow's report) | -689.9 | -21,988.5 | not reported | not reported |
+| After detailed placement | -690.4 | -21,076.5 | -690.4 ps, 53 cells, 287.2 ps of wire in a 3,447.5 ps arrival (8%) | -90.8 ps, 46 cells, 199.3 ps of wire (7%) |
+
 The gate-level checks gave the following results. The mi_csr and mi_tmd
 checks ran on the netlists of the layouts above (RTL commit 1c0ba12).
 
