@@ -232,7 +232,7 @@ stages.
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
 | Timing at 360 MHz, slow corner, full size | no negative slack | +24.4 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, on RTL commit 1c0ba12, with every unit boundary within the 556 ps rule; after placement the flow-record read of mi_fw misses by 690.4 ps (missed, known issues) | make synth, make pnr-place-full-mi_fw |
-| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +67.7 ps, hold +32.9 ps) and mi_tmd (setup +383.7 ps, hold +22.5 ps) pass on RTL commit 1c0ba12 with no DRC; MIFW_ROW; mi_rx passed on earlier RTL only; mi_stage and mi_rpt (hierarchical) not run; mi_prs and mi_dep not laid out | make pnr |
+| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +67.7 ps, hold +32.9 ps) and mi_tmd (setup +383.7 ps, hold +22.5 ps) pass on RTL commit 1c0ba12 with no DRC; mi_fw reached global routing (+247.8 ps) and its detailed routing stopped at the 18 GB cap; mi_rx passed on earlier RTL only; mi_stage and mi_rpt (hierarchical) not run; mi_prs and mi_dep not laid out | make pnr |
 | Gate-level netlist | one top-level test passes, known outputs after reset from X | top_smoke_reduced passes and every control output is known after reset from X on the reduced top with one unit as its netlist of `make synth-reduced`, for each of mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt; the netlist of the whole reduced top (1,527,434 cells) needs about 15 GB in Icarus and has not been run, and mi_prs, mi_dep and the glue of mi_top have not run as netlists at the top level | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`) |
 
 ## Synthesis
@@ -583,6 +583,7 @@ the port-delay paragraph above, so it does not stand for the current RTL.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | mi_csr, reduced | 1c0ba12 | 17,590 and 18,428 | 2,620.5 | +67.7 | +314.8 | +43.7 | +32.9 | 0 | 0 | 18.8 min | 6.6 GB (detailed routing, 4 threads) | Pass |
 | mi_tmd, reduced | 1c0ba12 | 40,187 and 40,606 | 6,632.5 | +383.7 | +470.4 | +23.2 | +22.5 | 0 | 0 | 56.9 min | 14.1 GB (detailed routing, 4 threads) | Pass |
+| mi_fw, reduced | 1c0ba12 | 50,164 and not placed to the end | not reported | +247.8 after global routing | not reached | not reached | not reached | not reached | not reached | 18 min to global routing, then 10 min of detailed routing | 17.1 GB (detailed routing, 6 threads) | Stopped at the 18 GB cap in detailed routing |
 | mi_rx, reduced | earlier | 22,634 and 27,568 | 4,603 | +978.3 | not kept | +16.1 | not kept | 0 | 0 | 162.5 min | 14.1 GB (detailed routing, 3 threads) | Pass on earlier RTL and SDC, not run on 1c0ba12 |
 
 The full-size mi_fw is taken through the flow's floorplan and placement only
