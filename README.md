@@ -583,7 +583,7 @@ the port-delay paragraph above, so it does not stand for the current RTL.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | mi_csr, reduced | 1c0ba12 | 17,590 and 18,428 | 2,620.5 | +67.7 | +314.8 | +43.7 | +32.9 | 0 | 0 | 18.8 min | 6.6 GB (detailed routing, 4 threads) | Pass |
 | mi_tmd, reduced | 1c0ba12 | 40,187 and 40,606 | 6,632.5 | +383.7 | +470.4 | +23.2 | +22.5 | 0 | 0 | 56.9 min | 14.1 GB (detailed routing, 4 threads) | Pass |
-| mi_fw, reduced | 1c0ba12 | 50,164 and not placed to the end | not reported | +247.8 after global routing | not reached | not reached | not reached | not reached | not reached | 18 min to global routing, then 10 min of detailed routing | 17.1 GB (detailed routing, 6 threads) | Stopped at the 18 GB cap in detailed routing |
+| mi_fw, reduced | 1c0ba12 | 50,164 synthesized | not read | +247.8 after global routing | not reached | not reached | not reached | not reached | not reached | 18 min to global routing, then 10 min of detailed routing | 17.1 GB (detailed routing, 6 threads) | Stopped at the 18 GB cap in detailed routing |
 | mi_rx, reduced | earlier | 22,634 and 27,568 | 4,603 | +978.3 | not kept | +16.1 | not kept | 0 | 0 | 162.5 min | 14.1 GB (detailed routing, 3 threads) | Pass on earlier RTL and SDC, not run on 1c0ba12 |
 
 The full-size mi_fw is taken through the flow's floorplan and placement only
