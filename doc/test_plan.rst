@@ -558,13 +558,11 @@ way, and the row's later lookups
 8. Status
 =========
 
-The cover points were measured by ``make coverage`` over the 145 tests of
-``make test`` that write coverage data, all of which passed, and all 285
-cover-point bins are hit (``.ci/run`` of commit 08447a3). The first-cycle
-bins of ``cg_refuse.cx_access_cycle`` have since been renamed for the
-earliest reachable cycle. They take the same samples as in that run (writes
-that land seven cycles after the command), which a run of ``refuse`` alone
-has hit, and ``make coverage`` has not been run since the change. The "Hit
+The cover points were measured by ``make coverage`` over the 148 tests of
+``make test`` that write coverage data, all of which passed, and all 296
+cover-point bins are hit (``.ci/run`` of commit ba0531d). The first-cycle
+bins of ``cg_refuse.cx_access_cycle`` are now those of the earliest
+reachable cycle (writes that land seven cycles after the command). The "Hit
 by" column names the tests of an earlier measurement over 17 top-level
 tests (``axil``, ``backpressure``, ``bitmap``, ``fw_reasons``, ``hops``,
 ``insert_128_129``, ``jumbo``, ``mtu``, ``parse_paths``, ``parser``,
@@ -576,7 +574,5 @@ bins of ``cg_maintenance``, ``cg_refuse``, ``cg_ecc_race``,
 ``cg_ecc_flow_race`` and ``cg_parse_class`` were added after that
 measurement, and the column names the one test that samples each. The walk
 and stage-map tests of section 7 sample no bin. ``cg_ecc_em_scrub`` (eight
-bins) and ``cg_fifo_full`` (three bins) were added after the ``.ci/run``
-above, so the plan now has 296 bins. ``make coverage`` has not been run
-since. The coverage files of ``ecc_em_scrub_reduced`` and ``fill_reduced``
-hit all eleven new bins.
+bins) and ``cg_fifo_full`` (three bins) are sampled by ``ecc_em_scrub_reduced``
+and ``fill_reduced``.

@@ -127,11 +127,14 @@ check's result, minutes and CPU minutes, and ends with `N passed, N failed`.
 
 The following figures are from two `.ci/run` of commit 27e097f. Since
 then the register boundaries, the reduced parse sizes, the FIFO and action
-splits and six tests have been added (148 tests in `dv/tests.txt`), and
-the CI time has not been measured again on an idle machine. A `.ci/run` of
-commit 08447a3 on this machine, shared with a layout and other builds,
-ended `151 passed, 0 failed` (146 tests and the five other checks) in 30.2
-minutes and 157.3 CPU minutes, 114.1 of them in the tests. The figures
+splits and eight tests have been added (148 tests in `dv/tests.txt`). A
+`.ci/run` of commit ba0531d on a clean clone, on this 8-core machine with
+no other run beside it, ended `153 passed, 0 failed` (148 tests and the
+five other checks) in 13.7 minutes and 94.0 CPU minutes: lint 3.2, test
+11.1 (68.4 CPU minutes), coverage 0.1, elab 7.3, formal 6.8 and mutants
+6.8 minutes, with 94.57% of lines (1,167 of 1,234), 93.37% of branches
+(2,873 of 3,077) and 296 of 296 cover points. The 2-core time of the
+current tree has not been measured. The figures
 below are those of commit 27e097f. They ran on clean clones with an empty HOME, one after
 the other on an otherwise idle
 8-core machine with 23 GB free. The 2-core run was held to cores 0 and 1
@@ -227,8 +230,8 @@ stages.
 | Report rate above the limit, 100,000 frames each raising a report | within 1% | 15,007 reports against 15,007.9 earned at the setting, -0.006% | make test (top_report_rate) |
 | Report port held not ready, against the same frames with it ready | main path unchanged | identical throughput (331.7 Gb/s) and per-frame latency, 2,512 reports dropped and counted as FIFO full | make test (top_report_stall) |
 | Reports below the limit | match the model, none missed or duplicated | every reason and edge, 84 reports byte for byte and in sequence | make test (top_fw_reasons, top_reports) |
-| Line and branch coverage under rtl/ | at least 90% each | 94.57% of lines (1,167 of 1,234), 93.27% of branches (2,870 of 3,077), no exclusion for a false loop, over the data of 145 tests merged in a `.ci/run` of commit 08447a3 on a shared machine | make test, then make coverage-report (check_coverage.py on the merged data) |
-| Test plan cover points | every point hit | 285 of 285 hit, in the same run. The first-cycle bins of cg_refuse have since been renamed for the earliest reachable cycle, with the same samples, and make coverage-report has not been run since | make coverage-report |
+| Line and branch coverage under rtl/ | at least 90% each | 94.57% of lines (1,167 of 1,234), 93.37% of branches (2,873 of 3,077), no exclusion for a false loop, over the data of 148 tests merged in a `.ci/run` of commit ba0531d | make test, then make coverage-report (check_coverage.py on the merged data) |
+| Test plan cover points | every point hit | 296 of 296 hit, in the same run | make coverage-report |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
 | Timing at 360 MHz, slow corner, full size | no negative slack | +24.4 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, on RTL commit 1c0ba12, with every unit boundary within the 556 ps rule; after placement the flow-record read of mi_fw misses by 690.4 ps (missed, known issues) | make synth, make pnr-place-full-mi_fw |
