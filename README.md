@@ -235,7 +235,7 @@ stages.
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
 | Timing at 360 MHz, slow corner, full size | no negative slack | +24.4 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, on RTL commit 1c0ba12, with every unit boundary within the 556 ps rule; after placement the flow-record read of mi_fw misses by 690.4 ps (missed, known issues) | make synth, make pnr-place-full-mi_fw |
-| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +67.7 ps, hold +32.9 ps) and mi_tmd (setup +383.7 ps, hold +22.5 ps) pass on RTL commit 1c0ba12 with no DRC; mi_fw reached global routing (+247.8 ps) and its detailed routing stopped at the 18 GB cap; mi_rx passed on earlier RTL only; mi_stage and mi_rpt (hierarchical) not run; mi_prs and mi_dep not laid out | make pnr |
+| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +67.7 ps, hold +32.9 ps) and mi_tmd (setup +383.7 ps, hold +22.5 ps) pass on RTL commit 1c0ba12 with no DRC; mi_fw missed after two attempts, +247.8 ps after global routing, its detailed routing stopped twice at the 18 GB cap; mi_rx passed on earlier RTL only; mi_stage and mi_rpt (hierarchical) not run; mi_prs and mi_dep not laid out | make pnr |
 | Gate-level netlist | one top-level test passes, known outputs after reset from X | top_smoke_reduced passes and every control output is known after reset from X on the reduced top with one unit as its netlist of `make synth-reduced`, for each of mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt; the netlist of the whole reduced top (1,527,434 cells) needs about 15 GB in Icarus and has not been run, and mi_prs, mi_dep and the glue of mi_top have not run as netlists at the top level | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`) |
 
 ## Synthesis
@@ -586,7 +586,7 @@ the port-delay paragraph above, so it does not stand for the current RTL.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | mi_csr, reduced | 1c0ba12 | 17,590 and 18,428 | 2,620.5 | +67.7 | +314.8 | +43.7 | +32.9 | 0 | 0 | 18.8 min | 6.6 GB (detailed routing, 4 threads) | Pass |
 | mi_tmd, reduced | 1c0ba12 | 40,187 and 40,606 | 6,632.5 | +383.7 | +470.4 | +23.2 | +22.5 | 0 | 0 | 56.9 min | 14.1 GB (detailed routing, 4 threads) | Pass |
-| mi_fw, reduced | 1c0ba12 | 50,164 synthesized | not read | +247.8 after global routing | not reached | not reached | not reached | not reached | not reached | 18 min to global routing, then 10 min of detailed routing | 17.1 GB (detailed routing, 6 threads) | Stopped at the 18 GB cap in detailed routing |
+| mi_fw, reduced | 1c0ba12 | 50,164 synthesized | not read | +247.8 after global routing | not reached | not reached | not reached | not reached | not reached | 18 min to global routing, then 10 and 20 min of detailed routing | 17.2 GB (detailed routing, 4 threads) | Missed: detailed routing stopped at the 18 GB cap twice (6 and 4 threads) |
 | mi_rx, reduced | earlier | 22,634 and 27,568 | 4,603 | +978.3 | not kept | +16.1 | not kept | 0 | 0 | 162.5 min | 14.1 GB (detailed routing, 3 threads) | Pass on earlier RTL and SDC, not run on 1c0ba12 |
 
 The full-size mi_fw is taken through the flow's floorplan and placement only
@@ -695,7 +695,7 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| make pnr, whole units | No unit has a passing layout of its current RTL under the current SDC. mi_csr and mi_rx passed on earlier RTL under the earlier SDC. mi_rx needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing needs more than the default 10 GB address-space cap (14.1 GB resident with 3 threads), so the Makefile gives it 18 GB (`PNR_MEMORY_mi_rx`). mi_tmd's third run, under the current SDC on RTL of before the reduced parse sizes, reached detailed routing with +377.2 ps setup and +20.1 ps hold after global routing, was killed by the kernel at 8.1 GB when the machine ran out of memory beside a CI run, and its rerun from global route had not finished. mi_fw was not started. These two are in `PNR_UNITS` but have no passing layout. |
+| make pnr, whole units | mi_csr and mi_tmd pass on RTL commit 1c0ba12. mi_fw (50,164 cells after the flow's synthesis, five fakeregfile_64x64) misses after two attempts on that RTL: its best figures are +247.8 ps setup at WC after global routing, reached in 18 minutes. Its detailed routing stopped with "out of memory" at the 18 GB address-space cap (`PNR_MEMORY_mi_fw`) both times, with 6 threads after 10 minutes (17.1 GB resident, 70% of the first iteration) and with 4 threads after 20 minutes (17.2 GB resident, 90% of the first iteration, 12,649 violations left at 80%), so it needs a machine with more memory or a router run with fewer threads for longer than a session here. mi_rx passed on earlier RTL under the earlier SDC and has not been laid out on 1c0ba12. It needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing needed 14.1 GB resident with 3 threads, so the Makefile gives it 18 GB (`PNR_MEMORY_mi_rx`). |
 | make pnr, mi_prs and mi_dep | Not laid out on this machine. At the reduced size mi_prs has 262,817 cells and mi_dep about 750,000, and submodules of each alone (mi_prs_extract 84,573, mi_dep_wb 164,126, mi_dep_csum outside its trees 184,200) are past the 60,000 cells that one layout routes here in 18 GB, because they are byte selects and compares across the 1,024-bit path, the 16 containers and the 256-byte window. No RTL is split only to fit a layout, so their timing rests on `make synth` at full size, before placement. |
 | make pnr, hierarchical layouts | `make pnr-hier-mi_stage` and `make pnr-hier-mi_rpt` have not been run. Only the floorplans of the five blocks were run (section Place and route), each with positive setup slack under its own port budget. The block budgets were measured before placement on the project's synthesis of the reduced units, not the flow's, so wire delay on either side of a boundary is not in them, and the smallest margin that a budget leaves a block over its own delay is 230.3 ps (mi_fifo_dw `o_pop_data`). The minimum delays at both ends of a block boundary count on the other end keeping its measured fast-corner minimum, so hold across a block boundary rests on the unit run. The budgets were typed into the SDC from a timing script that is not in the repository, and must be measured again when a block or the logic around it changes. A path through a block from an input to an output (mi_rpt_build `i_r_tready` to `o_ready`) is held by both port budgets at once, and the measurement counted its delay outside the block as the block's own at the output. The platform's grid for blocks has no macro grid for the 50 fakeram7_128x64 inside mi_em, and its grid for the unit connects macros from M5 to M6 only, while the power pins of the RAM macros (and of the two fakeregfile_64x64 of mi_sal in mi_stage) are on M4. Whether these RAM macros are powered has not been checked, and the flow's power-grid check is disabled. Block pins are placed by each block's own floorplan without the unit's placement. The unit's synthesis needs the block abstracts, so the blocks run first, and a block changed alone must be laid out again before its unit. blocks.tcl compares each instance with its macro by ports only, so an instance that differs from the block layout in a parameter that leaves the ports alone (STAGE of mi_em and mi_tcm, or a report FIFO depth of 6 in place of 4) would not be caught. Both units take the defaults of these parameters, and the slice parameters in config.mk are typed from the package, not derived from it. The cell count of each unit outside its blocks has not been measured. |
 | make gate, reduced top | The netlist of the whole reduced top from `make synth-reduced` has 1,527,434 cells, and the reset check and top_smoke_reduced (gate-reset-mi_top, gate-test-mi_top) have not run on it, because it does not fit in memory. From the unit netlists, Icarus needs about 10 KB a cell (about 15 GB for this top) and Verilator about 17 KB a cell (about 26 GB), and the machine has 24 GB, shared with a full-size synthesis of up to 15 GB and a layout. On the earlier netlist of 2,338,376 cells both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. In their place both checks pass on the reduced top with one unit at a time as its netlist (mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt, `gate-unit-<unit>` and `gate-unit-reset-<unit>`). mi_prs and mi_dep are built by parts, whose netlists hold modules of the same names as the RTL, so they are not offered by these targets, and they and the glue of mi_top have not run as netlists at the top level. In the reset check the other units are the RTL as elaborated by Yosys, not their netlists. |
