@@ -203,7 +203,8 @@ This is a release candidate. `make synth` has run to its end on RTL commit
 1c0ba12 and finds no negative slack in any unit or in the whole top timed
 with the unit models, but the flow-record read of mi_fw misses the clock by
 690.4 ps once the full-size unit is placed. Of the reduced layouts, mi_csr
-and mi_tmd pass on that RTL, mi_rx passed on earlier RTL only, the
+and mi_tmd pass on that RTL, mi_fw misses (its detailed routing passed the
+18 GB cap twice), mi_rx passed on earlier RTL only, the
 hierarchical layouts of mi_stage and mi_rpt have not been run, and mi_prs
 and mi_dep are not laid out on this machine. No top-level test has run on
 the netlist of the whole top, only on the reduced top with one unit at a
