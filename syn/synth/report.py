@@ -289,13 +289,14 @@ def main():
         # A unit built by parts is given the sum of its Yosys runs
         row["runs"] = 1
         total = seconds(row["elapsed"])
-        for part in parts_of(root, unit):
+        parts = parts_of(root, unit)
+        for part in parts:
             elapsed, memory = parse_time(root / part / "time.txt")
             total += seconds(elapsed)
             row["memory"] = max(row["memory"], memory)
             row["runs"] += 1
         row["elapsed"] = clock(total)
-        row["commits"] = {parse_commit(root / name / "rtl_commit.txt") for name in [unit] + parts_of(root, unit)}
+        row["commits"] = {parse_commit(root / name / "rtl_commit.txt") for name in [unit] + parts}
         row["sta_elapsed"] = clock(seconds(row["sta_elapsed"]))
         if unit == TOP:
             row["boundary"] = parse_boundary(folder / "boundary.txt")
