@@ -259,9 +259,10 @@ leaves no netlist. Without `-j` the runs go one at a time in make order,
 and with `-j2` two at a time, the longest chains of runs (mi_dep, then
 mi_prs) first. Netlists depend only on the RTL, `synth.tcl` and the
 libraries, and each netlist folder names the last commit of the RTL and
-`synth.tcl` it was built from (`rtl_commit.txt`). `syn/synth/report.py`
-fails unless every unit and part names the same commit, with no
-uncommitted change.
+`synth.tcl` it was built from (`rtl_commit.txt`), marked when either had
+uncommitted changes. `syn/synth/report.py` fails unless every unit and part
+names the same commit and the same mark, and prints the commit above its
+table.
 
 mi_prs and mi_dep do not fit a flattened run, so they are built by parts.
 Each part (`SYNTH_PARTS_<unit>`) is synthesized once as its own top, the
