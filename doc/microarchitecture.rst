@@ -375,11 +375,14 @@ per access and holds the last read word. The two-port wrapper can instead
 take its ports one cycle ahead (INPUT_STAGE) and register them per group of
 eight tile rows, so no address, enable or write-data net reaches every
 tile. A group loads only for an access to its own rows, and read data then
-follows the request by two cycles. The stateful ALU and the flow record use
-this mode, the stateful ALU whenever its read leads execution by more than
-two cycles (as in the stage). The stateful ALU then has one fetch register
-fewer, and the flow record decodes the word in its select cycle, so neither
-latency changes. The
+follows the request by two cycles. The wrapper can also register the word
+selected across the tile rows (OUTPUT_STAGE), which adds a cycle. The
+stateful ALU takes the input stage whenever its read leads execution by more
+than two cycles (as in the stage), and then has one fetch register fewer, so
+its latency does not change. The flow record takes both stages, because its
+row select spans 128 tile rows at full size, and its read takes three
+cycles. mi_fw computes the flow hash in the cycle in which the slot arrives
+and starts the read there, so TMD_LAT still holds. The
 delay line, the side FIFO and the header-result FIFO are mi_fifo_dw, a FIFO on one
 one-port RAM of twice the entry width that writes two entries on one cycle
 and reads two on another. The window, body and result FIFOs of mi_dep and

@@ -3,10 +3,11 @@
 // =============================================================================
 
 module mi_ram_2p #(
-    parameter  int WORDS       = 64,
-    parameter  int WIDTH       = 32,
-    parameter  bit INPUT_STAGE = 1'b0,
-    localparam int ADDR_W      = $clog2(WORDS)
+    parameter  int WORDS        = 64,
+    parameter  int WIDTH        = 32,
+    parameter  bit INPUT_STAGE  = 1'b0,
+    parameter  bit OUTPUT_STAGE = 1'b0,
+    localparam int ADDR_W       = $clog2(WORDS)
 ) (
     input  logic              i_clk,
     input  logic              i_rd_en,
@@ -31,7 +32,8 @@ module mi_ram_2p #(
     // The read samples the array before this cycle's write lands, so a read
     // and a write of one address in one cycle return the old word. With
     // INPUT_STAGE every port is taken one cycle ahead, as the macro build
-    // takes it, and read data follows the request by two cycles.
+    // takes it, and read data follows the request by two cycles. With
+    // OUTPUT_STAGE the read word is registered once more, one cycle later.
     logic [ WIDTH-1:0] mem       [WORDS];
     logic [ WIDTH-1:0] rd_data_r;
     logic              rd_en;
@@ -79,15 +81,26 @@ module mi_ram_2p #(
       end
     end
 
-    assign o_rd_data = rd_data_r;
+    if (!OUTPUT_STAGE) begin : g_out_direct
+      assign o_rd_data = rd_data_r;
+    end else begin : g_out_staged
+      logic [WIDTH-1:0] out_r;
+
+      always_ff @(posedge i_clk) begin
+        out_r <= rd_data_r;
+      end
+
+      assign o_rd_data = out_r;
+    end
 
   end else begin : g_macro
 
     mi_ram_tiles #(
-        .WORDS      (WORDS),
-        .WIDTH      (WIDTH),
-        .TWO_PORT   (1'b1),
-        .INPUT_STAGE(INPUT_STAGE)
+        .WORDS       (WORDS),
+        .WIDTH       (WIDTH),
+        .TWO_PORT    (1'b1),
+        .INPUT_STAGE (INPUT_STAGE),
+        .OUTPUT_STAGE(OUTPUT_STAGE)
     ) u_tiles (
         .i_clk    (i_clk),
         .i_rd_en  (i_rd_en),

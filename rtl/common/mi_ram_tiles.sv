@@ -5,11 +5,12 @@
 module mi_ram_tiles
   import mi_ram_pkg::*;
 #(
-    parameter  int WORDS       = 64,
-    parameter  int WIDTH       = 32,
-    parameter  bit TWO_PORT    = 1'b0,
-    parameter  bit INPUT_STAGE = 1'b0,
-    localparam int ADDR_W      = $clog2(WORDS)
+    parameter  int WORDS        = 64,
+    parameter  int WIDTH        = 32,
+    parameter  bit TWO_PORT     = 1'b0,
+    parameter  bit INPUT_STAGE  = 1'b0,
+    parameter  bit OUTPUT_STAGE = 1'b0,
+    localparam int ADDR_W       = $clog2(WORDS)
 ) (
     input  logic              i_clk,
     input  logic              i_rd_en,
@@ -247,7 +248,8 @@ module mi_ram_tiles
   // Read select and hold
   // ===========================================================================
   // The macro output is undefined after a cycle without a read, so the last
-  // read word is held here.
+  // read word is held here. With OUTPUT_STAGE the held word is the output,
+  // so the row select across the tile rows has a cycle of its own.
   logic                read_r;
   logic [   ROW_W-1:0] rd_row_r;
   logic [PADDED_W-1:0] rd_data_selected;
@@ -264,7 +266,7 @@ module mi_ram_tiles
   end
 
   assign rd_data_selected = row_rd_data[rd_row_r];
-  assign o_rd_data        = read_r ? rd_data_selected[WIDTH-1:0] : hold_r;
+  assign o_rd_data        = (read_r && !OUTPUT_STAGE) ? rd_data_selected[WIDTH-1:0] : hold_r;
 
   logic unused_padding;
   assign unused_padding = ^rd_data_selected;

@@ -153,9 +153,13 @@ module mi_fw
   end
 
   // ===========================================================================
-  // Hash, cycle 1
+  // Hash, cycle 0
   // ===========================================================================
+  // The record read starts in the cycle of the slot, with the hash of a
+  // watched frame or the index of a table command as its index.
   logic [FW_CRC_W-1:0] crc;
+  logic [FW_IDX_W-1:0] record_index;
+  logic [FW_SIG_W-1:0] signature_crc_r;
 
   mi_fw_hash u_hash (
       .i_clk       (i_clk),
@@ -166,19 +170,22 @@ module mi_fw
       .o_crc       (crc)
   );
 
-  carry_t                   at_hash;
-  logic   [   FW_IDX_W-1:0] record_index;
-  logic   [      LAT_W-1:0] latency;
-  logic   [FW_THRESH_W-1:0] latency_wide;
-  logic   [     TIME_W-1:0] time_units;
-  logic   [   FW_SIG_W-1:0] signature_r;
-  logic   [      LAT_W-1:0] latency_r;
-  logic   [FW_THRESH_W-1:0] latency_wide_r;
-  logic   [ FW_STAMP_W-1:0] stamp_r;
+  assign record_index = watched_in ? crc[FW_IDX_W-1:0] : carry_in.index[FW_IDX_W-1:0];
 
-  assign at_hash = carry_r[FW_CYC_HASH-1];
-  assign record_index = (at_hash.record == FW_ACC_FRAME) ?
-      crc[FW_IDX_W-1:0] : at_hash.index[FW_IDX_W-1:0];
+  always_ff @(posedge i_clk) begin
+    signature_crc_r <= crc[FW_CRC_W-1:FW_CRC_W-FW_SIG_W];
+  end
+
+  // ===========================================================================
+  // Latency and time, cycle 1
+  // ===========================================================================
+  logic [      LAT_W-1:0] latency;
+  logic [FW_THRESH_W-1:0] latency_wide;
+  logic [     TIME_W-1:0] time_units;
+  logic [   FW_SIG_W-1:0] signature_r;
+  logic [      LAT_W-1:0] latency_r;
+  logic [FW_THRESH_W-1:0] latency_wide_r;
+  logic [ FW_STAMP_W-1:0] stamp_r;
 
   mi_hop_latency u_latency (
       .i_egress_time (time_r[TS_W-1:0]),
@@ -190,7 +197,7 @@ module mi_fw
   assign time_units = time_r >> time_shift;
 
   always_ff @(posedge i_clk) begin
-    signature_r    <= crc[FW_CRC_W-1:FW_CRC_W-FW_SIG_W];
+    signature_r    <= signature_crc_r;
     latency_r      <= latency;
     latency_wide_r <= latency_wide;
     stamp_r        <= time_units[FW_STAMP_W-1:0];
@@ -237,7 +244,7 @@ module mi_fw
   );
 
   // ===========================================================================
-  // Records, cycles 1 to 4
+  // Records, cycles 0 to 4
   // ===========================================================================
   carry_t          at_select;
   fw_rec_reasons_t rec_reasons;
@@ -250,7 +257,7 @@ module mi_fw
   mi_fw_rec u_rec (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_kind        (at_hash.record),
+      .i_kind        (carry_in.record),
       .i_index       (record_index),
       .i_signature   (signature_sel_r),
       .i_lat_bucket  (lat_bucket_r),
@@ -375,7 +382,7 @@ module mi_fw
 
   // Slot fields that each stage leaves to another
   logic unused_fields;
-  assign unused_fields = ^{time_units, crc, at_hash, at_decode, at_select, at_exec};
+  assign unused_fields = ^{time_units, crc, at_decode, at_select, at_exec};
 
   // ===========================================================================
   // Assertions

@@ -11,7 +11,7 @@ module mi_fw_hash
     input  logic [    NUM_CONT-1:0][    CONT_W-1:0] i_hv,
     input  logic [FW_HASH_CONT-1:0]                 i_hash_valid,
     input  logic [FW_HASH_CONT-1:0][CONT_IDX_W-1:0] i_hash_cont,
-    // One cycle after i_hv
+    // In the cycle of i_hv
     output logic [    FW_CRC_W-1:0]                 o_crc
 );
 
@@ -35,28 +35,14 @@ module mi_fw_hash
   end
 
   // ===========================================================================
-  // Partial sums, then their sum
+  // Remainder
   // ===========================================================================
-  logic [FW_HASH_GROUPS-1:0][FW_CRC_W-1:0] partial;
-  logic [FW_HASH_GROUPS-1:0][FW_CRC_W-1:0] partial_r;
-
+  // Each remainder bit is the parity of the string bits its row selects. The
+  // caller registers the result within the cycle: the record read takes it
+  // to the RAM ports, so the hash has no register of its own.
   always_comb begin
-    for (int g = 0; g < FW_HASH_GROUPS; g++) begin
-      for (int b = 0; b < FW_CRC_W; b++) begin
-        partial[g][b] = ^(string_bits[g*FW_GROUP_BITS+:FW_GROUP_BITS] &
-                          ROWS[b][g*FW_GROUP_BITS+:FW_GROUP_BITS]);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    partial_r <= partial;
-  end
-
-  always_comb begin
-    o_crc = '0;
-    for (int g = 0; g < FW_HASH_GROUPS; g++) begin
-      o_crc = o_crc ^ partial_r[g];
+    for (int b = 0; b < FW_CRC_W; b++) begin
+      o_crc[b] = ^(string_bits & ROWS[b]);
     end
   end
 

@@ -9,7 +9,6 @@ package mi_fw_pkg;
   // ===========================================================================
   // Timing (cycles after the slot is on i_slot)
   // ===========================================================================
-  localparam int FW_CYC_HASH = 1;
   localparam int FW_CYC_DECODE = 2;
   localparam int FW_CYC_SELECT = 3;
   localparam int FW_CYC_EXEC = 4;
@@ -27,8 +26,6 @@ package mi_fw_pkg;
   localparam int FW_STAMP_W = 30;
   localparam int FW_CRC_W = 32;
   localparam int FW_HASH_BITS = FW_HASH_CONT * CONT_W;
-  localparam int FW_HASH_GROUPS = 4;
-  localparam int FW_GROUP_BITS = FW_HASH_BITS / FW_HASH_GROUPS;
 
   // Record bits 63:0 as software sees them
   typedef struct packed {

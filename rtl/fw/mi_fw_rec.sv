@@ -19,7 +19,7 @@ module mi_fw_rec
     // Access, cycle R
     input  fw_access_e                     i_kind,
     input  logic            [   IDX_W-1:0] i_index,
-    // Operands of that access, cycle R + 2
+    // Operands of that access, cycle R + 3
     input  logic            [   SIG_W-1:0] i_signature,
     input  logic            [BUCKET_W-1:0] i_lat_bucket,
     input  logic            [BUCKET_W-1:0] i_depth_bucket,
@@ -29,7 +29,7 @@ module mi_fw_rec
     input  logic            [BUCKET_W-1:0] i_lat_delta,
     input  logic            [BUCKET_W-1:0] i_depth_delta,
     input  logic            [ STAMP_W-1:0] i_refresh,
-    // Result, cycle R + 3, before its register
+    // Result, cycle R + 4, before its register
     output fw_rec_reasons_t                o_reasons,
     output logic            [   REC_W-1:0] o_record,
     output logic                           o_ecc_single,
@@ -46,6 +46,7 @@ module mi_fw_rec
   localparam int CHECK_W = secded_check_width(REC_W);
   localparam int CODE_W = FW_PER_WORD * REC_CODE_W;
   localparam int HIST = 3;
+  localparam int SEL = 3;  // cycles from the access to its select
   localparam int ECC_ADDR_W = $bits(o_ecc.addr);
   localparam int ECC_SYNDROME_W = $bits(o_ecc.syndrome);
   localparam int AGE_BIT = STAMP_W - 1;
@@ -159,12 +160,15 @@ module mi_fw_rec
 
   // The RAM registers its ports per group of tiles, so the address reaches
   // the tiles in cycle R + 1 and the write port is driven one cycle ahead.
+  // The tiles are read at the edge that ends cycle R + 1, and the word
+  // selected across the tile rows is registered at the end of cycle R + 2.
   assign ram_rd_en = i_rst_n && (i_kind != FW_ACC_NONE);
 
   mi_ram_2p #(
-      .WORDS      (WORDS),
-      .WIDTH      (CODE_W),
-      .INPUT_STAGE(1'b1)
+      .WORDS       (WORDS),
+      .WIDTH       (CODE_W),
+      .INPUT_STAGE (1'b1),
+      .OUTPUT_STAGE(1'b1)
   ) u_ram (
       .i_clk    (i_clk),
       .i_rd_en  (ram_rd_en),
@@ -176,15 +180,35 @@ module mi_fw_rec
   );
 
   // ===========================================================================
-  // Address stage, cycle R + 1
+  // Access in the RAM, cycles R + 1 to R + 3
   // ===========================================================================
-  fw_access_e                                dec_kind_r;
-  logic       [      IDX_W-1:0]              dec_index_r;
+  // kind_r[n] and index_r[n] hold the access n cycles after it was on the
+  // ports. Only the kind is reset.
+  fw_access_e [          SEL:1]              kind_r;
+  logic       [          SEL:1][  IDX_W-1:0] index_r;
   fetch_t                                    fetch;
   word_t                                     corrected;
   mask_t                                     dec_single;
   mask_t                                     dec_double;
   logic       [FW_PER_WORD-1:0][CHECK_W-1:0] dec_syndrome;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kind_r <= {SEL{FW_ACC_NONE}};
+    end else begin
+      kind_r[1] <= i_kind;
+      for (int s = 2; s <= SEL; s++) begin
+        kind_r[s] <= kind_r[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    index_r[1] <= i_index;
+    for (int s = 2; s <= SEL; s++) begin
+      index_r[s] <= index_r[s-1];
+    end
+  end
 
   // The word is decoded in the select cycle. A record with an uncorrectable
   // error reads as all zero, that is invalid, and is written back that way by
@@ -210,24 +234,13 @@ module mi_fw_rec
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dec_kind_r <= FW_ACC_NONE;
-    end else begin
-      dec_kind_r <= i_kind;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    dec_index_r <= i_index;
-  end
-
   // ===========================================================================
   // Writes in flight
   // ===========================================================================
   // wr_r is on the RAM write port in this cycle, hist_r[j] was there j cycles
   // ago. A read misses every write from the one in its own cycle on, and
-  // finds them here.
+  // finds them here in its select cycle. The oldest of them, HIST - 1 cycles
+  // back, was on the port in the cycle in which the tiles were read.
   logic              wr_valid_r;
   write_t            wr_r;
   logic              wr_valid_nxt;
@@ -257,12 +270,11 @@ module mi_fw_rec
   end
 
   // ===========================================================================
-  // Select, cycle R + 2
+  // Select, cycle R + 3
   // ===========================================================================
   // Newest write wins. The access one ahead is still executing, so a match
   // with it is flagged here and taken from wr_r in the execute cycle.
-  fw_access_e                                sel_kind_r;
-  logic       [      IDX_W-1:0]              sel_index_r;
+  fw_access_e                                sel_kind;
   logic                                      exec_valid_r;
   exec_t                                     exec_r;
   exec_t                                     exec_nxt;
@@ -278,20 +290,9 @@ module mi_fw_rec
   ecc_event_t                                ecc_nxt;
   ecc_event_t                                ecc_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sel_kind_r <= FW_ACC_NONE;
-    end else begin
-      sel_kind_r <= dec_kind_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    sel_index_r <= dec_index_r;
-  end
-
-  assign sel_addr = sel_index_r[IDX_W-1:FW_SLOT_W];
-  assign sel_slot = sel_index_r[FW_SLOT_W-1:0];
+  assign sel_kind = kind_r[SEL];
+  assign sel_addr = index_r[SEL][IDX_W-1:FW_SLOT_W];
+  assign sel_slot = index_r[SEL][FW_SLOT_W-1:0];
 
   always_comb begin
     sel_word     = fetch.word;
@@ -328,12 +329,12 @@ module mi_fw_rec
   // are compared now, so the execute cycle only chooses between them.
   always_comb begin
     exec_nxt = '0;
-    exec_nxt.kind = sel_kind_r;
+    exec_nxt.kind = sel_kind;
     exec_nxt.addr = sel_addr;
     exec_nxt.slot = sel_slot;
     exec_nxt.word = sel_word;
     exec_nxt.forward = sel_forward;
-    exec_nxt.replacement = (sel_kind_r == FW_ACC_WRITE) ? record_t'(i_wdata) : own_replacement;
+    exec_nxt.replacement = (sel_kind == FW_ACC_WRITE) ? record_t'(i_wdata) : own_replacement;
     exec_nxt.keep =
         compare_record(sel_word[sel_slot], i_signature, i_lat_bucket, i_depth_bucket, i_stamp);
     exec_nxt.prior =
@@ -344,7 +345,7 @@ module mi_fw_rec
     exec_nxt.aged_prior = exec_nxt.prior.elapsed[AGE_BIT];
     exec_nxt.ecc_single = ecc_single_seen[sel_slot];
     exec_nxt.ecc_double = ecc_double_seen[sel_slot];
-    if (sel_kind_r == FW_ACC_SCRUB) begin
+    if (sel_kind == FW_ACC_SCRUB) begin
       exec_nxt.ecc_single = |ecc_single_seen;
       exec_nxt.ecc_double = |ecc_double_seen;
     end
@@ -354,7 +355,7 @@ module mi_fw_rec
   always_comb begin
     logic use_ram;
     logic found;
-    use_ram             = (sel_kind_r != FW_ACC_NONE) && sel_from_ram && !sel_forward;
+    use_ram             = (sel_kind != FW_ACC_NONE) && sel_from_ram && !sel_forward;
     ecc_single_seen     = use_ram ? fetch.single : '0;
     ecc_double_seen     = use_ram ? fetch.double_error : '0;
 
@@ -382,7 +383,7 @@ module mi_fw_rec
       exec_valid_r <= 1'b0;
       ecc_r        <= '0;
     end else begin
-      exec_valid_r <= (sel_kind_r != FW_ACC_NONE);
+      exec_valid_r <= (sel_kind != FW_ACC_NONE);
       ecc_r        <= ecc_nxt;
     end
   end
@@ -392,7 +393,7 @@ module mi_fw_rec
   end
 
   // ===========================================================================
-  // Execute, cycle R + 3
+  // Execute, cycle R + 4
   // ===========================================================================
   // Loop of adjacent accesses: wr_r, the choice of reasons by what the access
   // ahead did to this record, the record mux, wr_r.

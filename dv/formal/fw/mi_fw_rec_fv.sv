@@ -33,7 +33,7 @@ module mi_fw_rec_fv
   // and applies each access whole, in arrival order, in its execute cycle.
   localparam int WORDS = RECORDS / FW_PER_WORD;
   localparam int SWEEP_W = $clog2(WORDS + 1);
-  localparam int EXEC = 3;
+  localparam int EXEC = 4;
   localparam logic [STAMP_W-1:0] OLD_AGE = STAMP_W'(1) << (STAMP_W - 1);
 
   typedef struct packed {

@@ -4,7 +4,7 @@
 
 module tb_ram_2p;
 
-  localparam int NUM_CASES = 7;
+  localparam int NUM_CASES = 9;
 
   logic                 clk;
   logic [NUM_CASES-1:0] done;
@@ -90,14 +90,35 @@ module tb_ram_2p;
       .o_done(done[6])
   );
 
+  tb_ram_2p_case #(
+      .WORDS       (2500),
+      .WIDTH       (72),
+      .INPUT_STAGE (1'b1),
+      .OUTPUT_STAGE(1'b1),
+      .CASE_ID     (7)
+  ) u_case_2500x72_both_stages (
+      .clk   (clk),
+      .o_done(done[7])
+  );
+
+  tb_ram_2p_case #(
+      .WORDS       (64),
+      .WIDTH       (100),
+      .OUTPUT_STAGE(1'b1),
+      .CASE_ID     (8)
+  ) u_case_64x100_output_stage (
+      .clk   (clk),
+      .o_done(done[8])
+  );
+
   // ===========================================================================
   // Verdict
   // ===========================================================================
   initial begin
     u_control.wait_for_cases();
     if (u_control.census_requested()) begin
-      u_control.expect_instances("fakeregfile_128x64", 59);
-      u_control.expect_instances("fakeregfile_64x64", 2);
+      u_control.expect_instances("fakeregfile_128x64", 99);
+      u_control.expect_instances("fakeregfile_64x64", 4);
       u_control.expect_instances("fakeregfile_32x46", 5);
     end
     u_control.finish_cases("tb_ram_2p");
@@ -109,10 +130,11 @@ endmodule
 // One configuration against an expected array
 // =============================================================================
 module tb_ram_2p_case #(
-    parameter int WORDS       = 64,
-    parameter int WIDTH       = 32,
-    parameter bit INPUT_STAGE = 1'b0,
-    parameter int CASE_ID     = 0
+    parameter int WORDS        = 64,
+    parameter int WIDTH        = 32,
+    parameter bit INPUT_STAGE  = 1'b0,
+    parameter bit OUTPUT_STAGE = 1'b0,
+    parameter int CASE_ID      = 0
 ) (
     input  logic clk,
     output logic o_done
@@ -121,7 +143,7 @@ module tb_ram_2p_case #(
   localparam int ADDR_W = $clog2(WORDS);
   localparam int OPS = 6000 + 4 * WORDS;
   localparam int HOT_ADDRESSES = 8;
-  localparam int LAG = INPUT_STAGE ? 2 : 1;
+  localparam int LAG = 1 + int'(INPUT_STAGE) + int'(OUTPUT_STAGE);
 
   logic              rd_en;
   logic [ADDR_W-1:0] rd_addr;
@@ -131,9 +153,10 @@ module tb_ram_2p_case #(
   logic [ WIDTH-1:0] wr_data;
 
   mi_ram_2p #(
-      .WORDS      (WORDS),
-      .WIDTH      (WIDTH),
-      .INPUT_STAGE(INPUT_STAGE)
+      .WORDS       (WORDS),
+      .WIDTH       (WIDTH),
+      .INPUT_STAGE (INPUT_STAGE),
+      .OUTPUT_STAGE(OUTPUT_STAGE)
   ) u_dut (
       .i_clk    (clk),
       .i_rd_en  (rd_en),

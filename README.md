@@ -301,9 +301,11 @@ and on a model pin missing at the link.
 The stateful ALU (256 tiles) and flow-record (640 tiles) arrays take their
 RAM ports one cycle ahead and register them per group of eight tile rows,
 so no address, enable or write-data net reaches more than one group. A
-group loads only for an access to its own rows. No latency is added,
-because the stateful ALU drops one of its fetch registers and the flow
-record decodes the word in its select cycle. Before this change the two
+group loads only for an access to its own rows. The flow-record array also
+registers the word selected across its 128 tile rows, so the read takes
+three cycles, and mi_fw computes the flow hash in the cycle of the slot and
+starts the read there. Neither unit's latency changes, because the stateful
+ALU drops one of its fetch registers. Before the input stage the two
 address nets had -5,694.7 ps and -18,001.6 ps of slack before buffering.
 mi_sal synthesized alone (`make build/synth/mi_sal/timing.txt`) now has
 +889.8 ps before buffering. In the same way each exact-match bank computes
