@@ -559,3 +559,24 @@ void mi_model_rx_discard(int beats)
     mi_model->counter[MI_CNT_RX_DISCARD] += (uint32_t)beats;
   }
 }
+
+/* ========================================================================= */
+/* Report of one request at the report unit                                  */
+/* ========================================================================= */
+#include "mi_model_rpt.h"
+
+/* The request carries the clone cut to 128 bytes, so the received length
+ * is the clone length */
+void mi_model_rpt_frame(const mi_rpt_req_t *req, mi_frame_out_t *out)
+{
+  static mi_frame_in_t in;
+  mi_rx_t              rx;
+
+  memset(&in, 0, sizeof(in));
+  memset(&rx, 0, sizeof(rx));
+  memcpy(in.data, req->clone, (size_t)req->clone_bytes);
+  in.sb.qid = (uint8_t)(req->qid & 0x3Fu);
+  rx.len    = req->clone_bytes;
+  build_report(&in, &rx, (int)req->hdr_len, req->reasons, req->md, req->md_words,
+               req->collector & (MI_COLLECTORS - 1), out);
+}

@@ -8,6 +8,7 @@
 #include "mi_driver.h"
 #include "mi_model.h"
 #include "mi_model_int.h"
+#include "mi_model_rpt.h"
 
 static int            failures;
 static int            checks;
@@ -1140,6 +1141,88 @@ static void test_report(void)
   check("report dropped interrupt", reg(MI_REG_IRQ_STATUS) & MI_IRQ_RPT_DROP, MI_IRQ_RPT_DROP);
 }
 
+/* Report requests at the report unit: bucket refill and size, the FIFO
+ * bounds, reports off, and the state that follows a caller's outcome */
+static void test_rpt_request(void)
+{
+  static mi_frame_out_t out;
+  mi_rpt_req_t          req;
+  uint32_t              base = MI_REG_RPT_BASE + 2u * MI_REG_RPT_STRIDE;
+  int                   i;
+
+  mi_model_reset();
+  mi_model_rpt_reset();
+  set(MI_REG_CTRL, MI_CTRL_RPT);
+  set(MI_REG_NODE_ID, 0x11223344u);
+  for (i = 0; i < MI_TEMPLATE_WORDS; i++) {
+    set(base + 4u * (uint32_t)i, 0x01020304u * (uint32_t)(i + 1));
+  }
+  memset(&req, 0, sizeof(req));
+  req.collector   = 2;
+  req.reasons     = 0x84u;
+  req.md_words    = 1;
+  req.md[0]       = 0xA0B0C0D0u;
+  req.clone_bytes = 3;
+  req.clone[0]    = 0x55;
+  req.clone[1]    = 0x66;
+  req.clone[2]    = 0x77;
+  req.qid         = 0x2A;
+  req.hdr_len     = 0x123;
+
+  /* 0.01 tokens per ns into a bucket of two, empty after reset */
+  mi_model_rpt_write(base + MI_RPT_RATE, 42949673u, 1000);
+  mi_model_rpt_write(base + MI_RPT_BURST, 2u, 1000);
+  check("empty bucket", (uint64_t)mi_model_rpt_request(&req, 1000, 0, -1, &out), MI_RPT_DROP_TOKEN);
+  check("full bucket", (uint64_t)mi_model_rpt_request(&req, 1300, 0, -1, &out), MI_RPT_SENT);
+  check("report length", (uint64_t)out.rpt_len, 65);
+  check("report collector", (uint64_t)out.rpt_collector, 2);
+  check("report word 0", mi_be32(&out.rpt[42]), 0x10040103u);
+  check("report sequence", mi_be32(&out.rpt[46]), 0);
+  check("report node", mi_be32(&out.rpt[50]), 0x11223344u);
+  check("report word 3", mi_be32(&out.rpt[54]), 0x2A000123u);
+  check("report metadata", mi_be32(&out.rpt[58]), 0xA0B0C0D0u);
+  check("report clone", mi_be32(&out.rpt[61]) & 0xFFFFFFu, 0x556677u);
+  check("IPv4 length", mi_be16(&out.rpt[16]), 51);
+  check("UDP length", mi_be16(&out.rpt[38]), 31);
+  check("IPv4 checksum", mi_cksum_bytes(&out.rpt[14], 20), 0);
+  check("second token", (uint64_t)mi_model_rpt_request(&req, 1300, 0, -1, &out), MI_RPT_SENT);
+  check("second sequence", mi_be32(&out.rpt[46]), 1);
+  check("0.99 tokens", (uint64_t)mi_model_rpt_request(&req, 1399, 0, -1, &out), MI_RPT_DROP_TOKEN);
+  check("one token", (uint64_t)mi_model_rpt_request(&req, 1400, 0, -1, &out), MI_RPT_SENT);
+
+  /* A full FIFO is taken from the caller from RPT_FIFO_DEPTH reports held
+   * and forced at RPT_FIFO_DEPTH + 5 */
+  mi_model_rpt_write(base + MI_RPT_RATE, 0xFFFFFFFFu, 2000);
+  mi_model_rpt_write(base + MI_RPT_BURST, 255u, 2000);
+  check("full below the FIFO depth", (uint64_t)mi_model_rpt_request(&req, 3000, 1, -1, &out),
+        MI_RPT_SENT);
+  while (mi_model_rpt_held() < MI_RPT_FIFO) {
+    mi_model_rpt_request(&req, 3000, 0, -1, &out);
+  }
+  check("full at the FIFO depth", (uint64_t)mi_model_rpt_request(&req, 3000, 1, -1, &out),
+        MI_RPT_DROP_FULL);
+  while (mi_model_rpt_held() < MI_RPT_FIFO + 5) {
+    mi_model_rpt_request(&req, 3000, 0, -1, &out);
+  }
+  check("FIFO and path full", (uint64_t)mi_model_rpt_request(&req, 3000, 0, -1, &out),
+        MI_RPT_DROP_FULL);
+  while (mi_model_rpt_held() > 0) {
+    mi_model_rpt_left();
+  }
+
+  /* The caller's outcome is applied in place of the model's own */
+  check("followed outcome", (uint64_t)mi_model_rpt_request(&req, 3000, 0, MI_RPT_DROP_TOKEN, &out),
+        MI_RPT_SENT);
+  check("no report when followed", (uint64_t)out.has_report, 0);
+  check("RPT_SEQ", reg(base + MI_RPT_SEQ), (uint64_t)(MI_RPT_FIFO + 5));
+  set(MI_REG_CTRL, 0);
+  check("reports off", (uint64_t)mi_model_rpt_request(&req, 3000, 0, -1, &out), MI_RPT_DROP_OFF);
+  check("RPT_SENT", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_SENT), (uint64_t)(MI_RPT_FIFO + 5));
+  check("RPT_DROP_TOKEN", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_DROP_TOKEN), 3);
+  check("RPT_DROP_FULL", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_DROP_FULL), 2);
+  check("RPT_DROP_OFF", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_DROP_OFF), 1);
+}
+
 /* The flow of test_report holds the one valid record. Its frame reads and
  * writes back the whole word: one event for the three bad neighbours,
  * shown by the first uncorrectable one, which is stored invalid. */
@@ -1311,6 +1394,7 @@ int main(void)
   test_report();
   test_flow_word();
   test_ecc_log();
+  test_rpt_request();
   check("model errors", (uint64_t)mi_model_errors(), 0);
 
   printf("%d checks, %d failures\n", checks, failures);

@@ -8,9 +8,19 @@ module tb_rpt;
   import mi_tb_pkg::*;
   import mi_rpt_ref_pkg::*;
 
-  localparam int QUEUE_MIN = 8;
-  localparam longint unsigned ONE_TOKEN = 64'd1 << 32;
+  `include "mi_model_dpi.svh"
+  `include "mi_model_rpt_dpi.svh"
+
   localparam int CYCLE_PS = 2778;
+
+  // Outcome codes of the model
+  localparam int OUTCOME_SENT = 0;
+  localparam int OUTCOME_TOKEN = 1;
+  localparam int OUTCOME_FULL = 2;
+  localparam int OUTCOME_OFF = 3;
+
+  // Counter addresses of RPT_SENT and the three drop causes, in outcome order
+  localparam logic [15:0] COUNTER_ADDR[4] = '{16'h0838, 16'h083C, 16'h0840, 16'h0844};
 
   // ===========================================================================
   // Clock, watchdog and DUT
@@ -71,15 +81,16 @@ module tb_rpt;
   // State
   // ===========================================================================
   typedef struct {
-    bit          ack;
-    bit          check_data;
-    logic [31:0] data;
+    bit      ack;
+    bit      check_data;
+    rb_req_t req;
   } response_t;
 
   typedef struct {
-    rpt_req_t    req;
-    bit          enable;
-    logic [31:0] node_id;
+    rpt_req_t        req;
+    bit              enable;
+    logic [31:0]     node_id;
+    longint unsigned now_ns;
   } pending_t;
 
   mi_tb_random                  rng;
@@ -87,10 +98,8 @@ module tb_rpt;
   int unsigned                  errors;
   longint unsigned              time_ps;
 
-  // Programmed values as the testbench knows them
+  // Templates and sequence numbers for the second reference
   template_t                    templates           [NUM_COLLECTORS];
-  logic            [      31:0] rates               [NUM_COLLECTORS];
-  logic            [       7:0] bursts              [NUM_COLLECTORS];
   logic            [      31:0] seq_model           [NUM_COLLECTORS];
 
   // Traffic shape of the running phase
@@ -100,6 +109,9 @@ module tb_rpt;
   bit                           round_robin;
   int unsigned                  next_collector;
   bit                           strict;
+  bit                           force_length;
+  int unsigned                  forced_words;
+  int unsigned                  forced_clone;
 
   // Requests waiting for their outcome, reports waiting on the stream
   pending_t                     pending             [             $];
@@ -115,6 +127,12 @@ module tb_rpt;
   bit                           rb_pending;
   response_t                    rb_current;
 
+  // A register write reaches the model after the cycle in which it takes
+  // effect, so that a request of that cycle still sees the old value
+  bit                           model_write_due;
+  rb_req_t                      model_write;
+  longint unsigned              model_write_ns;
+
   // Stream protocol memory
   bit                           stalled;
   logic            [DATA_W-1:0] stalled_data;
@@ -126,11 +144,13 @@ module tb_rpt;
   int unsigned                  dropped_token       [NUM_COLLECTORS];
   int unsigned                  dropped_full;
   int unsigned                  dropped_off;
+  int                           first_full_sent;
   int unsigned                  reports_checked;
   int unsigned                  total_requests;
+  int unsigned                  model_mismatches;
 
-  // Independent bucket estimate, in units of 2^-32 tokens
-  longint                       bucket              [NUM_COLLECTORS];
+  // Outcomes since the last reset, by model outcome code
+  int unsigned                  outcome_total       [             4];
 
   // ===========================================================================
   // Requests
@@ -163,6 +183,10 @@ module tb_rpt;
       1: r.md_words = 4'd0;
       default: r.md_words = 4'(rng.below(13));
     endcase
+    if (force_length) begin
+      r.md_words = 4'(forced_words);
+      r.clone_bytes = 8'(forced_clone);
+    end
     // Clone bytes past the frame are zero, as the deparser sends them
     for (int b = int'(r.clone_bytes); b < RPT_CLONE_BYTES; b++) begin
       r.clone[8*b+:8] = 8'h00;
@@ -188,10 +212,43 @@ module tb_rpt;
   // ===========================================================================
   // Outcomes
   // ===========================================================================
+  // The request as the model takes it. The model goes on from the unit's
+  // outcome, so that a wrong outcome is reported once and does not shift the
+  // sequence numbers of every later report.
+  function automatic int model_request(input pending_t p, input bit full, input int follow);
+    int unsigned md[12];
+    int unsigned clone[32];
+    for (int w = 0; w < 12; w++) begin
+      md[w] = p.req.md[w];
+    end
+    for (int w = 0; w < 32; w++) begin
+      clone[w] = p.req.clone[32*w+:32];
+    end
+    void'(mi_dpi_reg_write(32'h0008, {30'h0, p.enable, 1'b0}, 32'hF));
+    void'(mi_dpi_reg_write(32'h0400, p.node_id, 32'hF));
+    return mi_dpi_rpt_request(
+        int'(p.req.collector),
+        32'(p.req.reasons),
+        int'(p.req.md_words),
+        md,
+        int'(p.req.clone_bytes),
+        clone,
+        32'(p.req.sb.qid),
+        32'(p.req.frame_len),
+        p.now_ns,
+        int'(full),
+        follow
+    );
+  endfunction
+
   task automatic take_outcome();
     pending_t p;
     int       count;
     int       c;
+    int       outcome;
+    int       expected;
+    bytes_t   frame;
+    bytes_t   second;
     count = int'(events.rpt_sent) + int'(events.rpt_drop_off) + int'(events.rpt_drop_token) +
         int'(events.rpt_drop_full);
     if (count == 0) begin
@@ -205,40 +262,39 @@ module tb_rpt;
     end
     p = pending.pop_front();
     c = int'(p.req.collector);
-    if (!p.enable && !events.rpt_drop_off) begin
-      $display("ERROR cycle %0d: request while disabled not counted as rpt_drop_off", cycle);
+    outcome = events.rpt_sent ? OUTCOME_SENT : events.rpt_drop_token ? OUTCOME_TOKEN :
+        events.rpt_drop_full ? OUTCOME_FULL : OUTCOME_OFF;
+    expected = model_request(p, events.rpt_drop_full, outcome);
+    outcome_total[outcome]++;
+    if (outcome != expected) begin
+      $display("ERROR cycle %0d: collector %0d outcome %0d, model %0d (%0d reports held)", cycle,
+               c, outcome, expected, mi_dpi_rpt_held());
       errors++;
-    end
-    if (p.enable && events.rpt_drop_off) begin
-      $display("ERROR cycle %0d: rpt_drop_off while enabled", cycle);
-      errors++;
+      model_mismatches++;
     end
     if (events.rpt_sent) begin
       sent[c]++;
-      bucket[c] -= longint'(ONE_TOKEN);
-      if (bucket[c] < -longint'(ONE_TOKEN)) begin
-        $display("ERROR cycle %0d: collector %0d sent a report without a token", cycle, c);
+      frame = {};
+      for (int i = 0; i < mi_dpi_rpt_req_len(); i++) begin
+        frame.push_back(8'(mi_dpi_rpt_req_byte(i)));
+      end
+      second = report(p.req, seq_model[c], p.node_id, templates[c]);
+      if (frame != second) begin
+        $display("ERROR cycle %0d: model and second reference disagree on a report", cycle);
         errors++;
       end
-      expected_reports.push_back(report(p.req, seq_model[c], p.node_id, templates[c]));
+      expected_reports.push_back(frame);
       expected_collector.push_back(c);
       seq_model[c]++;
     end
     if (events.rpt_drop_token) begin
       dropped_token[c]++;
-      if (bucket[c] >= longint'(2 * ONE_TOKEN) + longint'(rates[c]) * 20) begin
-        $display("ERROR cycle %0d: collector %0d dropped for a token with %0d tokens", cycle, c,
-                 bucket[c] >>> 32);
-        errors++;
-      end
     end
     if (events.rpt_drop_full) begin
-      dropped_full++;
-      if (expected_reports.size() + int'(in_report) < QUEUE_MIN) begin
-        $display("ERROR cycle %0d: rpt_drop_full with %0d reports held", cycle,
-                 expected_reports.size());
-        errors++;
+      if (first_full_sent < 0) begin
+        first_full_sent = int'(sent[0] + sent[1] + sent[2] + sent[3]);
       end
+      dropped_full++;
     end
     if (events.rpt_drop_off) begin
       dropped_off++;
@@ -332,6 +388,9 @@ module tb_rpt;
       receiving.push_back(r_tdata[8*i+:8]);
     end
     in_report = !r_tlast;
+    if (r_tlast) begin
+      mi_dpi_rpt_left();
+    end
     if (!r_sof && !r_tlast) begin
       $display("ERROR cycle %0d: report longer than two beats", cycle);
       errors++;
@@ -344,44 +403,36 @@ module tb_rpt;
   // ===========================================================================
   // Cycle
   // ===========================================================================
-  task automatic advance_buckets(input longint unsigned elapsed_ns);
-    for (int c = 0; c < NUM_COLLECTORS; c++) begin
-      bucket[c] += longint'(rates[c]) * longint'(elapsed_ns);
-      if (bucket[c] > longint'(bursts[c]) * longint'(ONE_TOKEN)) begin
-        bucket[c] = longint'(bursts[c]) * longint'(ONE_TOKEN);
-      end
-    end
-  endtask
-
   task automatic cycle_step(input bit allow_request);
-    longint unsigned previous_ns;
-    int unsigned     c;
+    int unsigned c;
     @(negedge clk);
     cycle++;
 
     // Results of the cycle that just ended
     take_outcome();
+    if (model_write_due) begin
+      void'(mi_dpi_rpt_write(32'(model_write.addr), model_write.wdata, model_write_ns));
+      model_write_due = 1'b0;
+    end
     if (rb_pending) begin
-      if (rb_rsp.ack !== rb_current.ack || rb_rsp.err !== 1'b0 ||
-          (rb_current.check_data && rb_rsp.rdata !== rb_current.data)) begin
-        $display("ERROR cycle %0d: register response %b %b %h, expected %b %h", cycle, rb_rsp.ack,
-                 rb_rsp.err, rb_rsp.rdata, rb_current.ack, rb_current.data);
-        errors++;
-      end
+      check_response();
     end
 
     // Inputs of this cycle
-    previous_ns = time_ns;
     time_ps += 64'(CYCLE_PS);
     time_ns = TIME_W'(time_ps / 1000);
-    advance_buckets(time_ns - previous_ns);
+    if (rb_pending && rb_current.req.write) begin
+      model_write_due = 1'b1;
+      model_write = rb_current.req;
+      model_write_ns = time_ns;
+    end
     r_tready  = rng.chance(ready_pct);
     req_valid = 1'b0;
     if (allow_request && rng.chance(req_pct)) begin
       c = pick_collector();
       req_valid = 1'b1;
       req = random_request(c);
-      pending.push_back('{req: req, enable: rpt_enable, node_id: node_id});
+      pending.push_back('{req: req, enable: rpt_enable, node_id: node_id, now_ns: time_ns});
       total_requests++;
     end
     rb_pending = 1'b0;
@@ -393,6 +444,31 @@ module tb_rpt;
     end
     watch_stream();
   endtask
+
+  // The unit answers an address it owns, with the model's register value
+  // for a read
+  function automatic void check_response();
+    int unsigned model_data;
+    int          model_resp;
+    bit          bad;
+    model_data = 0;
+    model_resp = 0;
+    bad = rb_rsp.ack !== rb_current.ack || rb_rsp.err !== 1'b0;
+    if (rb_current.check_data && rb_current.ack) begin
+      model_resp = mi_dpi_reg_read(32'(rb_current.req.addr), model_data);
+      bad = bad || model_resp != 0 || rb_rsp.rdata !== model_data;
+    end
+    if (!rb_current.ack) begin
+      bad = bad || rb_rsp.rdata !== '0;
+    end
+    if (bad) begin
+      $display(
+          "ERROR cycle %0d: register %h response %b %b %h, expected %b %h (model response %0d)",
+          cycle, rb_current.req.addr, rb_rsp.ack, rb_rsp.err, rb_rsp.rdata, rb_current.ack,
+          model_data, model_resp);
+      errors++;
+    end
+  endfunction
 
   task automatic run(input int unsigned cycles, input bit allow_request);
     repeat (cycles) cycle_step(allow_request);
@@ -424,17 +500,17 @@ module tb_rpt;
 
   function automatic void reg_write(input logic [15:0] addr, input logic [31:0] data);
     rb_todo.push_back('{valid: 1'b1, write: 1'b1, addr: addr, wdata: data});
-    rb_expect.push_back('{ack: 1'b1, check_data: 1'b0, data: 32'h0});
+    rb_expect.push_back('{ack: 1'b1, check_data: 1'b0, req: rb_todo[$]});
   endfunction
 
-  function automatic void reg_expect(input logic [15:0] addr, input logic [31:0] data);
+  function automatic void reg_expect(input logic [15:0] addr);
     rb_todo.push_back('{valid: 1'b1, write: 1'b0, addr: addr, wdata: 32'h0});
-    rb_expect.push_back('{ack: 1'b1, check_data: 1'b1, data: data});
+    rb_expect.push_back('{ack: 1'b1, check_data: 1'b1, req: rb_todo[$]});
   endfunction
 
   function automatic void reg_none(input logic [15:0] addr);
     rb_todo.push_back('{valid: 1'b1, write: 1'b0, addr: addr, wdata: 32'h0});
-    rb_expect.push_back('{ack: 1'b0, check_data: 1'b1, data: 32'h0});
+    rb_expect.push_back('{ack: 1'b0, check_data: 1'b1, req: rb_todo[$]});
   endfunction
 
   // Template of an Ethernet, IPv4 and UDP header with random addresses
@@ -444,9 +520,7 @@ module tb_rpt;
       templates[c][w] = 32'(rng.next());
     end
     templates[c][3][31:8] = 24'h08_0045;
-    templates[c][5][7:0] = 8'd17;
-    rates[c] = rate;
-    bursts[c] = burst;
+    templates[c][5][7:0]  = 8'd17;
     for (int w = 0; w < TEMPLATE_WORDS; w++) begin
       reg_write(collector_base(c) + 16'(4 * w), templates[c][w]);
     end
@@ -457,16 +531,38 @@ module tb_rpt;
   function automatic void check_registers();
     for (int c = 0; c < NUM_COLLECTORS; c++) begin
       for (int w = 0; w < TEMPLATE_WORDS; w++) begin
-        reg_expect(collector_base(c) + 16'(4 * w), templates[c][w]);
+        reg_expect(collector_base(c) + 16'(4 * w));
       end
-      reg_expect(collector_base(c) + 16'h2C, rates[c]);
-      reg_expect(collector_base(c) + 16'h30, 32'(bursts[c]));
-      reg_expect(collector_base(c) + 16'h34, seq_model[c]);
+      reg_expect(collector_base(c) + 16'h2C);
+      reg_expect(collector_base(c) + 16'h30);
+      reg_expect(collector_base(c) + 16'h34);
       reg_none(collector_base(c) + 16'h38);
       reg_none(collector_base(c) + 16'h3C);
     end
     reg_none(16'h0700);
     reg_none(16'h05FC);
+  endfunction
+
+  // The unit has no counters. The model counts each outcome it went on from,
+  // so its counters must equal the unit's pulses counted here, and once the
+  // stream is idle every report placed must have left.
+  function automatic void check_counters(input bit idle);
+    int unsigned value;
+    for (int k = 0; k < 4; k++) begin
+      if (mi_dpi_reg_read(32'(COUNTER_ADDR[k]), value) != 0 || value != outcome_total[k]) begin
+        $display("ERROR: counter %h is %0d in the model, %0d pulses from the unit",
+                 COUNTER_ADDR[k], value, outcome_total[k]);
+        errors++;
+      end
+    end
+    if (idle && mi_dpi_rpt_held() != 0) begin
+      $display("ERROR: the model holds %0d reports that never left", mi_dpi_rpt_held());
+      errors++;
+    end
+    if (mi_dpi_model_errors() != 0) begin
+      $display("ERROR: %0d model consistency errors", mi_dpi_model_errors());
+      errors++;
+    end
   endfunction
 
   // ===========================================================================
@@ -478,7 +574,8 @@ module tb_rpt;
       dropped_token[c] = 0;
     end
     dropped_full = 0;
-    dropped_off  = 0;
+    dropped_off = 0;
+    first_full_sent = -1;
   endfunction
 
   function automatic void shape(input int unsigned request, input int unsigned ready,
@@ -548,11 +645,9 @@ module tb_rpt;
 
     // A bucket of 5 tokens with no refill
     reg_write(collector_base(2) + 16'h30, 32'd5);
-    bursts[2] = 8'd5;
     settle();
     run(50, 1'b0);
     reg_write(collector_base(2) + 16'h2C, 32'd0);
-    rates[2] = 32'd0;
     settle();
     clear_counts();
     shape(30, 100, 4'b0100, 1'b0);
@@ -564,26 +659,64 @@ module tb_rpt;
       errors++;
     end
     reg_write(collector_base(2) + 16'h2C, 32'hFFFF_FFFF);
-    rates[2] = 32'hFFFF_FFFF;
     reg_write(collector_base(2) + 16'h30, 32'd255);
-    bursts[2] = 8'd255;
     settle();
     run(300, 1'b0);
 
-    // Queue full while the stream is stopped
+    // Queue full while the stream is stopped, with a request in every
+    // cycle. The FIFO holds RPT_FIFO_DEPTH and the path behind it up to
+    // five more.
     clear_counts();
     shape(100, 0, 4'hF, 1'b0);
     run(60, 1'b1);
     shape(0, 0, 4'hF, 1'b0);
     run(2, 1'b0);
     fill = sent[0] + sent[1] + sent[2] + sent[3];
-    if (fill < QUEUE_MIN || dropped_full == 0 || fill + dropped_full != 60) begin
+    if (fill < RPT_FIFO_DEPTH || fill > RPT_FIFO_DEPTH + 5 || dropped_full == 0 ||
+        fill + dropped_full != 60) begin
       $display("ERROR: stopped stream held %0d reports and dropped %0d", fill, dropped_full);
       errors++;
     end
     shape(0, 100, 4'hF, 1'b0);
     settle();
     $display("tb_rpt: stopped stream held %0d reports", fill);
+
+    // The same with requests 20 cycles apart, where the first drop must come
+    // after exactly RPT_FIFO_DEPTH + 5 reports of one beat, or + 4 of two
+    spaced_fill(0, 60);
+    spaced_fill(12, 128);
+    spaced_fill(0, 71);
+  endtask
+
+  // Fills the stopped stream with reports of one length, placed 20 cycles
+  // apart from an empty report path
+  task automatic spaced_fill(input int unsigned words, input int unsigned clone);
+    int unsigned length;
+    int          expected;
+    length = 58 + 4 * words + clone;
+    expected = RPT_FIFO_DEPTH + (length > 128 ? 4 : 5);
+    force_length = 1'b1;
+    forced_words = words;
+    forced_clone = clone;
+    settle();
+    clear_counts();
+    for (int i = 0; i < RPT_FIFO_DEPTH + 8; i++) begin
+      shape(100, 0, 4'hF, 1'b0);
+      run(1, 1'b1);
+      shape(0, 0, 4'hF, 1'b0);
+      run(19, 1'b0);
+    end
+    force_length = 1'b0;
+    if (first_full_sent != expected || sent[0] + sent[1] + sent[2] + sent[3] != 32'(expected)) begin
+      $display(
+          "ERROR: reports of %0d bytes 20 cycles apart: first drop after %0d, %0d placed, expected %0d",
+          length, first_full_sent, sent[0] + sent[1] + sent[2] + sent[3], expected);
+      errors++;
+    end
+    $display("tb_rpt: reports of %0d bytes 20 cycles apart, first drop after %0d placed", length,
+             first_full_sent);
+    shape(0, 100, 4'hF, 1'b0);
+    settle();
   endtask
 
   // Reports offered above each collector's rate for 100,000 requests
@@ -626,6 +759,34 @@ module tb_rpt;
     end
   endtask
 
+  // One collector with a bucket of one token and a request in every cycle
+  // for 100,000 requests, so that every token is taken from a full bucket
+  task automatic single_rate_phase();
+    localparam logic [31:0] RATE = 32'd42949673;  // 0.01 tokens per ns
+    longint unsigned start_ns;
+    longint unsigned span_ns;
+    real expected;
+    real ratio;
+    program_collector(1, RATE, 8'd1);
+    settle();
+    run(2000, 1'b0);
+    clear_counts();
+    shape(100, 100, 4'b0010, 1'b0);
+    start_ns = time_ns;
+    run(100_000, 1'b1);
+    span_ns = time_ns - start_ns;
+    shape(0, 100, 4'hF, 1'b0);
+    settle();
+    expected = real'(RATE) * real'(span_ns) / 4294967296.0 + 1.0;
+    ratio = real'(sent[1]) / expected;
+    $display("tb_rpt: collector 1 sent %0d of %0d, expected %0.1f (ratio %0.5f)", sent[1],
+             sent[1] + dropped_token[1], expected, ratio);
+    if (ratio < 0.99 || ratio > 1.01) begin
+      $display("ERROR: collector 1 rate off by more than 1%%");
+      errors++;
+    end
+  endtask
+
   // Reset in the middle of a report, with traffic on both sides
   task automatic reset_phase();
     int unsigned guard;
@@ -663,22 +824,16 @@ module tb_rpt;
     rb_todo.delete();
     rb_expect.delete();
     rb_pending = 1'b0;
+    model_write_due = 1'b0;
     in_report = 1'b0;
     stalled = 1'b0;
-    for (int c = 0; c < NUM_COLLECTORS; c++) begin
-      seq_model[c] = 0;
-      rates[c] = 0;
-      bursts[c] = 0;
-      bucket[c] = 0;
-      for (int w = 0; w < TEMPLATE_WORDS; w++) begin
-        templates[c][w] = 0;
-      end
-    end
+    check_counters(1'b0);
+    model_reset();
 
     // A request and register accesses in the first cycles after reset
     shape(100, 100, 4'b0001, 1'b0);
-    reg_expect(collector_base(0) + 16'h2C, 32'h0);
-    reg_expect(collector_base(3) + 16'h34, 32'h0);
+    reg_expect(collector_base(0) + 16'h2C);
+    reg_expect(collector_base(3) + 16'h34);
     clear_counts();
     run(1, 1'b1);
     shape(0, 100, 4'hF, 1'b0);
@@ -691,6 +846,47 @@ module tb_rpt;
     settle();
     exact_phase(3000);
   endtask
+
+  // ===========================================================================
+  // Model
+  // ===========================================================================
+  function automatic void model_reset();
+    mi_dpi_rpt_reset();
+    for (int k = 0; k < 4; k++) begin
+      outcome_total[k] = 0;
+    end
+    for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      seq_model[c] = 0;
+      for (int w = 0; w < TEMPLATE_WORDS; w++) begin
+        templates[c][w] = 0;
+      end
+    end
+  endfunction
+
+  function automatic void check_model_sizes();
+    int mismatch;
+    mismatch = mi_dpi_size_mismatch(
+        NUM_STAGES,
+        NUM_CONT,
+        NUM_OPS,
+        EM_ROWS,
+        TCM_ENTRIES,
+        ACT_PROGS,
+        SAL_WORDS,
+        FW_RECORDS,
+        PG_ENTRIES,
+        PRS_STEPS,
+        NUM_INST,
+        RPT_FIFO_DEPTH,
+        DL_BEATS,
+        HRF_DEPTH,
+        SIDE_DEPTH
+    );
+    if (mismatch != 0) begin
+      $fatal(1, "the reference model was built for other sizes than mi_pkg (size %0d differs)",
+             mismatch);
+    end
+  endfunction
 
   // ===========================================================================
   // Main
@@ -713,20 +909,16 @@ module tb_rpt;
     node_id = 32'(rng.next());
     rb_req = '0;
     rb_pending = 1'b0;
+    model_write_due = 1'b0;
     in_report = 1'b0;
     stalled = 1'b0;
     reports_checked = 0;
     total_requests = 0;
+    model_mismatches = 0;
     next_collector = 0;
-    for (int c = 0; c < NUM_COLLECTORS; c++) begin
-      seq_model[c] = 0;
-      rates[c] = 0;
-      bursts[c] = 0;
-      bucket[c] = 0;
-      for (int w = 0; w < TEMPLATE_WORDS; w++) begin
-        templates[c][w] = 0;
-      end
-    end
+    force_length = 1'b0;
+    check_model_sizes();
+    model_reset();
     clear_counts();
     shape(0, 100, 4'hF, 1'b0);
     repeat (3) @(negedge clk);
@@ -742,6 +934,7 @@ module tb_rpt;
       "backpressure": backpressure_phase(40000);
       "drops": drop_phase();
       "rate": rate_phase();
+      "rate_single": single_rate_phase();
       "reset": begin
         reset_phase();
         reset_phase();
@@ -752,13 +945,15 @@ module tb_rpt;
       end
     endcase
     settle();
+    check_counters(1'b1);
 
     if (reports_checked == 0) begin
       $display("ERROR: no report was checked");
       errors++;
     end
-    $display("tb_rpt: mode %s, %0d requests, %0d reports checked, %0d cycles", mode,
-             total_requests, reports_checked, cycle);
+    $display(
+        "tb_rpt: mode %s, %0d requests, %0d reports checked, %0d cycles, %0d outcomes unlike the model",
+        mode, total_requests, reports_checked, cycle, model_mismatches);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -1,0 +1,72 @@
+/* ------------------------------------------------------------------------- */
+/* mi_model_rpt_dpi.c : DPI-C wrappers of the report request model           */
+/* ------------------------------------------------------------------------- */
+#include <string.h>
+
+#include "mi_model.h"
+#include "mi_model_rpt.h"
+
+/* Verilator compiles this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+static mi_frame_out_t rpt_out;
+
+void mi_dpi_rpt_reset(void)
+{
+  mi_model_reset();
+  mi_model_rpt_reset();
+}
+
+int mi_dpi_rpt_write(unsigned int addr, unsigned int data, unsigned long long now_ns)
+{
+  return mi_model_rpt_write(addr, data, now_ns);
+}
+
+int mi_dpi_rpt_request(int collector, unsigned int reasons, int md_words, const unsigned int *md,
+                       int clone_bytes, const unsigned int *clone, unsigned int qid,
+                       unsigned int hdr_len, unsigned long long now_ns, int full, int follow)
+{
+  mi_rpt_req_t req;
+  int          i;
+
+  memset(&req, 0, sizeof(req));
+  req.collector   = collector;
+  req.reasons     = reasons;
+  req.md_words    = md_words < 0 ? 0 : md_words > 12 ? 12 : md_words;
+  req.clone_bytes = clone_bytes < 0 ? 0 : clone_bytes > 128 ? 128 : clone_bytes;
+  req.qid         = qid;
+  req.hdr_len     = hdr_len;
+  for (i = 0; i < 12; i++) {
+    req.md[i] = md[i];
+  }
+  for (i = 0; i < 128; i++) {
+    req.clone[i] = (uint8_t)(clone[i / 4] >> (8 * (i % 4)));
+  }
+  return mi_model_rpt_request(&req, now_ns, full, follow, &rpt_out);
+}
+
+int mi_dpi_rpt_req_len(void)
+{
+  return rpt_out.has_report ? rpt_out.rpt_len : 0;
+}
+
+int mi_dpi_rpt_req_byte(int index)
+{
+  return index >= 0 && index < rpt_out.rpt_len ? rpt_out.rpt[index] : 0;
+}
+
+void mi_dpi_rpt_left(void)
+{
+  mi_model_rpt_left();
+}
+
+int mi_dpi_rpt_held(void)
+{
+  return mi_model_rpt_held();
+}
+
+#ifdef __cplusplus
+}
+#endif

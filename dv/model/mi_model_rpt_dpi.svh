@@ -1,0 +1,34 @@
+// ---------------------------------------------------------------------------
+// mi_model_rpt_dpi.svh : DPI-C imports of the report request model
+// ---------------------------------------------------------------------------
+
+// Model reset with empty buckets, and a register write at a given time
+import "DPI-C" function void mi_dpi_rpt_reset();
+import "DPI-C" function int mi_dpi_rpt_write(
+  input int unsigned     addr,
+  input int unsigned     data,
+  input longint unsigned now_ns
+);
+
+// Returns 0 sent, 1 token drop, 2 FIFO-full drop, 3 reports off. The clone
+// holds byte 0 in bits 7:0 of word 0. The model state goes on from outcome
+// follow where it is 0 to 3, and from its own outcome where it is -1.
+import "DPI-C" function int mi_dpi_rpt_request(
+  input int              collector,
+  input int unsigned     reasons,
+  input int              md_words,
+  input int unsigned     md[12],
+  input int              clone_bytes,
+  input int unsigned     clone[32],
+  input int unsigned     qid,
+  input int unsigned     hdr_len,
+  input longint unsigned now_ns,
+  input int              full,
+  input int              follow
+);
+import "DPI-C" function int mi_dpi_rpt_req_len();
+import "DPI-C" function int mi_dpi_rpt_req_byte(input int index);
+
+// Last beat of a report accepted, and reports placed and not yet sent
+import "DPI-C" function void mi_dpi_rpt_left();
+import "DPI-C" function int mi_dpi_rpt_held();
