@@ -213,6 +213,42 @@ Point                          Samples                         Bins             
                                                                single and double
 =============================  ==============================  ==================================  ==============================
 
+The report generator also has a unit testbench (``tb_rpt``), which samples
+none of these points. It checks every request's outcome (sent, or dropped
+for a token, a full FIFO or reports off), every report frame with its keep,
+collector and order, and every register read against the C reference
+model, which takes one request at a time at the ``i_time_ns`` of its cycle.
+The model holds the token bucket of each collector and takes a full FIFO
+from the unit only where the datasheet leaves it open, from RPT_FIFO_DEPTH
+to RPT_FIFO_DEPTH + 5 reports held. After a wrong outcome the model goes on
+from the unit's, so each difference is reported once. The unit's outcome
+pulses must add up to the model's counters, and the testbench's own report
+reference checks every frame a second time. The tests are listed in the
+following table.
+
+================  ========================================================================
+Test              Stimulus and checks
+================  ========================================================================
+rpt_exact         Requests below every limit, each reported and matched byte for byte,
+                  then a register read of every collector
+rpt_backpressure  Random request rates, collectors and output ready, with buckets of 4 to
+                  63 tokens at 0.03 to 0.25 tokens per ns
+rpt_drops         Reports off, a bucket of five tokens with no refill, a request in every
+                  cycle with the output held, and reports 20 cycles apart with the output
+                  held, whose first drop must follow exactly RPT_FIFO_DEPTH + 5 reports of
+                  one beat, or + 4 of two beats
+rpt_rate          A request in every cycle over four collectors for 100,000 requests, each
+                  collector's reports within 1% of its setting
+rpt_rate_single   A request in every cycle to one collector with a bucket of one token for
+                  100,000 requests, its reports within 1% of the setting
+rpt_reset         A reset in the middle of a report, and a request and register reads in
+                  the first cycles after it
+================  ========================================================================
+
+rpt_rate, rpt_backpressure and rpt_rate_single fail, because the unit drops
+for lack of a token some reports that the model's bucket sends. They are
+known failures, listed with the known issues of the README.
+
 5. Ports and Reset
 ==================
 
