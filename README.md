@@ -718,7 +718,7 @@ Each line gives an open item and its reason.
 | Register-bus request net | mi_top registers the request once for every unit, because Yosys merges identical copies of the register, so the request still reaches every unit of the die from one flop. Copies placed near each unit would need enables of their own. |
 | Exact-match errors at the top level | top_ecc_em_row flips two ways of a bank 0 row at full size, and top_ecc_em_scrub_reduced two ways of a bank 1 row on the reduced build, where the scrub walk meets them between lookups of the row. No full-size test puts the walk on a row with two bad ways, because at full size the walk comes back to a row only after 2,335,744 cycles at the shortest interval. The reduced test takes the order of the ways in the walk from the specification (section 11) and fails if ECC_ADDR or ECC_INFO disagrees, so the order is checked for bank 1 of the reduced build only. |
 | Reduced build coverage | The reduced parse program takes five of the six parse steps, so only the VLAN-tag program of top_smoke_reduced reaches the sixth step and the step limit. top_fill_reduced fills the report FIFO, the delay line and the header-result FIFO, which the model does not hold (it compares their sizes with the RTL package only), so the test checks the drop counters, `o_s_tready` and the order of the reports that leave, and reads the used counts of the delay line and the header-result FIFO once the input is held off. A full header-result FIFO is seen only through the FIFO's used count, because DL_BEATS equals HRF_DEPTH in this configuration. The narrower header instance field is checked by reading it back, not by its effect on the header-valid metadata. unit_dep_reduced compiles the model at full size. |
-| Reports held behind the report FIFO | The specification gives the reports held behind the report FIFO (section 9.2), and top_fill_reduced requires the first drop after exactly RPT_FIFO_DEPTH + 4 placed reports when either of the first two reports has two beats, or + 5 when both have one. Its reports all have two beats, so the five-report case is not run, and the full-size figure (20) is not run either, because the test raises 16 reports. |
+| Reports held behind the report FIFO | The specification gives the reports held behind the report FIFO (section 9.2), and top_fill_reduced requires the first drop after exactly RPT_FIFO_DEPTH + 4 placed reports when either of the first two reports has two beats, or + 5 when both have one. Its reports all have two beats, so the five-report case is not run at the top level, and the full-size figure (20) is not run there either, because the test raises 16 reports. The mi_rpt unit test rpt_drops runs both cases at full size, with the first drop after 21 reports of 118 bytes and after 20 reports of 129 and of 234 bytes. |
 | Input hold-off with the output held | The specification gives the rule for `o_s_tready` against the delay line and the header-result FIFO exactly, but only upper bounds (45 beats, 11 header results) for what the deparser takes ahead of a held output (section 3.5), so the cycle in which `o_s_tready` falls cannot be predicted from the ports alone. top_fill_reduced checks the bounds and, once the input is held off, the delay line's used count (DL_BEATS - 1 inside a frame, DL_BEATS between frames) or a full header-result FIFO. In its three phases the input took 24 and 28 beats beyond DL_BEATS and 11 frames beyond HRF_DEPTH (top_fill_reduced, run by name through `dv/run_tests.py --only`). |
 | Reset test stimulus | The last reset of top_reset_mid_report waits, for up to 96 cycles, for an open table command when no earlier reset met one, because register writes now take longer and two random resets no longer always met one. The check that every kind of activity met a reset is unchanged. |
 | Window FIFO at full size | The bit slices of the window FIFO of mi_dep fall below the 4,096-bit macro threshold at both sizes, so its RAM is built from flops. The behaviour is the same, and the area and flop counts of the full-size design have not been measured since. |
