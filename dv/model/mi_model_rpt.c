@@ -6,7 +6,8 @@
 #include "mi_model_int.h"
 #include "mi_model_rpt.h"
 
-#define ONE_TOKEN (1ull << 32)
+#define ONE_TOKEN   (1ull << 32)
+#define LONG_GAP_NS (1ull << 32)
 
 /* Bucket contents in units of 2^-32 tokens, and the time they were taken at */
 static uint64_t bucket[MI_COLLECTORS];
@@ -38,7 +39,7 @@ void mi_model_rpt_advance(uint64_t now_ns)
 
     /* rate x elapsed fits in 64 bits below 2^32 ns, and passes any bucket
      * size beyond that */
-    if (rate != 0 && elapsed >= ONE_TOKEN) {
+    if (rate != 0 && elapsed >= LONG_GAP_NS) {
       bucket[c] = size;
     } else if (rate * elapsed >= size || bucket[c] >= size - rate * elapsed) {
       bucket[c] = size;
