@@ -43,29 +43,32 @@ module mi_rpt_bucket
   // ===========================================================================
   // Bucket
   // ===========================================================================
-  // Tokens carry 32 fraction bits. The level is capped at the burst size and
-  // one whole token leaves with each report taken. The level with and without
-  // the token taken are summed side by side to keep the loop to one adder.
-  logic [TOKEN_W-1:0] tokens_r;
+  // Tokens carry 32 fraction bits. One whole token leaves with each report
+  // taken, and the level is capped at the burst size after the take, so a
+  // report taken from a full bucket loses none of the gain of its cycle. The
+  // level with and without the token taken are summed side by side to keep
+  // the loop to one adder.
+  logic               gain_over;
   logic [TOKEN_W-1:0] tokens_less;
+  logic [TOKEN_W-1:0] tokens_r;
   logic [  TOKEN_W:0] sum;
-  logic [TOKEN_W-1:0] sum_less;
+  logic [  TOKEN_W:0] sum_less;
   logic               full;
+  logic               full_less;
   logic [TOKEN_W-1:0] cap;
-  logic [TOKEN_W-1:0] cap_less;
   logic [TOKEN_W-1:0] tokens_nxt;
 
+  assign gain_over = (gain_r[GAIN_W-1:TOKEN_W] != '0);
   assign tokens_less = {tokens_r[TOKEN_W-1:TOKEN_FRAC_W] - 1'b1, tokens_r[TOKEN_FRAC_W-1:0]};
   assign sum = {1'b0, tokens_r} + (TOKEN_W + 1)'(gain_r[TOKEN_W-1:0]);
-  assign sum_less = tokens_less + gain_r[TOKEN_W-1:0];
-  assign full = (gain_r[GAIN_W-1:TOKEN_W] != '0) ||
-      (sum[TOKEN_W:TOKEN_FRAC_W] >= (TOKEN_INT_W + 1)'(i_burst));
+  assign sum_less = {1'b0, tokens_less} + (TOKEN_W + 1)'(gain_r[TOKEN_W-1:0]);
+  assign full = gain_over || (sum[TOKEN_W:TOKEN_FRAC_W] >= (TOKEN_INT_W + 1)'(i_burst));
+  assign full_less = gain_over || (sum_less[TOKEN_W:TOKEN_FRAC_W] >= (TOKEN_INT_W + 1)'(i_burst));
   assign cap = {i_burst, NO_FRACTION};
-  assign cap_less = (i_burst == '0) ? '0 : {i_burst - 1'b1, NO_FRACTION};
 
   always_comb begin
     if (i_take) begin
-      tokens_nxt = full ? cap_less : sum_less;
+      tokens_nxt = full_less ? cap : sum_less[TOKEN_W-1:0];
     end else begin
       tokens_nxt = full ? cap : sum[TOKEN_W-1:0];
     end
