@@ -346,6 +346,15 @@ mi_rpt has ``i_time_ns``, ``i_req_valid`` and ``i_req``, the report stream
 ports of mi_top, driven by its output slice, ``i_rpt_enable``,
 ``i_node_id``, the register bus and ``o_events``.
 
+The token buckets are filled through a pipeline. A request in cycle *c*
+finds in its collector's bucket the gain up to the ``i_time_ns`` of cycle
+*c* - 5, less the tokens taken by the requests before it, so a request
+right behind another sees its take. A write of RPT_RATE or RPT_BURST on the
+register bus in cycle *w* sets the rate and the size for the gain from the
+``i_time_ns`` of cycle *w* - 2 on. A bucket that reaches its size drops the
+gain past it, and a report taken from a full bucket keeps the gain that
+follows the take.
+
 6.7 mi_csr
 ----------
 

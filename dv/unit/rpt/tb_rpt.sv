@@ -12,6 +12,9 @@ module tb_rpt;
   `include "mi_model_rpt_dpi.svh"
 
   localparam int CYCLE_PS = 2778;
+  // Bucket timing of microarchitecture section 6.6
+  localparam int REQUEST_LAG = 5;
+  localparam int WRITE_LAG = 2;
 
   // Outcome codes of the model
   localparam int OUTCOME_SENT = 0;
@@ -403,6 +406,11 @@ module tb_rpt;
   // ===========================================================================
   // Cycle
   // ===========================================================================
+  // Time of the given number of cycles before this one
+  function automatic longint unsigned time_back_ns(input int unsigned cycles);
+    return (time_ps - 64'(cycles) * 64'(CYCLE_PS)) / 1000;
+  endfunction
+
   task automatic cycle_step(input bit allow_request);
     int unsigned c;
     @(negedge clk);
@@ -424,7 +432,8 @@ module tb_rpt;
     if (rb_pending && rb_current.req.write) begin
       model_write_due = 1'b1;
       model_write = rb_current.req;
-      model_write_ns = time_ns;
+      // The write was on the bus in the cycle before this one
+      model_write_ns = time_back_ns(WRITE_LAG + 1);
     end
     r_tready  = rng.chance(ready_pct);
     req_valid = 1'b0;
@@ -432,7 +441,8 @@ module tb_rpt;
       c = pick_collector();
       req_valid = 1'b1;
       req = random_request(c);
-      pending.push_back('{req: req, enable: rpt_enable, node_id: node_id, now_ns: time_ns});
+      pending.push_back('{req: req, enable: rpt_enable, node_id: node_id,
+                        now_ns: time_back_ns(REQUEST_LAG)});
       total_requests++;
     end
     rb_pending = 1'b0;

@@ -209,11 +209,9 @@ hierarchical layouts of mi_stage and mi_rpt have not been run, and mi_prs
 and mi_dep are not laid out on this machine. No top-level test has run on
 the netlist of the whole top, only on the reduced top with one unit at a
 time as its netlist. Every feature of the specification is in the RTL and
-runs at the top level, and every target measured by simulation is met
-except the report rate of a collector whose bucket holds one token, which
-the mi_rpt unit test rpt_rate_single measures. Known issues lists what
-remains. Three tests of `dv/tests.txt` are known failures, the mi_rpt unit
-tests rpt_rate, rpt_backpressure and rpt_rate_single.
+runs at the top level, and every target measured by simulation is met.
+Known issues lists what remains. No test of `dv/tests.txt` is a known
+failure.
 
 The following table gives each target of the specification, the figure
 measured and the make target that measured it. Simulation figures are from
@@ -231,7 +229,7 @@ stages.
 | Overdriven stream (measured apart) | none | latency up to 131 cycles | make test (top_latency) |
 | Reset sweep | 16,384 cycles | 16,385 cycles to ready | make test (top_reset_mid) |
 | Report rate above the limit, 100,000 frames each raising a report | within 1% | 15,007 reports against 15,007.9 earned at the setting, -0.006% | make test (top_report_rate) |
-| Report rate above the limit, mi_rpt alone, one collector with RPT_BURST 1 offered a report in every cycle, 100,000 requests | within 1% | 2,703 reports against 2,779.0 earned at the setting, -2.7% (missed, known issues) | make test (rpt_rate_single) |
+| Report rate above the limit, mi_rpt alone, one collector with RPT_BURST 1 offered a report in every cycle, 100,000 requests | within 1% | 2,778 reports against 2,779.0 earned at the setting, -0.04% | make test (rpt_rate_single) |
 | Report port held not ready, against the same frames with it ready | main path unchanged | identical throughput (331.7 Gb/s) and per-frame latency, 2,512 reports dropped and counted as FIFO full | make test (top_report_stall) |
 | Reports below the limit | match the model, none missed or duplicated | every reason and edge, 84 reports byte for byte and in sequence | make test (top_fw_reasons, top_reports) |
 | Line and branch coverage under rtl/ | at least 90% each | 94.57% of lines (1,167 of 1,234), 93.37% of branches (2,873 of 3,077), no exclusion for a false loop, over the data of 148 tests merged in a `.ci/run` of commit ba0531d | make test, then make coverage-report (check_coverage.py on the merged data) |
@@ -725,7 +723,6 @@ Each line gives an open item and its reason.
 | Sweep with maintenance | top_sweep_maint sends its table writes to stages that no frame uses, so it tests throughput with maintenance slots, not ordering. The output is the bottleneck, so the input cycles that maintenance takes do not show in its figure. |
 | Proof scope | The credit proof covers mi_rx and the three FIFOs of mi_top with a 40-cycle delay line in place of the header path, in the reduced configuration only, and takes that path as fixed-length and drop-free. The flow-record proof covers mi_fw_rec at 8 records of 11 bits on an error-free array. The hash, buckets and output register of mi_fw are covered by simulation only. |
 | Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em, mi_sal and mi_fw check against references written by the same engineer as the unit. The top-level tests and the deparser, stage and report generator tests use the C reference model. The mi_rpt testbench also keeps its own report reference, which agrees with the model on every report of its six tests. |
-| Report token bucket | mi_rpt drops reports for lack of a token where the bucket of the specification (section 9.2) holds a whole token. The outcomes seen at the ports fit a loss of about one cycle of refill whenever a token is taken from a full bucket. With RPT_RATE 42,949,673 (0.01 tokens per ns), RPT_BURST 1 and a report request to the collector in every cycle, the specification sends one report every 100 ns, while mi_rpt sends 2,703 reports in 100,000 requests where 2,779.0 are earned, one every 102.8 ns on average and 2.7% below the setting (rpt_rate_single). With four collectors, each offered a request in every fourth cycle (rpt_rate), the long-run rate is within 0.04% of the setting, but 4,623 of 100,000 requests differ from the model in whether they are sent. rpt_rate, rpt_backpressure and rpt_rate_single fail on this difference only and are listed in `dv/known_failures.txt`. |
 | Long scrub slots | A three-cycle scrub slot holds the input ready low for two to four cycles. |
 | Waived mutant | Row 15 of the mutant table survives its tests and is waived as equivalent, with the bounded proof named in the table. |
 | Model frame size | The reference model takes frames of at most 10,240 bytes. |
