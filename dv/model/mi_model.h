@@ -192,6 +192,16 @@ typedef struct {
 
 int mi_model_edit(const uint8_t *in, int len, const mi_edit_t *e, uint8_t *out);
 
+/* ========================================================================= */
+/* Flow watch slot by slot                                                   */
+/* ========================================================================= */
+
+/* One tracked frame of the flow watch unit, returning its reasons, and one
+ * scrub slot of a flow-record word with its ageing */
+uint32_t mi_model_fw_frame(const uint32_t cont[64], uint32_t qid, uint32_t deq_depth,
+                           uint64_t ig_ts, uint64_t egress_time, int enabled);
+void     mi_model_fw_scrub(uint32_t record, uint64_t now_ns);
+
 #ifdef __cplusplus
 }
 #endif

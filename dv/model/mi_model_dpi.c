@@ -433,6 +433,28 @@ void mi_dpi_ecc_scrub(int ram, unsigned int loc, unsigned int addr)
   mi_model_ecc_scrub(ram, loc, addr);
 }
 
+/* ========================================================================= */
+/* Flow watch slot by slot                                                   */
+/* ========================================================================= */
+
+unsigned int mi_dpi_fw_frame(const unsigned int *cont, unsigned int qid, unsigned int deq_depth,
+                             unsigned long long ig_ts, unsigned long long egress_time,
+                             int enabled)
+{
+  uint32_t words[64];
+  int      i;
+
+  for (i = 0; i < 64; i++) {
+    words[i] = cont[i];
+  }
+  return mi_model_fw_frame(words, qid, deq_depth, ig_ts, egress_time, enabled);
+}
+
+void mi_dpi_fw_scrub(unsigned int record, unsigned long long now_ns)
+{
+  mi_model_fw_scrub(record, now_ns);
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -169,3 +169,18 @@ import "DPI-C" function int mi_dpi_em_locate(
   input int unsigned key3
 );
 import "DPI-C" function int mi_dpi_fw_valid(input int nth);
+
+// Flow watch slot by slot: a tracked frame, returning its reasons, and a
+// scrub slot of a flow-record word with its ageing
+import "DPI-C" function int unsigned mi_dpi_fw_frame(
+  input int unsigned     cont[64],
+  input int unsigned     qid,
+  input int unsigned     deq_depth,
+  input longint unsigned ig_ts,
+  input longint unsigned egress_time,
+  input int              enabled
+);
+import "DPI-C" function void mi_dpi_fw_scrub(
+  input int unsigned     record,
+  input longint unsigned now_ns
+);

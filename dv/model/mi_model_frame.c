@@ -580,3 +580,58 @@ void mi_model_rpt_frame(const mi_rpt_req_t *req, mi_frame_out_t *out)
   build_report(&in, &rx, (int)req->hdr_len, req->reasons, req->md, req->md_words,
                req->collector & (MI_COLLECTORS - 1), out);
 }
+
+/* ========================================================================= */
+/* Flow watch slot by slot                                                   */
+/* ========================================================================= */
+
+/* One frame that the flow watch tracks, as the unit sees it: the containers
+ * as they leave the last stage, the queue, the dequeue depth, the ingress
+ * timestamp and the egress time sample. enabled is the control word's flow
+ * watch enable, and CTRL.fw_enable comes from the registers as for a whole
+ * frame. Returns the reasons. */
+uint32_t mi_model_fw_frame(const uint32_t cont[MI_MD_BASE], uint32_t qid, uint32_t deq_depth,
+                           uint64_t ig_ts, uint64_t egress_time, int enabled)
+{
+  static mi_frame_in_t in;
+  mi_hv_t              hv;
+  hop_t                hop;
+  int                  i;
+
+  if (!(mi_model->ctrl & MI_CTRL_FW) || !enabled) {
+    return 0;
+  }
+  memset(&hv, 0, sizeof(hv));
+  for (i = 0; i < MI_CONTS; i++) {
+    hv.cont[i] = cont[i];
+  }
+  memset(&in.sb, 0, sizeof(in.sb));
+  in.sb.qid        = (uint8_t)(qid & 0x3Fu);
+  in.sb.deq_depth  = deq_depth & 0x1FFFFFu;
+  in.sb.ig_ts      = ig_ts & MASK48;
+  in.egress_time   = egress_time;
+  memset(&hop, 0, sizeof(hop));
+  hop.latency      = (in.egress_time - in.sb.ig_ts) & MASK48;
+  hop.latency_word = hop.latency > 0xFFFFFFFFull ? 0xFFFFFFFFu : (uint32_t)hop.latency;
+  return flow_watch(&hv, &in, &hop);
+}
+
+/* One scrub slot of a flow-record word, named by any of its records: the
+ * write-back of the word, then the ageing of its own four records at time
+ * now_ns */
+void mi_model_fw_scrub(uint32_t record, uint64_t now_ns)
+{
+  mi_model_t *m     = mi_model;
+  uint32_t    first = record & (MI_FW_RECORDS - 1u) & ~(MI_FW_PER_WORD - 1u);
+  uint32_t    now   = (uint32_t)(now_ns >> m->fw_time_shift) & MASK30;
+  uint32_t    k;
+
+  mi_ecc_flow_word(first, MI_FLOW_WRITE_BACK);
+  for (k = first; k < first + MI_FW_PER_WORD; k++) {
+    uint64_t value = m->flow[k];
+
+    if (((value >> 63) & 1u) && ((now - (uint32_t)(value & MASK30)) & MASK30) >= (1u << 29)) {
+      m->flow[k] = value | ((uint64_t)1 << 62);
+    }
+  }
+}

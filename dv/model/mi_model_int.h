@@ -150,7 +150,10 @@ extern "C" {
 #define MI_ID_VALUE      0x4D494E54u
 #define MI_VERSION_VALUE 0x00010000u
 #define MI_RAMS          31
-#define MI_FAULTS        64
+
+/* Faults left in RAM words at once. The flow watch unit testbench leaves
+ * thousands in flow-record words that no frame reads again. */
+#define MI_FAULTS        8192
 
 /* RAM numbers of the ECC log */
 #define MI_RAM_EM(stage, bank) (5 * (stage) + (bank))

@@ -1369,6 +1369,63 @@ static void test_ecc_log(void)
 }
 
 /* ========================================================================= */
+/* Flow watch slot by slot                                                   */
+/* ========================================================================= */
+
+/* One flow hashed on container 0, latency buckets of 16 ns and a delta of
+ * three buckets, as section 8.2 gives them */
+static void test_fw_slot(void)
+{
+  uint32_t cont[64];
+  uint64_t now = 1000;
+  int      record;
+
+  mi_model_reset();
+  memset(cont, 0, sizeof(cont));
+  cont[0] = 0x0A000001u;
+  cont[1] = 0x12345678u;
+  set(MI_REG_CTRL, MI_CTRL_FW);
+  set(MI_REG_FW_HASH_SEL, 0x80000000u);
+  set(MI_REG_FW_LAT_SHIFT, 4);
+  set(MI_REG_FW_LAT_DELTA, 3);
+
+  check("slot new flow", mi_model_fw_frame(cont, 1, 0, now - 160, now, 1), 0x04);
+  check("slot same buckets", mi_model_fw_frame(cont, 1, 0, now - 160, now, 1), 0);
+  cont[1] = 0;
+  check("slot unhashed container", mi_model_fw_frame(cont, 1, 0, now - 175, now, 1), 0);
+  check("slot two buckets apart", mi_model_fw_frame(cont, 1, 0, now - 12 * 16, now, 1), 0);
+  check("slot three buckets apart", mi_model_fw_frame(cont, 1, 0, now - 13 * 16, now, 1), 0x01);
+  check("slot control word off", mi_model_fw_frame(cont, 1, 0, now - 160, now, 0), 0);
+  set(MI_REG_CTRL, 0);
+  check("slot CTRL.fw_enable off", mi_model_fw_frame(cont, 1, 0, now - 160, now, 1), 0);
+  set(MI_REG_CTRL, MI_CTRL_FW);
+
+  /* ageing by the scrub of the word, named by any of its records */
+  record = mi_model_fw_valid(0);
+  check("slot one record", (uint64_t)(record >= 0 && mi_model_fw_valid(1) < 0), 1);
+  if (record < 0) {
+    return;
+  }
+  now += (1u << 29) - 1u;
+  mi_model_fw_scrub((uint32_t)record | 3u, now);
+  check("slot young record", mi_model_fw_frame(cont, 1, 0, now - 13 * 16, now, 1), 0);
+  now += 1;
+  mi_model_fw_scrub((uint32_t)record & ~3u, now);
+  check("slot aged record", mi_model_fw_frame(cont, 1, 0, now - 13 * 16, now, 1), 0x10);
+  check("slot refresh_due cleared", mi_model_fw_frame(cont, 1, 0, now - 13 * 16, now, 1), 0);
+
+  /* hysteresis on latency, high threshold 1 ns, low 0 ns */
+  set(MI_REG_TBL_WDATA, 1);
+  set(MI_REG_TBL_WDATA + 4u, 0);
+  set(MI_REG_TBL_WDATA + 8u, 0x08u);
+  set(MI_REG_TBL_INDEX, 5);
+  set(MI_REG_TBL_CMD, 0x61u);
+  check("slot upward crossing", mi_model_fw_frame(cont, 5, 0, now - 13 * 16 - 1, now, 1), 0x20);
+  check("slot downward crossing", mi_model_fw_frame(cont, 5, 0, now, now, 1), 0x41);
+  mi_model_reset();
+}
+
+/* ========================================================================= */
 /* Main                                                                      */
 /* ========================================================================= */
 
@@ -1393,6 +1450,7 @@ int main(void)
   test_cuckoo();
   test_report();
   test_flow_word();
+  test_fw_slot();
   test_ecc_log();
   test_rpt_request();
   check("model errors", (uint64_t)mi_model_errors(), 0);

@@ -66,10 +66,11 @@ module tb_fw;
   int unsigned errors;
   int unsigned frames;
   int unsigned table_slots;
+  int unsigned unspecified_zero;
   int unsigned ecc_checks;
   int unsigned reg_checks;
-  expect_t     pipe        [$];
-  ecc_t        ecc_expected[$];
+  expect_t     pipe             [$];
+  ecc_t        ecc_expected     [$];
 
   task automatic check_result(input expect_t e);
     if (report !== e.report || reasons !== e.reasons) begin
@@ -92,6 +93,9 @@ module tb_fw;
         $display("ERROR cycle %0d: slot %0d table slot done %b op %0d table %0d index %0d", cycle,
                  e.tag, maint_out.done, maint_out.op, maint_out.table_id, maint_out.index);
         errors++;
+      end
+      if (e.done && e.op == MOP_READ && !e.check_data && maint_out.data == '0) begin
+        unspecified_zero++;
       end
       if (e.check_data && maint_out.data !== e.data) begin
         $display("ERROR cycle %0d: slot %0d read data %h, expected %h", cycle, e.tag,
@@ -238,10 +242,31 @@ module tb_fw;
     int unsigned phase_cycles;
     expect_t     unused;
 
+    if (mi_dpi_size_mismatch(
+            NUM_STAGES,
+            NUM_CONT,
+            NUM_OPS,
+            EM_ROWS,
+            TCM_ENTRIES,
+            ACT_PROGS,
+            SAL_WORDS,
+            FW_RECORDS,
+            PG_ENTRIES,
+            PRS_STEPS,
+            NUM_INST,
+            RPT_FIFO_DEPTH,
+            DL_BEATS,
+            HRF_DEPTH,
+            SIDE_DEPTH
+        ) != 0) begin
+      $fatal(1, "the reference model was built for other sizes than mi_pkg");
+    end
+    mi_dpi_reset();
     env = new(run_seed());
     errors = 0;
     frames = 0;
     table_slots = 0;
+    unspecified_zero = 0;
     ecc_checks = 0;
     reg_checks = 0;
     cycle = 0;
@@ -312,7 +337,7 @@ module tb_fw;
     // What the checks saw
     if (mode != "directed") begin
       for (int r = 0; r < 7; r++) begin
-        if (env.model.reason_count[r] == 0) begin
+        if (env.reason_count[r] == 0) begin
           $display("ERROR: reason %0d never raised", r);
           errors++;
         end
@@ -330,16 +355,22 @@ module tb_fw;
       $display("ERROR: no reset under traffic");
       errors++;
     end
+    if (mi_dpi_model_errors() != 0) begin
+      $display("ERROR: the C model found %0d inconsistencies", mi_dpi_model_errors());
+      errors++;
+    end
     errors += env.errors;
 
     $display("tb_fw: mode %s, %0d frames, %0d table slots, %0d register responses", mode, frames,
              table_slots, reg_checks);
     $display("tb_fw: %0d ECC events checked, %0d injections, %0d directed checks, %0d resets",
              ecc_checks, env.injections, env.directed_checks, env.resets);
+    $display(
+        "tb_fw: %0d disagreements of the two references, %0d reads of unspecified data (%0d zero)",
+        env.disagreements, env.unspecified_reads, unspecified_zero);
     $display("tb_fw: reasons latency %0d depth %0d new %0d evict %0d refresh %0d up %0d down %0d",
-             env.model.reason_count[0], env.model.reason_count[1], env.model.reason_count[2],
-             env.model.reason_count[3], env.model.reason_count[4], env.model.reason_count[5],
-             env.model.reason_count[6]);
+             env.reason_count[0], env.reason_count[1], env.reason_count[2], env.reason_count[3],
+             env.reason_count[4], env.reason_count[5], env.reason_count[6]);
     if (errors == 0 && frames > 0) begin
       $display("TEST PASSED");
     end else begin

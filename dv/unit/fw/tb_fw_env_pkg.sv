@@ -15,6 +15,22 @@ package tb_fw_env_pkg;
   localparam int SEARCH_FLOWS = 1500;
   localparam int SWEEP_CYCLE_NS = 3;
 
+  `include "mi_model_dpi.svh"
+
+  // Registers of the C model
+  localparam logic [31:0] REG_CTRL = 32'h0008;
+  localparam logic [31:0] REG_LAT_DELTA = 32'h0538;
+  localparam logic [31:0] REG_TBL_CMD = 32'h0300;
+  localparam logic [31:0] REG_TBL_INDEX = 32'h0304;
+  localparam logic [31:0] REG_TBL_STATUS = 32'h0308;
+  localparam logic [31:0] REG_TBL_WDATA = 32'h0340;
+  localparam logic [31:0] REG_TBL_RDATA = 32'h03A0;
+  localparam int RAM_FLOW = 30;
+  localparam logic [31:0] REG_ECC_FLOW = 32'h0A00 + 32'(16 * RAM_FLOW);
+  localparam int STATUS_CORR = 2;
+  localparam int STATUS_UNCORR = 3;
+  localparam int STATUS_ERROR = 4;
+
   // ===========================================================================
   // Program items
   // ===========================================================================
@@ -117,6 +133,9 @@ package tb_fw_env_pkg;
     int unsigned     directed_checks;
     int unsigned     injections;
     int unsigned     resets;
+    int unsigned     reason_count              [         8];
+    int unsigned     disagreements;
+    int unsigned     unspecified_reads;
 
     hv_t             flows                     [         $];
     int unsigned     hot_queues                [HOT_QUEUES];
@@ -136,6 +155,9 @@ package tb_fw_env_pkg;
       directed_checks = 0;
       injections = 0;
       resets = 0;
+      foreach (reason_count[r]) reason_count[r] = 0;
+      disagreements = 0;
+      unspecified_reads = 0;
       watched_pct = 45;
       skipped_pct = 10;
       maint_pct = 17;
@@ -234,27 +256,92 @@ package tb_fw_env_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
-    // Reference per slot
+    // C reference model
     // -------------------------------------------------------------------------
-    function expect_t predict(input stim_t s, output ecc_t event_ecc);
-      expect_t       e;
-      frame_result_t result;
-      read_result_t  read;
-      hyst_t         entry;
-      bit            single;
-      bit            double_error;
+    function void c_write(input logic [31:0] addr, input logic [31:0] data);
+      if (mi_dpi_reg_write(addr, data, 32'hF) != 0) begin
+        $display("ERROR: the model refused a write of %h to %h", data, addr);
+        errors++;
+      end
+    endfunction
+
+    function logic [31:0] c_read(input logic [31:0] addr);
+      int unsigned value;
+      if (mi_dpi_reg_read(addr, value) != 0) begin
+        $display("ERROR: the model refused a read of %h", addr);
+        errors++;
+      end
+      return value;
+    endfunction
+
+    // Table command through the indirect registers, returning TBL_STATUS
+    function logic [31:0] c_table(input maint_op_e op, input table_e table_id,
+                                  input int unsigned index, input logic [2:0][31:0] data,
+                                  output logic [2:0][31:0] rdata);
+      logic [31:0] status;
+      for (int w = 0; w < 3; w++) begin
+        c_write(REG_TBL_WDATA + 32'(4 * w), data[w]);
+      end
+      c_write(REG_TBL_INDEX, index);
+      c_write(REG_TBL_CMD, {24'h0, table_id, 2'b00, op});
+      status = c_read(REG_TBL_STATUS);
+      for (int w = 0; w < 3; w++) begin
+        rdata[w] = c_read(REG_TBL_RDATA + 32'(4 * w));
+      end
+      if (status[STATUS_ERROR]) begin
+        $display("ERROR: the model refused table %0d op %0d index %0d", table_id, op, index);
+        errors++;
+      end
+      return status;
+    endfunction
+
+    // The error event of a slot is what it added to the model's log of the
+    // flow records
+    function ecc_t c_event(input logic [31:0] corrected, input logic [31:0] uncorrected);
+      ecc_t result;
+      result = '{default: '0};
+      result.corrected = c_read(REG_ECC_FLOW) != corrected;
+      result.uncorrected = c_read(REG_ECC_FLOW + 4) != uncorrected;
+      result.valid = result.corrected || result.uncorrected;
+      if (result.valid) begin
+        result.addr = 16'(c_read(REG_ECC_FLOW + 8));
+        result.syndrome = 10'(c_read(REG_ECC_FLOW + 12));
+      end
+      return result;
+    endfunction
+
+    function logic [7:0] c_frame(input stim_t s);
+      int unsigned cont[64];
+      foreach (cont[i]) begin
+        cont[i] = (i < NUM_CONT) ? s.frame.hv[i] : 32'h0;
+      end
+      c_write(REG_CTRL, {31'h0, s.global_enable});
+      return 8'(mi_dpi_fw_frame(
+          cont,
+          32'(s.frame.qid),
+          32'(s.frame.deq_depth),
+          64'(s.frame.ig_ts),
+          64'(s.frame.now),
+          int'(s.ctrl_enable)
+      ));
+    endfunction
+
+    function expect_t c_predict(input stim_t s, output ecc_t event_ecc);
+      expect_t              e;
+      logic    [31:0]       corrected;
+      logic    [31:0]       uncorrected;
+      logic    [31:0]       status;
+      logic    [ 2:0][31:0] rdata;
 
       e = '{op: MOP_READ, table_id: TBL_EM, default: '0};
-      e.tag = next_tag++;
-      event_ecc = '{default: '0};
+      corrected = c_read(REG_ECC_FLOW);
+      uncorrected = c_read(REG_ECC_FLOW + 4);
       if (s.kind == ST_FRAME) begin
         e.frame = 1'b1;
         e.collector = s.collector;
-        if (s.global_enable && s.ctrl_enable && s.rx == '0 && !s.truncated && !s.parse_err) begin
-          result = model.frame(s.frame, event_ecc);
-          e.report = result.report;
-          e.reasons = result.reasons;
-          last_access[model.record_index(s.frame.hv)/PER_WORD] = slots;
+        if (s.rx == '0 && !s.truncated && !s.parse_err) begin
+          e.reasons = c_frame(s);
+          e.report  = (e.reasons != 0);
         end
       end else if (s.kind == ST_MAINT) begin
         e.maint = 1'b1;
@@ -263,7 +350,59 @@ package tb_fw_env_pkg;
         e.index = s.index;
         if (s.table_id == TBL_FW_REC && s.op != maint_op_e'(2'd3)) begin
           e.done = 1'b1;
-          last_access[s.index/PER_WORD] = slots;
+          if (s.op == MOP_SCRUB) begin
+            mi_dpi_fw_scrub(s.index, now);
+          end else begin
+            status = c_table(s.op, s.table_id, s.index, s.data, rdata);
+          end
+        end else if (s.table_id == TBL_FW_QUEUE && (s.op == MOP_READ || s.op == MOP_WRITE)) begin
+          e.done = 1'b1;
+          status = c_table(s.op, s.table_id, s.index, s.data, rdata);
+        end
+      end
+      event_ecc = c_event(corrected, uncorrected);
+
+      // Read data of a record with an uncorrectable error is not specified
+      if (e.done && s.op == MOP_READ) begin
+        e.data = MAINT_DATA_W'(rdata);
+        e.single = status[STATUS_CORR];
+        e.double_error = status[STATUS_UNCORR];
+        e.check_data = !(s.table_id == TBL_FW_REC && e.double_error);
+      end else if (e.done && s.op == MOP_SCRUB) begin
+        e.single = event_ecc.corrected;
+        e.double_error = event_ecc.uncorrected;
+      end
+      return e;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // SystemVerilog reference per slot
+    // -------------------------------------------------------------------------
+    function expect_t sv_predict(input stim_t s, output ecc_t event_ecc);
+      expect_t       e;
+      frame_result_t result;
+      read_result_t  read;
+      hyst_t         entry;
+      bit            single;
+      bit            double_error;
+
+      e = '{op: MOP_READ, table_id: TBL_EM, default: '0};
+      event_ecc = '{default: '0};
+      if (s.kind == ST_FRAME) begin
+        e.frame = 1'b1;
+        e.collector = s.collector;
+        if (s.global_enable && s.ctrl_enable && s.rx == '0 && !s.truncated && !s.parse_err) begin
+          result = model.frame(s.frame, event_ecc);
+          e.report = result.report;
+          e.reasons = result.reasons;
+        end
+      end else if (s.kind == ST_MAINT) begin
+        e.maint = 1'b1;
+        e.op = s.op;
+        e.table_id = s.table_id;
+        e.index = s.index;
+        if (s.table_id == TBL_FW_REC && s.op != maint_op_e'(2'd3)) begin
+          e.done = 1'b1;
           case (s.op)
             MOP_READ: begin
               read = model.read_record(s.index, event_ecc);
@@ -305,6 +444,69 @@ package tb_fw_env_pkg;
             model.write_hyst(s.index, entry);
           end
         end
+      end
+      return e;
+    endfunction
+
+    function string describe(input expect_t e, input ecc_t event_ecc);
+      return $sformatf(
+          "reasons %b done %b data %h flags %b%b event %b%b %0d %h",
+          e.reasons,
+          e.done,
+          e.data[95:0],
+          e.single,
+          e.double_error,
+          event_ecc.corrected,
+          event_ecc.uncorrected,
+          event_ecc.addr,
+          event_ecc.syndrome
+      );
+    endfunction
+
+    function bit same_event(input ecc_t a, input ecc_t b);
+      if (a.valid != b.valid || a.corrected != b.corrected || a.uncorrected != b.uncorrected) begin
+        return 1'b0;
+      end
+      return !a.valid || (a.addr == b.addr && a.syndrome == b.syndrome);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Reference per slot
+    // -------------------------------------------------------------------------
+    // The C model gives the expectation. The SystemVerilog reference runs
+    // beside it as a second check wherever the specification gives a value.
+    function expect_t predict(input stim_t s, output ecc_t event_ecc);
+      expect_t e;
+      expect_t sv;
+      ecc_t    sv_ecc;
+
+      e = c_predict(s, event_ecc);
+      sv = sv_predict(s, sv_ecc);
+      e.tag = next_tag++;
+      if (e.done && e.op == MOP_READ && !e.check_data) begin
+        unspecified_reads++;
+      end
+      if (e.report != sv.report || e.reasons != sv.reasons || e.done != sv.done ||
+          (e.done && e.op != MOP_WRITE &&
+           (e.single != sv.single || e.double_error != sv.double_error)) ||
+          (e.check_data && (!sv.check_data || e.data != sv.data)) ||
+          !same_event(
+              event_ecc, sv_ecc
+          )) begin
+        $display("ERROR: references disagree on slot %0d: C %s, SV %s", e.tag, describe(
+                 e, event_ecc), describe(sv, sv_ecc));
+        disagreements++;
+        errors++;
+      end
+      if (s.kind == ST_FRAME && e.frame && s.rx == '0 && !s.truncated && !s.parse_err &&
+          s.global_enable && s.ctrl_enable) begin
+        last_access[model.record_index(s.frame.hv)/PER_WORD] = slots;
+      end
+      if (e.done && s.table_id == TBL_FW_REC) begin
+        last_access[s.index/PER_WORD] = slots;
+      end
+      for (int r = 0; r < 8; r++) begin
+        reason_count[r] += int'(e.reasons[r]);
       end
       return e;
     endfunction
@@ -358,6 +560,9 @@ package tb_fw_env_pkg;
       item.now = now;
       item.rb  = '{valid: 1'b1, write: write, addr: addr, wdata: wdata};
       items.push_back(item);
+      if (write && ack) begin
+        c_write(32'(addr), wdata);
+      end
       slots++;
       item = new_item();
       now += 3;
@@ -394,8 +599,10 @@ package tb_fw_env_pkg;
       now += longint'(SWEEP_CYCLE_NS) * (longint'(reset_cycles) + longint'(SWEEP_WORDS) + 2);
       last_access.delete();
       model.reset();
+      mi_dpi_reset();
       if (access_registers) begin
         model.lat_delta = 8'h5A;
+        c_write(REG_LAT_DELTA, 32'h5A);
       end
       resets++;
     endfunction
@@ -749,6 +956,7 @@ package tb_fw_env_pkg;
       end
       for (int k = 0; k < PER_WORD; k++) begin
         int unsigned count;
+        logic [9:0] syndrome;
         if (model.flips[word*PER_WORD+k] != '0 || !rng.chance(40)) begin
           continue;
         end
@@ -765,6 +973,9 @@ package tb_fw_env_pkg;
           item.flips[b] = 1'b1;
         end
         model.flips[word*PER_WORD+k] = item.flips;
+        syndrome = flip_syndrome(item.flips);
+        mi_dpi_ecc_inject(RAM_FLOW, word * PER_WORD + k, int'(count), 32'(syndrome),
+                          item.flips[31:0], item.flips[63:32]);
         items.push_back(item);
         injections++;
       end
