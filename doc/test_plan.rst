@@ -415,6 +415,23 @@ Point                              Samples                     Bins             
                                    the access that met it      with a single and a double flip
 =================================  ==========================  ==================================  ==============================
 
+The flow watch also has a unit testbench (``tb_fw``), which samples none of
+these points. Its tests (fw_directed, fw_random, fw_random_seed2, fw_b2b,
+fw_ecc and fw_reset, and the directed, random, b2b and ecc tests of the
+reduced build) place a frame, a table slot, a scrub slot or an empty slot
+on the unit's input in every cycle. Each slot is run through the C
+reference model in input order, and the testbench checks against it every
+report decision (report, reasons and collector), every table read of a
+flow record or a hysteresis entry with its ECC flags, the ECC flags of
+every scrub slot, and every error event in order. The collector is the one
+named by the frame's control word. The ecc tests flip one or two code bits
+in records of a word that no access has in flight and give the model each
+flip with its syndrome from the testbench's SECDED reference. The datasheet
+does not give the data of a table read of a flow record with an
+uncorrectable error (section 11), so that data is not checked. The unit's
+own SystemVerilog reference runs beside the model as a second check, and
+the two agree on every other slot of the ten tests.
+
 7. Tests Added for the Plan
 ===========================
 

@@ -714,6 +714,7 @@ Each line gives an open item and its reason.
 | Full-size walk tests | top_fw_ageing and top_fw_scrub_frames at full size take about 19 CPU minutes each, because the walk reaches the flow records only after 2,073,600 cycles at the shortest SCRUB_INTERVAL, so they run by name outside `make test` and are not counted by make coverage. Their reduced versions (top_fw_ageing_reduced, top_fw_scrub_frames_reduced) run in `make test`. Both were last run by name on the current testbench and model (`build/tb/Vtb +TEST=fw_ageing +SEED=803 +verilator+seed+803`, and `fw_scrub_frames` with 804) and pass, in 1,142 and 1,134 CPU seconds. |
 | Refusal of a table command during a bank switch | The specification accepts a table command written while a parse bank switch is pending, because the two change different state, and top_refuse checks that. Only BANK_SWITCH and bank writes are refused during a switch. |
 | Error injection at the top level | top_ecc_race and top_ecc_race_tables flip words of every table type in and after the cycle in which a table write stores them, with frame and indirect reads after each flip. top_fw_word_errors_reduced flips the other records of a flow-watched frame's word, and its own, while no frame or command is in flight, and meets two of these sets with an indirect read of one record before its frame. top_fw_word_race_reduced flips another record of the word in and after the cycle in which a frame or a table write stores it. The specification does not give the cycle in which a frame or a table write reads a flow-record word, so the tests find the store cycle from the RAM word, and no test places a flip in the read cycle or between it and the store cycle. The mi_fw unit testbench places its flips only where no access of the word is in flight. |
+| Read data of a bad flow record | The specification does not give the data that a table read of a flow record with an uncorrectable error returns (section 11). mi_fw returns zero (30 of 30 such reads in fw_ecc and 26 of 26 in fw_ecc_reduced, make test), the C reference model returns the record as last written, and no test checks it. |
 | First cycles of a pending command | A read sees STATUS.switch_pending and TBL_STATUS.busy from 2 cycles after the command, but a write is performed no earlier than 7 cycles after the write before it (specification, access rules), so no write can meet the bit in cycles 2 to 6. top_refuse meets each command with writes at 7 and in the last pending cycle, and its reads only check that the bit is high from cycle 2. The mi_csr unit testbench compares `o_switch_pending` with its model in every cycle, and its accesses pass the same slave, so no testbench performs a write in those cycles. |
 | Register-bus request net | mi_top registers the request once for every unit, because Yosys merges identical copies of the register, so the request still reaches every unit of the die from one flop. Copies placed near each unit would need enables of their own. |
 | Exact-match errors at the top level | top_ecc_em_row flips two ways of a bank 0 row at full size, and top_ecc_em_scrub_reduced two ways of a bank 1 row on the reduced build, where the scrub walk meets them between lookups of the row. No full-size test puts the walk on a row with two bad ways, because at full size the walk comes back to a row only after 2,335,744 cycles at the shortest interval. The reduced test takes the order of the ways in the walk from the specification (section 11) and fails if ECC_ADDR or ECC_INFO disagrees, so the order is checked for bank 1 of the reduced build only. |
@@ -724,7 +725,7 @@ Each line gives an open item and its reason.
 | Window FIFO at full size | The bit slices of the window FIFO of mi_dep fall below the 4,096-bit macro threshold at both sizes, so its RAM is built from flops. The behaviour is the same, and the area and flop counts of the full-size design have not been measured since. |
 | Sweep with maintenance | top_sweep_maint sends its table writes to stages that no frame uses, so it tests throughput with maintenance slots, not ordering. The output is the bottleneck, so the input cycles that maintenance takes do not show in its figure. |
 | Proof scope | The credit proof covers mi_rx and the three FIFOs of mi_top with a 40-cycle delay line in place of the header path, in the reduced configuration only, and takes that path as fixed-length and drop-free. The flow-record proof covers mi_fw_rec at 8 records of 11 bits on an error-free array. The hash, buckets and output register of mi_fw are covered by simulation only. |
-| Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em, mi_sal and mi_fw check against references written by the same engineer as the unit. The top-level tests and the deparser, stage and report generator tests use the C reference model. The mi_rpt testbench also keeps its own report reference, which agrees with the model on every report of its six tests. |
+| Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em and mi_sal check against references written by the same engineer as the unit. The top-level tests and the deparser, stage, flow watch and report generator tests use the C reference model. The mi_rpt testbench also keeps its own report reference, which agrees with the model on every report of its six tests. The mi_fw testbench also keeps its own reference as a second check, which agrees with the model on every slot of its ten tests where the specification gives a value. |
 | Report token bucket | mi_rpt drops reports for lack of a token where the bucket of the specification (section 9.2) holds a whole token. The outcomes seen at the ports fit a loss of about one cycle of refill whenever a token is taken from a full bucket. With RPT_RATE 42,949,673 (0.01 tokens per ns), RPT_BURST 1 and a report request to the collector in every cycle, the specification sends one report every 100 ns, while mi_rpt sends 2,703 reports in 100,000 requests where 2,779.0 are earned, one every 102.8 ns on average and 2.7% below the setting (rpt_rate_single). With four collectors, each offered a request in every fourth cycle (rpt_rate), the long-run rate is within 0.04% of the setting, but 4,623 of 100,000 requests differ from the model in whether they are sent. rpt_rate, rpt_backpressure and rpt_rate_single fail on this difference only and are listed in `dv/known_failures.txt`. |
 | Long scrub slots | A three-cycle scrub slot holds the input ready low for two to four cycles. |
 | Waived mutant | Row 15 of the mutant table survives its tests and is waived as equivalent, with the bounded proof named in the table. |
