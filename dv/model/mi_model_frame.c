@@ -585,11 +585,8 @@ void mi_model_rpt_frame(const mi_rpt_req_t *req, mi_frame_out_t *out)
 /* Flow watch slot by slot                                                   */
 /* ========================================================================= */
 
-/* One frame that the flow watch tracks, as the unit sees it: the containers
- * as they leave the last stage, the queue, the dequeue depth, the ingress
- * timestamp and the egress time sample. enabled is the control word's flow
- * watch enable, and CTRL.fw_enable comes from the registers as for a whole
- * frame. Returns the reasons. */
+/* A frame as the flow watch unit sees it, with the containers as they leave
+ * the last stage and the control word's enable. Returns the reasons. */
 uint32_t mi_model_fw_frame(const uint32_t cont[MI_MD_BASE], uint32_t qid, uint32_t deq_depth,
                            uint64_t ig_ts, uint64_t egress_time, int enabled)
 {
@@ -616,9 +613,7 @@ uint32_t mi_model_fw_frame(const uint32_t cont[MI_MD_BASE], uint32_t qid, uint32
   return flow_watch(&hv, &in, &hop);
 }
 
-/* One scrub slot of a flow-record word, named by any of its records: the
- * write-back of the word, then the ageing of its own four records at time
- * now_ns */
+/* Scrub slot of the flow-record word that holds the record, with ageing */
 void mi_model_fw_scrub(uint32_t record, uint64_t now_ns)
 {
   mi_model_t *m     = mi_model;
