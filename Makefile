@@ -781,6 +781,52 @@ pnr-hier-block:
 	  DESIGN_NAME=$(BLOCK) DESIGN_NICKNAME=$(UNIT)_$(BLOCK) WORK_HOME=$(call pnr_hier_dir,$(UNIT)) \
 	  NUM_CORES=$(PNR_CORES) $(STEP)
 
+# make pnr-budgets measures the block port budgets of syn/pnr/constraint.sdc
+# and prints them as its dict rows. Each unit of PNR_HIER_UNITS is
+# synthesized in the reduced configuration with its blocks as boxes, and
+# each block as its own top with its parameters from config.mk.
+# syn/pnr/budget.tcl writes the boundary models of every block at WC and BC
+# and times the unit with them. Each run is held under SYNTH_REDUCED_MEM_KB.
+BUDGET_DIR    := $(BUILD)/budget
+budget_params  = $(shell sed -n 's/^MI_PARAMS_$(1) *= *//p' syn/pnr/config.mk | \
+                   awk '{ for (i = 1; i < NF; i += 2) printf "%s=%s ", $$i, $$(i + 1) }')
+budget_limit   = prlimit --as=$$(( $(SYNTH_REDUCED_MEM_KB) * 1024 ))
+budget_synth   = @mkdir -p $(@D); SYNTH_UNIT=$(1) SYNTH_OUT=$(@D) SYNTH_DEFINES=MI_REDUCED \
+                   SYNTH_BLACK_BOXES="$(2)" SYNTH_PARAMS="$(3)" $(budget_limit) \
+                   $(YOSYS) -q -l $(@D)/synth.log -c syn/synth/synth.tcl
+budget_time    = for corner in WC BC; do \
+                   BUDGET_MODE=$(1) BUDGET_DESIGN=$(2) BUDGET_BLOCKS="$(3)" BUDGET_CORNER=$$corner \
+                   BUDGET_OUT=$(@D) $(budget_limit) $(OPENROAD) -no_init -exit syn/pnr/budget.tcl \
+                   > $(@D)/budget_$$corner.log 2>&1 || { tail -n 20 $(@D)/budget_$$corner.log; exit 1; }; \
+                 done
+
+define budget_block
+$(BUDGET_DIR)/$(1)/$(2)/netlist.v: $(SYNTH_REDUCED_DEPS) $(SYNTH_LIBS) syn/synth/synth.tcl
+	$$(call budget_synth,$(2),,$(call budget_params,$(1)_$(2)))
+
+$(BUDGET_DIR)/$(1)/$(2)/through.txt: $(BUDGET_DIR)/$(1)/$(2)/netlist.v syn/pnr/budget.tcl $(SYNTH_SDC)
+	$$(call budget_time,block,$(2),)
+endef
+
+define budget_unit
+$(BUDGET_DIR)/$(1)/netlist.v: $(SYNTH_REDUCED_DEPS) $(SYNTH_LIBS) syn/synth/synth.tcl
+	$$(call budget_synth,$(1),$(call pnr_hier_blocks,$(1)),)
+
+$(BUDGET_DIR)/$(1)/budget.txt: $(BUDGET_DIR)/$(1)/netlist.v syn/pnr/budget.tcl $(SYNTH_SDC) \
+    $(foreach block,$(call pnr_hier_blocks,$(1)),$(BUDGET_DIR)/$(1)/$(block)/through.txt)
+	$$(call budget_time,unit,$(1),$(call pnr_hier_blocks,$(1)))
+
+$(foreach block,$(call pnr_hier_blocks,$(1)),$(eval $(call budget_block,$(1),$(block))))
+endef
+
+$(foreach unit,$(PNR_HIER_UNITS),$(eval $(call budget_unit,$(unit))))
+
+.PHONY: pnr-budgets
+pnr-budgets: $(foreach unit,$(PNR_HIER_UNITS),$(BUDGET_DIR)/$(unit)/budget.txt)
+	@for unit in $(PNR_HIER_UNITS); do \
+	  cat $(BUDGET_DIR)/$$unit/slack.txt $(BUDGET_DIR)/$$unit/hold.txt $(BUDGET_DIR)/$$unit/budget_detail.txt $(BUDGET_DIR)/$$unit/budget.txt; \
+	done
+
 define gate_design
 .PHONY: gate-reset-$(1) gate-test-$(1)
 gate-reset-$(1):
