@@ -50,11 +50,19 @@ set_output_delay -min $output_delay_min -clock $clock_name -reference_pin $refer
 # boundary, less the unit port budget where the path also crosses a unit
 # port, is split between the block and the rest of the unit in proportion to
 # the delays measured on each side, taking the worst bit of a port on each
-# side. A minimum delay is the fastest arrival at an input, or the fastest
-# path after an output less its hold time, measured at the fast corner. The
-# delays were measured before placement on the reduced unit synthesized with
-# its blocks as boxes and timed with their boundary models. A port not
-# listed keeps the unit rule (reset, unused outputs).
+# side. A port met both by paths from registers and by paths from a unit
+# port takes the larger delay. The block side of a port is the period less
+# the required time at an input, or the arrival at an output, with the block
+# as its model, so a path that runs through a block from an input to an
+# output is split as a whole by both of its ports. A minimum delay is the
+# fastest arrival at an input, or the fastest path after an output less its
+# hold time, measured at the fast corner. The delays are measured before
+# placement on the reduced unit synthesized with its blocks as boxes and
+# timed with their boundary models (make pnr-budgets, which prints these
+# rows). An earlier measurement on the same RTL, whose script is not
+# kept, differs from it by up to 167 ps (i_lookup of mi_em), so each value
+# below is the tighter of the two, the larger maximum and the smaller
+# minimum. A port not listed keeps the unit rule (reset, unused outputs).
 #
 # The budgets guide the block layouts only. The layout of the unit times
 # every path across a block boundary through the block abstracts, and that
@@ -64,15 +72,15 @@ set block_budgets [dict create]
 # Port, maximum and minimum delay (ps)
 dict set block_budgets mi_stage_mi_em {
   i_key            1511    54
-  i_lookup         1631    58
-  i_maint           679    31
-  i_maint_valid    1236    59
+  i_lookup         1631    44
+  i_maint           681    31
+  i_maint_valid    1248    59
   i_sweep_active    590    32
   i_sweep_addr      627    33
-  o_action         2363    18
+  o_action         2379    18
   o_data           1138    17
   o_ecc            2222     0
-  o_hit            2403    38
+  o_hit            2417    38
   o_maint          1412    28
 }
 dict set block_budgets mi_stage_mi_tcm {
@@ -81,11 +89,11 @@ dict set block_budgets mi_stage_mi_tcm {
   i_maint           573    44
   i_maint_valid     458    44
   i_sweep_active    569    32
-  i_sweep_addr      583    33
-  o_action         2381    33
+  i_sweep_addr      584    33
+  o_action         2395    33
   o_data           1384    29
   o_ecc            2222     0
-  o_hit            2416    55
+  o_hit            2428    55
   o_maint           873     6
 }
 dict set block_budgets mi_stage_mi_act_op {
@@ -94,13 +102,13 @@ dict set block_budgets mi_stage_mi_act_op {
   i_op             1518    71
   i_pred_bits      1021    59
   i_prog_ok        2420    69
-  i_src             707    58
-  o_ctrl           2085    53
+  i_src             708    58
+  o_ctrl           2088    53
   o_ctrl_mask      1969    38
   o_ctrl_value     1973    38
-  o_dst            2341    79
+  o_dst            2355    71
   o_result          725    55
-  o_write          2320    87
+  o_write          2320    79
 }
 dict set block_budgets mi_rpt_mi_rpt_build {
   i_entry           342    44
