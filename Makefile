@@ -791,9 +791,9 @@ BUDGET_DIR    := $(BUILD)/budget
 budget_params  = $(shell sed -n 's/^MI_PARAMS_$(1) *= *//p' syn/pnr/config.mk | \
                    awk '{ for (i = 1; i < NF; i += 2) printf "%s=%s ", $$i, $$(i + 1) }')
 budget_limit   = prlimit --as=$$(( $(SYNTH_REDUCED_MEM_KB) * 1024 ))
-budget_synth   = @mkdir -p $(@D); SYNTH_UNIT=$(1) SYNTH_OUT=$(@D) SYNTH_DEFINES=MI_REDUCED \
+budget_synth   = mkdir -p $(@D); SYNTH_UNIT=$(1) SYNTH_OUT=$(@D) SYNTH_DEFINES=MI_REDUCED \
                    SYNTH_BLACK_BOXES="$(2)" SYNTH_PARAMS="$(3)" $(budget_limit) \
-                   $(YOSYS) -q -l $(@D)/synth.log -c syn/synth/synth.tcl
+                   $(YOSYS) -q -l $(@D)/synth.log -c syn/synth/synth.tcl || { rm -f $@; exit 1; }
 budget_time    = for corner in WC BC; do \
                    BUDGET_MODE=$(1) BUDGET_DESIGN=$(2) BUDGET_BLOCKS="$(3)" BUDGET_CORNER=$$corner \
                    BUDGET_OUT=$(@D) $(budget_limit) $(OPENROAD) -no_init -exit syn/pnr/budget.tcl \

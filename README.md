@@ -444,8 +444,8 @@ pnr-hier-mi_stage` and `make pnr-hier-mi_rpt`, which `make pnr` includes.
 config.mk lists the blocks of each unit (`MI_BLOCKS_<unit>`), which take
 effect with `MI_HIER=1`. The flow lays out every block first as its own
 design from `syn/pnr/block.mk`, which includes config.mk and selects the
-platform's power grid for blocks, and writes its abstract (a LEF view and a
-Liberty timing model for each corner). It then lays out the unit around
+block power grid of `syn/pnr/block_pdn.tcl` (below), and writes its
+abstract (a LEF view and a Liberty timing model for each corner). It then lays out the unit around
 the block macros with the platform's power grid for designs with blocks.
 Every block layout and the unit are checked by check_pnr.py at the end of
 the run. A block is a module name, and one layout serves every instance of
@@ -466,6 +466,26 @@ the elaborated mi_rpt, with a Liberty port list of the 505-bit slice
 written by hand, where it padded the last slice. Neither hierarchical
 layout has been run.
 
+The platform's power grid for blocks has M1 and M2 rails, M5 stripes and an
+M4 and M5 ring, but no grid for macros, while the RAM macros have their
+supply pins on M4. On the mi_em floorplan under that grid (`make
+pnr-hier-block UNIT=mi_stage BLOCK=mi_em STEP=floorplan`), OpenROAD's
+`check_power_grid -floorplanning` found all 50 fakeram7_128x64 of the block
+unconnected on VDD and on VSS. `syn/pnr/block_pdn.tcl` therefore adds a
+grid for every macro that joins its M4 pins to the M5 stripes that cross
+it, as the platform's grid for whole designs does. `syn/pnr/power_check.tcl`
+runs the same check on both nets after the flow's power grid step
+(`POST_PDN_TCL` in block.mk), so a block floorplan stops if a placed
+instance (a macro or a tap cell) is off its grid. Standard cells are not
+yet placed at that step and are not checked. The five block floorplans of
+the table below pass the check. mi_em is the only block with RAM macros,
+and pdngen leaves 28 crossings of one macro edge without a via, where a
+stripe overlaps the pins by 0.04 um. The grid of the unit around its blocks
+is the platform's grid for designs with blocks, which joins macros from M5
+to M6 only. That fits the block abstracts, whose supply pins are M5
+stripes, but not the two fakeregfile_64x64 of mi_sal in mi_stage, whose
+pins are on M4, and it has not been checked (known issues).
+
 A block boundary lies inside its unit and is not registered, so the unit
 rule below does not fit it (the result of mi_act_op leaves a register
 through 912.4 ps of logic in the measurement below, and mi_em hashes a key
@@ -482,53 +502,85 @@ an output less its hold time, at the fast corner. The budgets only guide
 the block layouts. The layout of the unit times every path across a block
 boundary through the block abstracts, and that run is the check.
 
-The delays were measured before placement on the reduced units synthesized
-by `syn/synth/synth.tcl` with their blocks as boxes, which is how the flow
-sees them (`make build/synth_reduced/<unit>/netlist.v` with
-`SYNTH_PARTS_<unit>` set to the blocks and the unit added to
-`SYNTH_REDUCED_CONCAT`, so that the block netlists are not linked, and each
-block synthesized as its own top, the FIFO slice with
-`SYNTH_PARAMS_mi_fifo_dw="DEPTH=4 WIDTH=505"`). Each block netlist was
-timed alone and written as a boundary model (`write_timing_model`), and the
-unit was timed with these models in OpenROAD, with the libraries, the SDC
-(`syn/synth/constraints.sdc`) and the buffering of `syn/synth/sta.tcl`, at
-the slow corner for maximum and the fast corner for minimum delays. That
-timing script is not kept in the repository. The full-size netlists of
-`make synth` are flat, so they have no block pins to measure at. The ports
-of the five blocks have the same names and widths at both sizes, except
-`o_used` of the FIFO slice (depth 16 at full size), which has no budget,
-so the budgets would apply to a full-size block by name, but their values
-hold for the reduced blocks only. In the flat full-size netlist of mi_stage,
-with the registers of each block told apart by name, the worst path into
-or out of mi_act_op had 869.8 and 960.8 ps of slack, against 1,292.8 and
-1,550.6 ps across its ports at reduced size, so a full-size layout would
-need the budgets measured again. With the models in place, mi_stage had a
-worst setup slack of +329.8 ps and mi_rpt +447.6 ps at the slow corner.
-The following table gives, for each block, the latest arrival at an input
-and the earliest required time at an output, after the clock edge at the
-slow corner, and the smallest share that a budget leaves the block less the
-block's own delay on that port.
+`make pnr-budgets` measures the delays before placement and prints the
+rows in the SDC's format, with the delays behind each row in
+`build/budget/<unit>/budget_detail.txt`. It synthesizes each unit of
+`PNR_HIER_UNITS` in the reduced configuration with `syn/synth/synth.tcl`
+and its blocks as boxes, which is how the flow sees them, and each block as
+its own top with the parameters that config.mk gives it (the FIFO slice at
+DEPTH 4 and WIDTH 505). `syn/pnr/budget.tcl` buffers each netlist as
+`syn/synth/sta.tcl` does, times each block alone and writes its boundary
+model (`write_timing_model`) at WC and BC, and times the unit with these
+models in place under `syn/synth/constraints.sdc`, at the slow corner for
+maximum and the fast corner for minimum delays. A first pass moves the unit
+ports out of reach, which leaves the paths from and to registers, and a
+second moves them far ahead, which leaves the paths from and to the unit
+ports. A port met by both takes the larger delay. The block side of a port
+is the period less the required time at an input, or the arrival at an
+output, on the block's model in the unit. The one path that runs through a
+block from an input to an output (mi_rpt_build `i_r_tready` to `o_ready`,
+276.3 ps inside the block) therefore counts as the block side of both
+ports, which split the whole path in proportion and leave the block 637 ps
+for it. The timing runs took 3 min 43 s and 0.5 GB at most, after the
+synthesis of the seven netlists, which was not timed.
+
+The SDC was first filled from an earlier measurement by the method above
+on the same RTL, whose script is not kept. make pnr-budgets gives the same
+worst setup slack with the models in place (+329.8 ps for mi_stage and
++447.6 ps for mi_rpt at the slow corner) and the same maximum delays within
+1 ps on every port of mi_rpt, but differs on mi_stage by up to 167 ps
+(i_lookup of mi_em) and by up to 16 ps elsewhere, and it finds the latest
+input arrival of mi_em at 960.6 ps against 933.5 ps. The cause was not
+found. Each value of the SDC is now the tighter of the two measurements, the
+larger maximum and the smaller minimum, which took 13 values in 12 rows
+from make pnr-budgets: the maximum of o_hit and o_action of mi_em and
+mi_tcm (12 to 16 ps higher), of o_dst of mi_act_op (14 ps), of
+i_maint_valid of mi_em (12 ps) and of four others (1 to 3 ps), and the
+minimum of i_lookup of mi_em (44 against 58 ps) and of o_dst and o_write of
+mi_act_op (8 ps lower). Where
+make pnr-budgets gives the block more time, the earlier value stays, most
+of all on i_lookup of mi_em (1,631 against 1,464 ps), i_op and i_prog_ok of
+mi_act_op (10 and 11 ps), and the minimum delays of mi_rpt (up to 18 ps).
+
+The full-size netlists of `make synth` are flat, so they have no block pins
+to measure at. The ports of the five blocks have the same names and widths
+at both sizes, except `o_used` of the FIFO slice (depth 16 at full size),
+which has no budget, so the budgets would apply to a full-size block by
+name, but their values hold for the reduced blocks only. In the flat
+full-size netlist of mi_stage, with the registers of each block told apart
+by name, the worst path into or out of mi_act_op had 869.8 and 960.8 ps of
+slack, against 1,292.8 and 1,550.6 ps across its ports at reduced size, so
+a full-size layout would need the budgets measured again. The following
+table gives, for each block, the latest arrival at an input and the
+earliest required time at an output from make pnr-budgets, after the clock
+edge at the slow corner, and the smallest share that a budget of the SDC
+leaves the block less the block's own delay on that port.
 
 | Block | Latest input arrival | Earliest output required | Smallest block share less own delay |
 | --- | --- | --- | --- |
-| mi_em | 933.5 ps (i_key) | 556.0 ps (o_ecc, a unit output) | 275.7 ps (o_hit) |
-| mi_tcm | 569.9 ps (i_sweep_addr, from a unit input) | 556.0 ps (o_ecc, a unit output) | 262.7 ps (o_hit) |
-| mi_act_op | 827.4 ps (i_op) | 2,199.7 ps (o_dst) | 244.9 ps (i_prog_ok) |
+| mi_em | 960.6 ps (i_key, from a unit input) | 556.0 ps (o_ecc, a unit output) | 261.7 ps (o_hit) |
+| mi_tcm | 570.6 ps (i_sweep_addr, from a unit input) | 556.0 ps (o_ecc, a unit output) | 250.7 ps (o_hit) |
+| mi_act_op | 815.3 ps (i_op) | 2,176.0 ps (o_dst) | 244.9 ps (i_prog_ok) |
 | mi_rpt_build | 381.3 ps (i_r_tready) | 2,145.1 ps (o_ready) | 570.4 ps (o_r_tvalid) |
-| mi_fifo_dw, 505 bits | 1,096.9 ps (i_push_valid) | 1,989.1 ps (o_pop_data) | 230.3 ps (o_pop_data) |
+| mi_fifo_dw, 505 bits | 1,096.9 ps (i_push_valid, from a unit input) | 1,989.1 ps (o_pop_data) | 230.3 ps (o_pop_data) |
 
-The blocks were taken through the floorplan under these budgets with `make
-pnr-hier-block` (`UNIT`, `BLOCK` and `STEP=floorplan`), which runs the
-flow's synthesis first, on a machine shared with a full-size synthesis.
-Under the unit rule, the mi_act_op floorplan had -145.4 ps.
+The blocks were taken through the floorplan under the current budgets and
+block grid with `make pnr-hier-block` (`UNIT`, `BLOCK`, `STEP=floorplan`
+and `PNR_CORES=2`), which runs the flow's synthesis first, one at a time on
+a machine shared with a full-size synthesis and a full-size layout. Slack is
+the worst setup slack at WC of the flow's floorplan report, and every
+floorplan passed the power check. Under the unit rule, the mi_act_op
+floorplan had -145.4 ps. Under the earlier budgets, mi_em had +271.9 ps
+(with the old and with the new block grid) and mi_tcm +258.9 ps, and the
+other three the same slack as now.
 
-| Block | Cells, flow's synthesis | Worst setup slack after floorplan | Run time (wall) | Peak memory |
-| --- | --- | --- | --- | --- |
-| mi_em of mi_stage | 48,047 | +271.9 ps | 5 min 17 s | 0.51 GB |
-| mi_tcm of mi_stage | 24,934 | +258.9 ps | 1 min 53 s | 0.41 GB |
-| mi_act_op of mi_stage | 18,050 | +252.9 ps | 1 min 42 s | 0.40 GB |
-| mi_rpt_build of mi_rpt | 33,035 | +402.4 ps | 1 min 55 s | 0.47 GB |
-| mi_fifo_dw of mi_rpt (DEPTH 4, WIDTH 505) | 32,947 | +208.2 ps | 2 min 16 s | 0.45 GB |
+| Block | Cells, flow's synthesis | RAM macros | Worst setup slack after floorplan | Run time (wall) | Peak memory |
+| --- | --- | --- | --- | --- | --- |
+| mi_em of mi_stage | 47,899 | 50 fakeram7_128x64 | +257.9 ps | 7 min 43 s | 0.54 GB |
+| mi_tcm of mi_stage | 24,934 | none | +246.9 ps | 2 min 1 s | 0.43 GB |
+| mi_act_op of mi_stage | 18,050 | none | +252.9 ps | 1 min 46 s | 0.47 GB |
+| mi_rpt_build of mi_rpt | 33,035 | none | +402.4 ps | 2 min 21 s | 0.76 GB |
+| mi_fifo_dw of mi_rpt (DEPTH 4, WIDTH 505) | 32,947 | none | +208.2 ps | 2 min 43 s | 0.75 GB |
 
 Every port but the clock has its own minimum and maximum delay at 360 MHz,
 taken from the clock arrival at one register of the unit. The partner flop
@@ -701,7 +753,7 @@ Each line gives an open item and its reason.
 | --- | --- |
 | make pnr, whole units | mi_csr and mi_tmd pass on RTL commit 1c0ba12. mi_fw (50,164 cells after the flow's synthesis, five fakeregfile_64x64) misses after two attempts on that RTL: its best figures are +247.8 ps setup at WC after global routing, reached in 18 minutes. Its detailed routing stopped with "out of memory" at the 18 GB address-space cap (`PNR_MEMORY_mi_fw`) both times, with 6 threads after 10 minutes (17.1 GB resident, 70% of the first iteration) and with 4 threads after 20 minutes (17.2 GB resident, 90% of the first iteration, 12,649 violations left at 80%), so it needs a machine with more memory or a router run with fewer threads for longer than a session here. mi_rx passed on earlier RTL under the earlier SDC and has not been laid out on 1c0ba12. It needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing needed 14.1 GB resident with 3 threads, so the Makefile gives it 18 GB (`PNR_MEMORY_mi_rx`). |
 | make pnr, mi_prs and mi_dep | Not laid out on this machine. At the reduced size mi_prs has 262,817 cells and mi_dep about 750,000, and submodules of each alone (mi_prs_extract 84,573, mi_dep_wb 164,126, mi_dep_csum outside its trees 184,200) are past the 60,000 cells that one layout routes here in 18 GB, because they are byte selects and compares across the 1,024-bit path, the 16 containers and the 256-byte window. No RTL is split only to fit a layout, so their timing rests on `make synth` at full size, before placement. |
-| make pnr, hierarchical layouts | `make pnr-hier-mi_stage` and `make pnr-hier-mi_rpt` have not been run. Only the floorplans of the five blocks were run (section Place and route), each with positive setup slack under its own port budget. The block budgets were measured before placement on the project's synthesis of the reduced units, not the flow's, so wire delay on either side of a boundary is not in them, and the smallest margin that a budget leaves a block over its own delay is 230.3 ps (mi_fifo_dw `o_pop_data`). The minimum delays at both ends of a block boundary count on the other end keeping its measured fast-corner minimum, so hold across a block boundary rests on the unit run. The budgets were typed into the SDC from a timing script that is not in the repository, and must be measured again when a block or the logic around it changes. A path through a block from an input to an output (mi_rpt_build `i_r_tready` to `o_ready`) is held by both port budgets at once, and the measurement counted its delay outside the block as the block's own at the output. The platform's grid for blocks has no macro grid for the 50 fakeram7_128x64 inside mi_em, and its grid for the unit connects macros from M5 to M6 only, while the power pins of the RAM macros (and of the two fakeregfile_64x64 of mi_sal in mi_stage) are on M4. Whether these RAM macros are powered has not been checked, and the flow's power-grid check is disabled. Block pins are placed by each block's own floorplan without the unit's placement. The unit's synthesis needs the block abstracts, so the blocks run first, and a block changed alone must be laid out again before its unit. blocks.tcl compares each instance with its macro by ports only, so an instance that differs from the block layout in a parameter that leaves the ports alone (STAGE of mi_em and mi_tcm, or a report FIFO depth of 6 in place of 4) would not be caught. Both units take the defaults of these parameters, and the slice parameters in config.mk are typed from the package, not derived from it. The cell count of each unit outside its blocks has not been measured. |
+| make pnr, hierarchical layouts | `make pnr-hier-mi_stage` and `make pnr-hier-mi_rpt` have not been run. Only the floorplans of the five blocks were run (section Place and route), each with positive setup slack under its own port budget. The block budgets are measured before placement on the project's synthesis of the reduced units (`make pnr-budgets`), not the flow's, so wire delay on either side of a boundary is not in them, and the smallest margin that a budget leaves a block over its own delay is 230.3 ps (mi_fifo_dw `o_pop_data`). make pnr-budgets and the earlier measurement that first filled the SDC differ by up to 167 ps on mi_stage for reasons not found, and the SDC keeps the tighter value of each, so its rows are not all what make pnr-budgets prints. The minimum delays at both ends of a block boundary count on the other end keeping its measured fast-corner minimum, so hold across a block boundary rests on the unit run. The budgets must be measured again when a block or the logic around it changes. The grid of the unit is the platform's grid for designs with blocks, which joins macros from M5 to M6 only, while the power pins of the two fakeregfile_64x64 of mi_sal in mi_stage are on M4, so they are likely unpowered in the unit layout, and the unit's grid has not been checked. The check of the block grids (`syn/pnr/power_check.tcl`) runs before placement and covers macros and tap cells, not standard cells. Block pins are placed by each block's own floorplan without the unit's placement. The unit's synthesis needs the block abstracts, so the blocks run first, and a block changed alone must be laid out again before its unit. blocks.tcl compares each instance with its macro by ports only, so an instance that differs from the block layout in a parameter that leaves the ports alone (STAGE of mi_em and mi_tcm, or a report FIFO depth of 6 in place of 4) would not be caught. Both units take the defaults of these parameters, and the slice parameters in config.mk are typed from the package, not derived from it. The cell count of each unit outside its blocks has not been measured. |
 | make gate, reduced top | The netlist of the whole reduced top from `make synth-reduced` has 1,527,434 cells, and the reset check and top_smoke_reduced (gate-reset-mi_top, gate-test-mi_top) have not run on it, because it does not fit in memory. From the unit netlists, Icarus needs about 10 KB a cell (about 15 GB for this top) and Verilator about 17 KB a cell (about 26 GB), and the machine has 24 GB, shared with a full-size synthesis of up to 15 GB and a layout. On the earlier netlist of 2,338,376 cells both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. In their place both checks pass on the reduced top with one unit at a time as its netlist (mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt, `gate-unit-<unit>` and `gate-unit-reset-<unit>`). mi_prs and mi_dep are built by parts, whose netlists hold modules of the same names as the RTL, so they are not offered by these targets, and they and the glue of mi_top have not run as netlists at the top level. In the reset check the other units are the RTL as elaborated by Yosys, not their netlists. |
 | make gate, one-unit test scope | top_smoke_reduced loads a parse program only, with no match table, action or flow-watch setting, and raises no report, so with mi_stage, mi_fw or mi_rpt as a netlist it checks their pass-through of every slot, their reset and their register responses, not table lookups, actions, flow records or report frames. The reduced tests that reach these (top_fw_ageing_reduced, top_fw_scrub_frames_reduced, top_fw_word_errors_reduced, top_fw_word_race_reduced) flip bits in the RAMs of mi_stage or mi_fw through RTL paths, which a netlist of that unit does not have. Run by hand on the builds of `gate-unit-<unit>`, not by `make gate`, top_fw_ageing_reduced (13 reports) passed with mi_fw, mi_rpt, mi_rx or mi_tmd as the netlist, top_stage_map_reduced with mi_stage or mi_csr, and top_fw_scrub_frames_reduced with mi_csr. top_fw_ageing_reduced failed with mi_stage as the netlist, and top_fw_scrub_frames_reduced with mi_fw, each on its refused bit flips. |
 | make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
