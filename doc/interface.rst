@@ -1022,7 +1022,8 @@ corrected form, and the write stores any other record of the word that has
 an uncorrectable error as invalid (all zero). A table read of a flow record
 also reads its whole word and logs an error found in any of the four
 records, but writes nothing back, and TBL_STATUS gives the result of the
-record read alone. A read of a flow-record word
+record read alone. A record read with an uncorrectable error reads as
+invalid, with TBL_RDATA0 and TBL_RDATA1 zero. A read of a flow-record word
 by a frame, a table command or a scrub is one event in ECC_LOG, so ECC_CORR
 and ECC_UNCORR each rise by at most one however many records have errors.
 ECC_ADDR then gives the word, and ECC_INFO gives the syndrome of the

@@ -341,6 +341,12 @@ static void table_command(uint32_t cmd)
   m->tbl_status = TBL_DONE | (ok ? table_ecc((int)operation, table, stage, m->tbl_index)
                                   : TBL_ERROR);
 
+  /* A flow record that cannot be corrected reads as invalid, all zero */
+  if (ok && operation == 0 && table == 5 && (m->tbl_status & TBL_UNCORR)) {
+    m->tbl_rdata[0] = 0;
+    m->tbl_rdata[1] = 0;
+  }
+
   /* A held command shows busy alone until the caller completes it. A
    * refused command completes at once. */
   if (m->hold_commands && ok) {

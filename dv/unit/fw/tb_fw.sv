@@ -66,7 +66,6 @@ module tb_fw;
   int unsigned errors;
   int unsigned frames;
   int unsigned table_slots;
-  int unsigned unspecified_zero;
   int unsigned ecc_checks;
   int unsigned reg_checks;
   expect_t     pipe             [$];
@@ -93,9 +92,6 @@ module tb_fw;
         $display("ERROR cycle %0d: slot %0d table slot done %b op %0d table %0d index %0d", cycle,
                  e.tag, maint_out.done, maint_out.op, maint_out.table_id, maint_out.index);
         errors++;
-      end
-      if (e.done && e.op == MOP_READ && !e.check_data && maint_out.data == '0) begin
-        unspecified_zero++;
       end
       if (e.check_data && maint_out.data !== e.data) begin
         $display("ERROR cycle %0d: slot %0d read data %h, expected %h", cycle, e.tag,
@@ -266,7 +262,6 @@ module tb_fw;
     errors = 0;
     frames = 0;
     table_slots = 0;
-    unspecified_zero = 0;
     ecc_checks = 0;
     reg_checks = 0;
     cycle = 0;
@@ -365,9 +360,7 @@ module tb_fw;
              table_slots, reg_checks);
     $display("tb_fw: %0d ECC events checked, %0d injections, %0d directed checks, %0d resets",
              ecc_checks, env.injections, env.directed_checks, env.resets);
-    $display(
-        "tb_fw: %0d disagreements of the two references, %0d reads of unspecified data (%0d zero)",
-        env.disagreements, env.unspecified_reads, unspecified_zero);
+    $display("tb_fw: %0d disagreements of the two references", env.disagreements);
     $display("tb_fw: reasons latency %0d depth %0d new %0d evict %0d refresh %0d up %0d down %0d",
              env.reason_count[0], env.reason_count[1], env.reason_count[2], env.reason_count[3],
              env.reason_count[4], env.reason_count[5], env.reason_count[6]);

@@ -135,7 +135,6 @@ package tb_fw_env_pkg;
     int unsigned     resets;
     int unsigned     reason_count              [         8];
     int unsigned     disagreements;
-    int unsigned     unspecified_reads;
 
     hv_t             flows                     [         $];
     int unsigned     hot_queues                [HOT_QUEUES];
@@ -157,7 +156,6 @@ package tb_fw_env_pkg;
       resets = 0;
       foreach (reason_count[r]) reason_count[r] = 0;
       disagreements = 0;
-      unspecified_reads = 0;
       watched_pct = 45;
       skipped_pct = 10;
       maint_pct = 17;
@@ -362,12 +360,11 @@ package tb_fw_env_pkg;
       end
       event_ecc = c_event(corrected, uncorrected);
 
-      // Read data of a record with an uncorrectable error is not specified
       if (e.done && s.op == MOP_READ) begin
         e.data = MAINT_DATA_W'(rdata);
         e.single = status[STATUS_CORR];
         e.double_error = status[STATUS_UNCORR];
-        e.check_data = !(s.table_id == TBL_FW_REC && e.double_error);
+        e.check_data = 1'b1;
       end else if (e.done && s.op == MOP_SCRUB) begin
         e.single = event_ecc.corrected;
         e.double_error = event_ecc.uncorrected;
@@ -483,9 +480,6 @@ package tb_fw_env_pkg;
       e = c_predict(s, event_ecc);
       sv = sv_predict(s, sv_ecc);
       e.tag = next_tag++;
-      if (e.done && e.op == MOP_READ && !e.check_data) begin
-        unspecified_reads++;
-      end
       if (e.report != sv.report || e.reasons != sv.reasons || e.done != sv.done ||
           (e.done && e.op != MOP_WRITE &&
            (e.single != sv.single || e.double_error != sv.double_error)) ||

@@ -764,7 +764,6 @@ Each line gives an open item and its reason.
 | Full-size walk tests | top_fw_ageing and top_fw_scrub_frames at full size take about 19 CPU minutes each, because the walk reaches the flow records only after 2,073,600 cycles at the shortest SCRUB_INTERVAL, so they run by name outside `make test` and are not counted by make coverage. Their reduced versions (top_fw_ageing_reduced, top_fw_scrub_frames_reduced) run in `make test`. Both were last run by name on the current testbench and model (`build/tb/Vtb +TEST=fw_ageing +SEED=803 +verilator+seed+803`, and `fw_scrub_frames` with 804) and pass, in 1,142 and 1,134 CPU seconds. |
 | Refusal of a table command during a bank switch | The specification accepts a table command written while a parse bank switch is pending, because the two change different state, and top_refuse checks that. Only BANK_SWITCH and bank writes are refused during a switch. |
 | Error injection at the top level | top_ecc_race and top_ecc_race_tables flip words of every table type in and after the cycle in which a table write stores them, with frame and indirect reads after each flip. top_fw_word_errors_reduced flips the other records of a flow-watched frame's word, and its own, while no frame or command is in flight, and meets two of these sets with an indirect read of one record before its frame. top_fw_word_race_reduced flips another record of the word in and after the cycle in which a frame or a table write stores it. The specification does not give the cycle in which a frame or a table write reads a flow-record word, so the tests find the store cycle from the RAM word, and no test places a flip in the read cycle or between it and the store cycle. The mi_fw unit testbench places its flips only where no access of the word is in flight. |
-| Read data of a bad flow record | The specification does not give the data that a table read of a flow record with an uncorrectable error returns (section 11). mi_fw returns zero (30 of 30 such reads in fw_ecc and 26 of 26 in fw_ecc_reduced, make test), the C reference model returns the record as last written, and no test checks it. |
 | First cycles of a pending command | A read sees STATUS.switch_pending and TBL_STATUS.busy from 2 cycles after the command, but a write is performed no earlier than 7 cycles after the write before it (specification, access rules), so no write can meet the bit in cycles 2 to 6. top_refuse meets each command with writes at 7 and in the last pending cycle, and its reads only check that the bit is high from cycle 2. The mi_csr unit testbench compares `o_switch_pending` with its model in every cycle, and its accesses pass the same slave, so no testbench performs a write in those cycles. |
 | Register-bus request net | mi_top registers the request once for every unit, because Yosys merges identical copies of the register, so the request still reaches every unit of the die from one flop. Copies placed near each unit would need enables of their own. |
 | Exact-match errors at the top level | top_ecc_em_row flips two ways of a bank 0 row at full size, and top_ecc_em_scrub_reduced two ways of a bank 1 row on the reduced build, where the scrub walk meets them between lookups of the row. No full-size test puts the walk on a row with two bad ways, because at full size the walk comes back to a row only after 2,335,744 cycles at the shortest interval. The reduced test takes the order of the ways in the walk from the specification (section 11) and fails if ECC_ADDR or ECC_INFO disagrees, so the order is checked for bank 1 of the reduced build only. |
