@@ -889,6 +889,20 @@ def fw_scrub(f):
               deq_depth=0)
 
 
+def fw_spacing(f):
+    """One-beat frames of four flows whose records share flow-record word 1,
+    and four flows elsewhere, one frame each. The testbench finds the shared
+    word through the model's hash and sets each frame's buckets."""
+    report_templates(f)
+    f.settings.update(fw_time_shift=0, fw_refresh=0, fw_lat_shift=10, fw_depth_shift=6,
+                      fw_lat_delta=2, fw_depth_delta=2)
+    destinations = [destination_for_index(index) for index in range(4, 8)]
+    destinations += ["10.24.%d.%d" % (f.rng.randrange(256), f.rng.randrange(1, 255))
+                     for _ in range(4)]
+    for destination in destinations:
+        f.add(fw_packet(f, destination, length=64, bitmap=0), qid=0)
+
+
 def fill(f):
     """Frames that each raise a report, one flow spread over the four
     collectors, then nine-beat, two-beat and one-beat frames with the flow
@@ -1093,7 +1107,7 @@ TESTS = {"smoke": smoke, "sweep": sweep, "jumbo": jumbo, "latency": latency,
          "reset_mid_report": reset_mid_report, "report_rate": report_rate,
          "race": race, "csum_form": csum_form,
          "fw_reasons": fw_reasons, "report_stall": report_stall, "fw_ageing": fw_ageing,
-         "fw_scrub": fw_scrub, "fill": fill}
+         "fw_scrub": fw_scrub, "fill": fill, "fw_spacing": fw_spacing}
 
 
 TESTS.update({"late_giant": late_giant, "throughput_random": throughput_random})

@@ -87,6 +87,7 @@ class tb_test;
       "fill":             test_fill();
       "stage_map":        test_stage_map();
       "smoke_reduced":    test_smoke_reduced();
+      "fw_spacing":       test_fw_spacing();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1077,5 +1078,6 @@ class tb_test;
   `include "tb_test_ecc_meet.svh"
   `include "tb_test_reduced.svh"
   `include "tb_test_fill.svh"
+  `include "tb_test_fw_gap.svh"
 
 endclass

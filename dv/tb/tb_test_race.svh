@@ -131,8 +131,9 @@
   // the frames ahead of the place run on the model with the old entry, the
   // write is applied, and the rest run with the new one, up to the first
   // frame that may meet the next command. The first place at which the model
-  // gives every output and report byte is taken. A cuckoo move leaves two
-  // identical copies, so every place gives the same outputs. For a write
+  // gives every output and report byte is taken, and for a read whose data
+  // a test kept (race_read_fits), the same read data. A cuckoo move leaves
+  // two identical copies, so every place gives the same outputs. For a write
   // that changes an outcome, this accepts exactly one run of frames that saw
   // the old entry followed by one run that saw the new one, switching inside
   // the window. When no place fits, the place with the longest matching run
@@ -320,7 +321,7 @@
         mi_dpi_restore(0);
         race_sent = saved_sent;
         matched   = race_trial(low, candidate, limit, command);
-        if (matched == limit - low && race_count_fits(command)) begin
+        if (matched == limit - low && race_count_fits(command) && race_read_fits(command)) begin
           place = candidate;
           break;
         end
