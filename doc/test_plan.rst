@@ -521,6 +521,40 @@ the shortest interval), so each of its four steps lets the walk pass once,
 from a place halfway between the end of the exact-match words and the end
 of the walk.
 
+The test ``fw_spacing_reduced`` (seed 68) sends one-beat frames of flows
+whose records share one flow-record word, with every gap of 0 to 6 idle
+header slots between consecutive frames. The generator gives four flows on
+records 4 to 7 and four elsewhere, and the test takes the four flows of one
+word from the model's hash of their IPv4 destination and source. Each flow
+runs a cycle of seven bucket steps (FW_LAT_SHIFT 10, FW_DEPTH_SHIFT 6, a
+delta of 2 for both) that reports on four of them. Every step behind a
+report raises something other than what it would raise had it missed the
+record rewritten by that report, and the test fails unless the model
+raises exactly what each step intends. The steps run on one flow (14
+frames at each gap) and on two, three and four flows in turn (16 frames at
+each gap). At each gap, a stream of flow 0 stepping and flow 1 holding its
+stored buckets then meets four table commands, each issued as soon as the
+one before has completed: a write of flow 1's record with its depth bucket
+raised by 3, a read of flow 0's record, a write of flow 3's record and a
+read of flow 1's record. The frames of a flow differ only in their queue
+ID, which the report header carries, so every report names its frame. The
+place of each command among the frames is found as in the table race
+tests, and a read fits only a place at which the model reads the data the
+block returned. Exactly one frame of flow 1 must report behind the write,
+and every record of the word is then read. Last, the scrub walk runs at
+the shortest interval, and at each gap the four flows run in turn from
+before the walk reaches the flow records until a single-bit error placed in
+the next word has been logged, so the scrub of the shared word falls among
+the frames. Every frame, report, read, counter and ECC log register is
+checked against the model, and the test fails unless every gap from 0 to 6
+was met both by a frame behind a rewrite of its own record and by a frame
+behind a rewrite of another record of the word. The ports do not show
+where a command or a scrub falls within its gap. A read that misses the
+rewrite of the frame just ahead of it therefore fits an earlier place and
+passes, as does a frame that misses a table write and whose own write-back
+keeps it, and the write of flow 3, which has no frames in the stream, is
+checked only by the read that follows the stream.
+
 The points that the reduced tests check are listed in the following table.
 
 ====================================================  =================================
@@ -553,6 +587,11 @@ Header-result FIFO full with one-beat frames, input   fill_reduced
 ready until HRF_DEPTH frames have started
 Scrub of two bad ways of a bank 1 row, one event a    ecc_em_scrub_reduced
 way, and the row's later lookups
+Frames of one flow, and of two to four flows of one   fw_spacing_reduced
+flow-record word, behind a rewrite of the word at
+every gap of 0 to 6 slots
+Flow-record writes, reads and scrubs of that word     fw_spacing_reduced
+among such frames at every gap of 0 to 6 slots
 ====================================================  =================================
 
 8. Status

@@ -87,8 +87,9 @@ flow-watched frame's word, flips in another record of that word in and
 after the cycle in which a frame or a table write stores it, a smoke
 test of every header class and hop word count, the parse bank map and the
 six-step limit, a fill of the report FIFO, the delay line and the
-header-result FIFO under backpressure, and the scrub walk meeting errors in
-two ways of a bank 1 exact-match row.
+header-result FIFO under backpressure, the scrub walk meeting errors in
+two ways of a bank 1 exact-match row, and frames, table commands and
+scrubs of one flow-record word at every gap of 0 to 6 slots.
 
 Every test build carries Verilator line and user coverage, so `make test`
 also leaves one coverage file per test in `build/coverage`. `make coverage`
