@@ -532,9 +532,10 @@ report raises something other than what it would raise had it missed the
 record rewritten by that report, and the test fails unless the model
 raises exactly what each step intends. The steps run on one flow (14
 frames at each gap) and on two, three and four flows in turn (16 frames at
-each gap). At each gap, a stream of flow 0 stepping and flow 1 holding its
-stored buckets then meets four table commands, each issued as soon as the
-one before has completed: a write of flow 1's record with its depth bucket
+each gap). At each gap, and once for each delay of 0 to gap cycles of the
+first command, a stream of flow 0 stepping and flow 1 holding its stored
+buckets then meets four table commands, each issued as soon as the one
+before has completed: a write of flow 1's record with its depth bucket
 raised by 3, a read of flow 0's record, a write of flow 3's record and a
 read of flow 1's record. The frames of a flow differ only in their queue
 ID, which the report header carries, so every report names its frame. The
@@ -542,10 +543,10 @@ place of each command among the frames is found as in the table race
 tests, and a read fits only a place at which the model reads the data the
 block returned. Exactly one frame of flow 1 must report behind the write,
 and every record of the word is then read. Last, the scrub walk runs at
-the shortest interval, and at each gap the four flows run in turn from
-before the walk reaches the flow records until a single-bit error placed in
-the next word has been logged, so the scrub of the shared word falls among
-the frames. Every frame, report, read, counter and ECC log register is
+the shortest interval, and at each gap, in one pass of the walk for each
+delay of 0 to gap cycles, the four flows run in turn from before the walk
+reaches the flow records until a single-bit error placed in the next word
+has been logged, so the scrub of the shared word falls among the frames. Every frame, report, read, counter and ECC log register is
 checked against the model, and the test fails unless every gap from 0 to 6
 was met both by a frame behind a rewrite of its own record and by a frame
 behind a rewrite of another record of the word. The ports do not show

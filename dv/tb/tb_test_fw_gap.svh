@@ -343,7 +343,9 @@
   // reports, a read of flow 0's record, a write of flow 3's record, which
   // has no frames here, and a read of flow 1's record. The places of the
   // commands among the frames are found from the outputs and read data.
-  task gap_command_window(int spacing);
+  // The first command is delayed by phase cycles, so that the windows of
+  // one gap put the commands at different places within it.
+  task gap_command_window(int spacing, int phase);
     int          target = 3;
     int unsigned reports = 0;
     wait_quiet();
@@ -354,7 +356,7 @@
     gap_steady[1]           = 1'b1;
     gap_order_all(2);
     gap_feed_start(spacing, -1);
-    race_cycles(GAP_COMMAND_LEAD);
+    race_cycles(GAP_COMMAND_LEAD + phase);
 
     tb_prog_clear();
     gap_record_write(1, gap_lat[1], gap_depth[1] + GAP_DEPTH_STEP);
@@ -400,17 +402,20 @@
   // behind the shared word. Frames of the four flows run in turn at one
   // spacing from before the first mark to after the second, so the scrub
   // of the word falls among them. The walk's next pass is expected one walk
-  // after the first mark.
+  // after the first mark, and the frames start phase cycles later in each
+  // pass of one gap, so that the scrub meets them at different places.
   task gap_log_count(int ram, output bit [31:0] value);
     reg_read(REG_ECC_LOG + 16'(16 * ram), value, 1'b0);
   endtask
 
-  task gap_scrub_pass(int spacing, int sentinel, inout longint marker_at);
+  task gap_scrub_pass(int spacing, int phase, int sentinel, inout longint marker_at);
     int        walk_slots = WALK_SLOTS_TO_FLOW + mi_pkg::FW_RECORDS / ECC_FLOW_PER_WORD;
     longint    walk_cycles = longint'(walk_slots) * longint'(WALK_SPACING);
     bit [31:0] marker_before;
     bit [31:0] sentinel_before;
     bit [31:0] value;
+    int        lead;
+    bit [31:0] sentinel_now;
     longint    accepted;
     longint    started;
     longint    passed = -1;
@@ -419,7 +424,8 @@
     ecc_inject(ECC_RAM_FLOW, sentinel, 1);
     gap_log_count(walk_marker_ram(), marker_before);
     gap_log_count(ECC_RAM_FLOW, sentinel_before);
-    ecc_idle_until(marker_at + walk_cycles - longint'(GAP_SCRUB_LEAD));
+    lead = GAP_SCRUB_LEAD - phase;
+    ecc_idle_until(marker_at + walk_cycles - longint'(lead));
 
     gap_order_all(GAP_FLOWS);
     accepted = env.tm.beats_accepted;
@@ -427,7 +433,8 @@
     while (env.tm.beats_accepted == accepted && !stop_request) @(tick);
     started = cycle;
     gap_log_count(walk_marker_ram(), value);
-    if (value != marker_before) begin
+    gap_log_count(ECC_RAM_FLOW, sentinel_now);
+    if (value != marker_before || sentinel_now != sentinel_before) begin
       tb_error($sformatf("fw_spacing: the walk reached the flow records before the frames at gap %0d",
                          spacing));
     end
@@ -440,14 +447,18 @@
       end else begin
         gap_log_count(ECC_RAM_FLOW, value);
         if (value != sentinel_before) passed = cycle;
+        if (value != sentinel_before && value != sentinel_before + 1) begin
+          tb_error($sformatf("fw_spacing: %0d scrubs logged the error of word %0d in one pass",
+                             value - sentinel_before, gap_word + 1));
+        end
       end
     end
     wait_cycles(GAP_SCRUB_TAIL);
     gap_feed_stop();
     wait_quiet();
     gap_check_stream(1'b0);
-    $display("MEASURE fw_spacing scrub gap=%0d frames_from=%0d marker=%0d passed=%0d", spacing,
-             started, marker_at, passed);
+    $display("MEASURE fw_spacing scrub gap=%0d phase=%0d frames_from=%0d marker=%0d passed=%0d",
+             spacing, phase, started, marker_at, passed);
     if (passed < 0) begin
       tb_error($sformatf("fw_spacing: the walk did not pass word %0d under frames at gap %0d",
                          gap_word, spacing));
@@ -457,25 +468,30 @@
     // Both marks were scrubbed once, in walk order
     walk_marker_logged();
     mi_dpi_ecc_scrub(ECC_RAM_FLOW, sentinel, sentinel / ECC_FLOW_PER_WORD);
-    ecc_check_logs($sformatf("after the scrub pass at gap %0d", spacing));
+    ecc_check_logs($sformatf("after the scrub pass at gap %0d, phase %0d", spacing, phase));
   endtask
 
   task gap_scrub_passes();
     longint reached;
     longint marker_at;
+    int     walk_tail = (mi_pkg::FW_RECORDS / ECC_FLOW_PER_WORD + 8) * WALK_SPACING;
     int     sentinel = int'((gap_word + 1) * ECC_FLOW_PER_WORD);
     if (gap_word + 1 >= mi_pkg::FW_RECORDS / ECC_FLOW_PER_WORD) begin
       tb_error("fw_spacing: the shared word is the last one, so no word follows it");
       return;
     end
 
-    // First pass without frames, to find where the walk is
+    // First pass without frames, to find where the walk is. The marks of
+    // the next pass are placed once the walk has left the flow records.
     walk_start();
     walk_to_flow_records(reached);
     marker_at = cycle;
     walk_marker_logged();
+    ecc_idle_until(marker_at + longint'(walk_tail));
     for (int spacing = 0; spacing <= GAP_MAX && !stop_request; spacing++) begin
-      gap_scrub_pass(spacing, sentinel, marker_at);
+      for (int phase = 0; phase <= spacing && !stop_request; phase++) begin
+        gap_scrub_pass(spacing, phase, sentinel, marker_at);
+      end
     end
     reg_write(REG_CTRL, 32'h3);
     ecc_require_events();
@@ -529,7 +545,9 @@
 
     // Table commands among the frames at every gap
     for (int spacing = 0; spacing <= GAP_MAX && !stop_request; spacing++) begin
-      gap_command_window(spacing);
+      for (int phase = 0; phase <= spacing && !stop_request; phase++) begin
+        gap_command_window(spacing, phase);
+      end
     end
 
     // Scrubs of the word among the frames at every gap
@@ -539,7 +557,8 @@
       $display("MEASURE fw_spacing gap=%0d%s behind_same_flow=%0d behind_other_flow=%0d", g,
                g > GAP_MAX ? "+" : "", gap_same_flow[g], gap_other_flow[g]);
       if (g <= GAP_MAX && (gap_same_flow[g] == 0 || gap_other_flow[g] == 0)) begin
-        tb_error($sformatf("fw_spacing: no frame at gap %0d behind a rewrite of its own record or of another record of the word", g));
+        tb_error($sformatf({"fw_spacing: no frame at gap %0d behind a rewrite of its own",
+                            " record or of another record of the word"}, g));
       end
     end
     for (int flow = 0; flow < GAP_FLOWS; flow++) begin
