@@ -530,7 +530,7 @@ runs a cycle of seven bucket steps (FW_LAT_SHIFT 10, FW_DEPTH_SHIFT 6, a
 delta of 2 for both) that reports on four of them. Every step behind a
 report raises something other than what it would raise had it missed the
 record rewritten by that report, and the test fails unless the model
-raises exactly what each step intends. The steps run on one flow (14
+raises exactly what each step intends. The steps run on one flow (28
 frames at each gap) and on two, three and four flows in turn (16 frames at
 each gap). At each gap, and once for each delay of 0 to gap cycles of the
 first command, a stream of flow 0 stepping and flow 1 holding its stored

@@ -7,12 +7,12 @@
   // Bucket steps of a flow
   // ==========================================================================
   // Seven frames take a flow's stored buckets (latency, depth) from (0, 0) to
-  // (2, 0) with four reports, at a delta of 2 for both. Every step after a
-  // report gives another outcome when the frame misses that report's
-  // rewrite of the record: steps 1, 3 and 6 are 2 or more away from the
-  // buckets stored before it, and step 5 is less than 2 away from them. The
-  // next round mirrors the latency bucket (2 - bucket), so it starts from
-  // (2, 0) and ends at (0, 0).
+  // (2, 0) with four reports, at a delta of 2 for both. Every step behind a
+  // report has another outcome when the frame misses that report's rewrite
+  // of the record: steps 1, 3 and 6 are 2 or more away from the buckets
+  // stored before the rewrite, and step 5 is less than 2 away from them in
+  // both. The next round mirrors the latency bucket (2 - bucket), so it
+  // starts from (2, 0) and ends at (0, 0).
   localparam int GAP_MAX = 6;
   localparam int GAP_STEPS = 7;
   localparam int GAP_FLOWS = 4;
@@ -20,7 +20,7 @@
   localparam int GAP_DEPTH_SHIFT = 6;
   localparam int GAP_LAT_OFFSET = 200;
   localparam int GAP_DEPTH_OFFSET = 5;
-  localparam int GAP_FLOW_STREAM = 14;
+  localparam int GAP_FLOW_STREAM = 28;
   localparam int GAP_WORD_STREAM = 16;
   localparam int GAP_COMMAND_LEAD = 24;
   localparam int GAP_COMMAND_TAIL = 60;
