@@ -435,8 +435,8 @@
     gap_log_count(walk_marker_ram(), value);
     gap_log_count(ECC_RAM_FLOW, sentinel_now);
     if (value != marker_before || sentinel_now != sentinel_before) begin
-      tb_error($sformatf("fw_spacing: the walk reached the flow records before the frames at gap %0d",
-                         spacing));
+      tb_error($sformatf({"fw_spacing: the walk reached the flow records before the frames",
+                          " at gap %0d"}, spacing));
     end
     marker_at = -1;
     limit     = cycle + longint'(GAP_SCRUB_WAIT);
