@@ -737,7 +737,8 @@ truncated or parse-errored, while CTRL.fw_enable is high and the frame's
 control word has its flow watch enable bit set, the flow watch computes a
 CRC-32 (polynomial 0x04C11DB7, as in section 5.2) over the containers named
 by the valid FW_HASH_SEL registers, in register order, 32 bits each, as
-they leave the last stage. Bits 15:0 give the record index and bits 31:16
+they leave the last stage. Bits 15:0 give the record index (the low
+log2(FW_RECORDS) bits, 7:0 in the reduced configuration) and bits 31:16
 the signature. Each record has the layout of the following table.
 
 =======  =============  ==================================================
