@@ -20,16 +20,16 @@ module mi_fw_hash
   // ===========================================================================
   // Container select
   // ===========================================================================
-  // Word 0 is shifted in first, so it takes the top bits of the input string
+  // Word 0 is shifted in first, so it takes the top bits of the input string.
+  // Each word is one multiplexer indexed by its container number, so the
+  // select is a balanced tree rather than a chain of compares.
   logic [FW_HASH_BITS-1:0] string_bits;
 
   always_comb begin
     string_bits = '0;
     for (int w = 0; w < FW_HASH_CONT; w++) begin
-      for (int c = 0; c < NUM_CONT; c++) begin
-        if (i_hash_valid[w] && (32'(i_hash_cont[w]) == c)) begin
-          string_bits[(FW_HASH_CONT-1-w)*CONT_W+:CONT_W] = i_hv[c];
-        end
+      if (i_hash_valid[w] && (32'(i_hash_cont[w]) < NUM_CONT)) begin
+        string_bits[(FW_HASH_CONT-1-w)*CONT_W+:CONT_W] = i_hv[i_hash_cont[w]];
       end
     end
   end
