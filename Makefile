@@ -603,9 +603,11 @@ GATE_TOP_DIR     := $(BUILD)/gate_test_mi_top
 GATE_TOP_MEM_KB  ?= 4718592
 gate_top_limit    = prlimit --as=$$(( $(GATE_TOP_MEM_KB) * 1024 ))
 
-# Runs GATE_TOP_TESTS on the testbench of folder $(1) for target $(2), each
-# under the cap, with its time and peak memory in <test>.time
-gate_top_run = for test in $(GATE_TOP_TESTS); do \
+# Runs the tests $(3) on the testbench of folder $(1) for target $(2), each
+# under the cap, with its time and peak memory in <test>.time. Every test
+# runs, and the target fails after the last if any failed.
+gate_top_run = failed=; \
+	for test in $(3); do \
 	  log=$(1)/$$test.log; \
 	  status=0; \
 	  $(gate_top_limit) /usr/bin/time -v -o $(1)/$$test.time $(1)/Vtb +verilator+rand+reset+2 \
@@ -614,10 +616,12 @@ gate_top_run = for test in $(GATE_TOP_TESTS); do \
 	    > $$log 2>&1 || status=$$?; \
 	  if [ $$status -ne 0 ] || grep -qE 'ERROR|FATAL|%Error|%Fatal' $$log \
 	      || ! grep -q '^ *TEST PASSED *$$' $$log; then \
-	    echo "$(2): $$test FAIL, see $$log"; exit 1; \
+	    echo "$(2): $$test FAIL, see $$log"; failed="$$failed $$test"; \
+	  else \
+	    echo "$(2): $$test PASS"; \
 	  fi; \
-	  echo "$(2): $$test PASS"; \
-	done
+	done; \
+	test -z "$$failed" || { echo "$(2): failed:$$failed"; exit 1; }
 
 GATE_COMPARE_DESIGNS := $(filter mi_csr,$(GATE_DESIGNS))
 GATE_COMPARE_SEED    ?= 11
@@ -653,11 +657,12 @@ gate-test-mi_top: $(GATE_TOP_NETLIST)
 	  $(GATE_TOP_DIR)/netlist.v $(GATE_CELLS) \
 	  $(GATE_TOP_MODELS) rtl/mi_pkg.sv dv/gate/gate_mi_top.sv dv/unit/common/mi_secded_ref_pkg.sv \
 	  dv/tb/tb_pkg.sv dv/tb/tb_top.sv dv/tb/tb_pcap.c dv/tb/tb_prog.c $(TB_MODEL_C)
-	@$(call gate_top_run,$(GATE_TOP_DIR),gate-test-mi_top)
+	@$(call gate_top_run,$(GATE_TOP_DIR),gate-test-mi_top,$(GATE_TOP_TESTS))
 
 # The whole reduced top does not fit in memory beside the other runs of this
-# machine, so gate-unit-<unit> runs GATE_TOP_TESTS on the reduced top with one
-# unit as its netlist of make synth-reduced and the others as RTL. The netlist
+# machine, so gate-unit-<unit> runs the tests of GATE_UNIT_TESTS_<unit> on the
+# reduced top with one unit as its netlist of make synth-reduced and the
+# others as RTL. The netlist
 # module is renamed <unit>_netlist and takes the place of the unit's own RTL
 # file, through the wrapper dv/gate/gate_<unit>.sv, which delays its outputs
 # as for the unit tests. Its RAM macros run on the project's models. The
@@ -667,6 +672,21 @@ gate-test-mi_top: $(GATE_TOP_NETLIST)
 # because their part modules would meet the RTL ones. The build and each run
 # are held under GATE_TOP_MEM_KB, with time and peak memory in build.time and
 # <test>.time.
+#
+# Each list is top_smoke_reduced and the reduced tests that reach the unit's
+# own function. A test that flips bits in the RAMs of the netlist unit is left
+# out, because the flip has no path into a netlist: the walk marker of the
+# scrub tests and the exact-match flips are in mi_stage, and the flow-record
+# flips in mi_fw. top_fill_reduced reads the used count of the report FIFO
+# inside mi_rpt, so it is left out for mi_rpt.
+GATE_UNIT_TESTS_mi_csr   := top_smoke_reduced top_stage_map_reduced top_fw_scrub_frames_reduced \
+                            top_ecc_em_scrub_reduced
+GATE_UNIT_TESTS_mi_rx    := top_smoke_reduced top_fw_ageing_reduced top_fill_reduced
+GATE_UNIT_TESTS_mi_tmd   := top_smoke_reduced top_fw_ageing_reduced top_fw_word_errors_reduced
+GATE_UNIT_TESTS_mi_fw    := top_smoke_reduced top_fw_ageing_reduced top_fill_reduced
+GATE_UNIT_TESTS_mi_stage := top_smoke_reduced top_stage_map_reduced top_fw_word_errors_reduced \
+                            top_fw_word_race_reduced top_fill_reduced
+GATE_UNIT_TESTS_mi_rpt   := top_smoke_reduced top_fw_ageing_reduced top_fw_word_errors_reduced
 
 # rtl/mi_top.f with its nested lists expanded, less the file of unit $(1)
 gate_unit_list = awk -v unit=$(1) 'function expand(list, line) { \
@@ -686,7 +706,7 @@ $(addprefix gate-unit-,$(GATE_UNITS)): gate-unit-%: $(SYNTH_REDUCED_DIR)/%/netli
 	  --top-module $(tb_reduced_TOP) -Mdir $(BUILD)/gate_unit_$* -o Vtb \
 	  $(BUILD)/gate_unit_$*/netlist.v $(GATE_CELLS) $(GATE_TOP_MODELS) \
 	  $(subst -f $(TOP_LIST),-f $(BUILD)/gate_unit_$*/rtl.f dv/gate/gate_$*.sv,$(tb_reduced_SOURCES))
-	@$(call gate_top_run,$(BUILD)/gate_unit_$*,gate-unit-$*)
+	@$(call gate_top_run,$(BUILD)/gate_unit_$*,gate-unit-$*,$(GATE_UNIT_TESTS_$*))
 
 # Icarus does not read the RTL (concurrent assertions, packed array
 # parameters), so for the reset check the other units are the RTL as
