@@ -682,11 +682,13 @@ gate-test-mi_top: $(GATE_TOP_NETLIST)
 GATE_UNIT_TESTS_mi_csr   := top_smoke_reduced top_stage_map_reduced top_fw_scrub_frames_reduced \
                             top_ecc_em_scrub_reduced
 GATE_UNIT_TESTS_mi_rx    := top_smoke_reduced top_fw_ageing_reduced top_fill_reduced
-GATE_UNIT_TESTS_mi_tmd   := top_smoke_reduced top_fw_ageing_reduced top_fw_word_errors_reduced
+GATE_UNIT_TESTS_mi_tmd   := top_smoke_reduced top_fw_ageing_reduced top_fw_scrub_frames_reduced \
+                            top_fw_word_errors_reduced
 GATE_UNIT_TESTS_mi_fw    := top_smoke_reduced top_fw_ageing_reduced top_fill_reduced
 GATE_UNIT_TESTS_mi_stage := top_smoke_reduced top_stage_map_reduced top_fw_word_errors_reduced \
                             top_fw_word_race_reduced top_fill_reduced
-GATE_UNIT_TESTS_mi_rpt   := top_smoke_reduced top_fw_ageing_reduced top_fw_word_errors_reduced
+GATE_UNIT_TESTS_mi_rpt   := top_smoke_reduced top_fw_ageing_reduced top_fw_scrub_frames_reduced \
+                            top_fw_word_errors_reduced top_fw_word_race_reduced
 
 # rtl/mi_top.f with its nested lists expanded, less the file of unit $(1)
 gate_unit_list = awk -v unit=$(1) 'function expand(list, line) { \
