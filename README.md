@@ -237,7 +237,7 @@ stages.
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
 | Timing at 360 MHz, slow corner, full size | no negative slack | +24.4 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, on RTL commit 1c0ba12, with every unit boundary within the 556 ps rule; after placement the flow-record read of mi_fw misses by 690.4 ps (missed, known issues) | make synth, make pnr-place-full-mi_fw |
 | Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +67.7 ps, hold +32.9 ps) and mi_tmd (setup +383.7 ps, hold +22.5 ps) pass on RTL commit 1c0ba12 with no DRC; mi_fw missed after two attempts, +247.8 ps after global routing, its detailed routing stopped twice at the 18 GB cap; mi_rx passed on earlier RTL only; mi_stage and mi_rpt (hierarchical) not run; mi_prs and mi_dep not laid out | make pnr |
-| Gate-level netlist | one top-level test passes, known outputs after reset from X | top_smoke_reduced passes and every control output is known after reset from X on the reduced top with one unit as its netlist of `make synth-reduced`, for each of mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt; the netlist of the whole reduced top (1,527,434 cells) needs about 15 GB in Icarus and has not been run, and mi_prs, mi_dep and the glue of mi_top have not run as netlists at the top level | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`) |
+| Gate-level netlist | one top-level test passes, known outputs after reset from X | On the reduced top with one unit as its netlist of `make synth-reduced` and the others as RTL, on the RTL of commit ca05109, every control output is known after reset from X and every test of the unit's list passes (top_smoke_reduced and two to four reduced tests of tables, actions, flow records, reports and FIFO fill, section Place and route), for each of mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt; the netlist of the whole reduced top (1,527,434 cells on earlier RTL) needs about 15 GB in Icarus and has not been run, and mi_prs, mi_dep and the glue of mi_top have not run as netlists at the top level | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`) |
 
 ## Synthesis
 
@@ -557,14 +557,26 @@ the reduced top it takes the netlist of `make synth-reduced`, because the
 flow's synthesis of the reduced top does not finish, does the same reset
 check and runs top_smoke_reduced on the netlist against the reference model
 built for the reduced sizes. The whole reduced top does not fit in memory
-on this machine (known issues), so `make gate` also runs both checks on the
-reduced top with one unit as its netlist of `make synth-reduced` and the
-other units as RTL, for each unit of `GATE_UNITS` (`gate-unit-<unit>` and
-`gate-unit-reset-<unit>`). In Verilator the netlist takes the place of the
+on this machine (known issues), so `make gate` also runs the reset check
+and a list of top-level tests on the reduced top with one unit as its
+netlist of `make synth-reduced` and the other units as RTL, for each unit
+of `GATE_UNITS` (`gate-unit-reset-<unit>` and `gate-unit-<unit>`). Each
+unit has its own list (`GATE_UNIT_TESTS_<unit>` in the Makefile), which
+holds top_smoke_reduced and the reduced tests that reach the unit's
+function. Every test of a list runs, and the target fails after the last
+one if any failed. In Verilator the netlist takes the place of the
 unit's RTL file through the wrapper `dv/gate/gate_<unit>.sv`, which delays
 its outputs by 1 ps as for the unit tests, and the testbench leaves out
 only its bit-flip paths into that unit (`TB_GATE_<unit>`, into the RAMs of
-mi_stage and mi_fw), which top_smoke_reduced does not use. Icarus does not
+mi_stage and mi_fw). A test that flips bits in the RAMs of the netlist unit
+is therefore not in its list. This leaves top_fw_ageing_reduced,
+top_fw_scrub_frames_reduced and top_ecc_em_scrub_reduced out of the list of
+mi_stage, because the first two flip a stateful register to mark the scrub
+walk and the third flips exact-match ways, and top_fw_scrub_frames_reduced,
+top_fw_word_errors_reduced and top_fw_word_race_reduced out of the list of
+mi_fw, because they flip flow records. top_fill_reduced reads
+the used count of the report FIFO inside mi_rpt, which a netlist of mi_rpt
+does not have, so it is not in the list of mi_rpt. Icarus does not
 read the RTL (concurrent assertions and packed array parameters), so in the
 reset check the other units are the RTL as elaborated by Yosys (read_slang
 and proc, with no optimization or mapping). Its multiplexers are
@@ -653,30 +665,67 @@ checks ran on the netlists of the layouts above (RTL commit 1c0ba12).
 | mi_csr | Outputs against the RTL over 199,976 cycles of random inputs (seed 11), with 29,758 register-bus requests and 551 maintenance slots | Equal in every cycle | make gate (gate-compare-mi_csr) |
 | mi_tmd | Control outputs after reset from unknown state | Known from the first reset edge | make gate (gate-reset-mi_tmd) |
 | mi_tmd | tmd_all_reduced | Passes | make gate (gate-test-mi_tmd) |
-| mi_top, reduced (1,527,434 cells, `make synth-reduced`) | Reset from unknown state, top_smoke_reduced | Not run on this netlist. On the earlier netlist of 2,338,376 cells both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`), Icarus in its compile and Verilator in its first read of the netlist. From the unit netlists Icarus needs about 15 GB for the current netlist. | make gate (gate-reset-mi_top, gate-test-mi_top) |
+| mi_top, reduced (1,527,434 cells from `make synth-reduced`, RTL before commit ca05109) | Reset from unknown state, top_smoke_reduced | Not run on this netlist. On the earlier netlist of 2,338,376 cells both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`), Icarus in its compile and Verilator in its first read of the netlist. From the unit netlists Icarus needs about 15 GB for the current netlist. | make gate (gate-reset-mi_top, gate-test-mi_top) |
 | mi_top, reduced, with one unit of `GATE_UNITS` as its netlist and the others as RTL | Control outputs after reset from unknown state | Known from the first reset edge, for each unit in the next table | make gate (`gate-unit-reset-<unit>`) |
-| mi_top, reduced, with one unit of `GATE_UNITS` as its netlist and the others as RTL | top_smoke_reduced | Passes, for each unit in the next table | make gate (`gate-unit-<unit>`) |
+| mi_top, reduced, with one unit of `GATE_UNITS` as its netlist and the others as RTL | Tests of the unit's list (`GATE_UNIT_TESTS_<unit>`) | Every test passes, for each unit (second table below) | make gate (`gate-unit-<unit>`) |
 
 The one-unit checks gave the following figures, on the RTL of commit
-1c0ba12, on a machine shared with a full-size synthesis, a layout and other
+ca05109, on a machine shared with a full-size synthesis, a layout and other
 builds. Cells are counted by `make synth-reduced`, whose netlists the
-checks take (211 cells more for mi_csr and 19 fewer for mi_rx than the
-counts of the layout table, which are of earlier RTL). Time and peak memory
-were measured with `/usr/bin/time -v` by the make targets named, and the
-peak is that of the largest process. The Verilator build (`build.time`) is
-compiled with 2 jobs. The reset check takes the Yosys elaboration of the
-rest of the top (`elab.time`), the Icarus compile (`compile.time`) and the
-run (`run.time`). Every step stayed under the 4.5 GB cap
-(`GATE_TOP_MEM_KB`).
+checks take. The counts of the layout table are of the flow's own
+synthesis and differ from these. Time and
+peak memory were measured with `/usr/bin/time -v` by the make rules, and
+the peak is that of the largest process. The netlist of mi_csr was
+synthesized by `make gate-unit-mi_csr` itself, and those of the other
+units by the same rule (`build/synth_reduced/<unit>/netlist.v`) run ahead,
+beside the mi_csr checks. The Verilator build (`build.time`) is compiled
+with 2 jobs. The reset check takes the Yosys elaboration of the rest of the
+top (`elab.time`), the Icarus compile (`compile.time`) and the run
+(`run.time`). Every step stayed under the 4.5 GB cap (`GATE_TOP_MEM_KB`).
+The twelve targets ran one after another in 88 minutes. The synthesis and
+build columns are of `make gate-unit-<unit>` and the reset check of `make
+gate-unit-reset-<unit>`.
 
-| Unit as netlist | Cells | Verilator build | top_smoke_reduced run | Reset check: elaboration, compile, run | Result | Make target |
-| --- | --- | --- | --- | --- | --- | --- |
-| mi_csr | 15,885 | 1.6 min, 1.05 GB | 29 s, 0.18 GB | 19 s, 1.28 GB; 4.1 min, 0.92 GB; 7 s, 0.27 GB | Both pass | gate-unit-mi_csr, gate-unit-reset-mi_csr |
-| mi_rx | 23,287 | 1.3 min, 1.09 GB | 29 s, 0.18 GB | 27 s, 1.24 GB; 5.8 min, 0.98 GB; 10 s, 0.29 GB | Both pass | gate-unit-mi_rx, gate-unit-reset-mi_rx |
-| mi_tmd | 35,230 | 1.6 min, 1.04 GB | 26 s, 0.18 GB | 47 s, 1.23 GB; 7.1 min, 1.10 GB; 13 s, 0.33 GB | Both pass | gate-unit-mi_tmd, gate-unit-reset-mi_tmd |
-| mi_fw | 41,619 | 2.5 min, 1.06 GB | 30 s, 0.18 GB | 20 s, 1.21 GB; 6.3 min, 1.15 GB; 10 s, 0.36 GB | Both pass | gate-unit-mi_fw, gate-unit-reset-mi_fw |
-| mi_stage | 122,009 | 6.4 min, 2.38 GB | 33 s, 0.18 GB | 19 s, 1.10 GB; 5.6 min, 1.86 GB; 19 s, 0.63 GB | Both pass | gate-unit-mi_stage, gate-unit-reset-mi_stage |
-| mi_rpt | 156,894 | 10.5 min, 2.94 GB | 34 s, 0.19 GB | 20 s, 1.17 GB; 6.1 min, 2.21 GB; 21 s, 0.74 GB | Both pass | gate-unit-mi_rpt, gate-unit-reset-mi_rpt |
+| Unit as netlist | Cells | Netlist synthesis | Verilator build | Reset check: elaboration, compile, run | Control outputs after reset |
+| --- | --- | --- | --- | --- | --- |
+| mi_csr | 15,885 | 10 s, 0.14 GB | 84 s, 1.08 GB | 26 s, 1.30 GB; 6.5 min, 0.91 GB; 9 s, 0.26 GB | Known from the first reset edge |
+| mi_rx | 23,287 | 10 s, 0.18 GB | 86 s, 1.13 GB | 24 s, 1.25 GB; 6.4 min, 0.98 GB; 11 s, 0.29 GB | Known from the first reset edge |
+| mi_tmd | 35,230 | 16 s, 0.20 GB | 2.0 min, 1.05 GB | 26 s, 1.25 GB; 7.6 min, 1.10 GB; 12 s, 0.33 GB | Known from the first reset edge |
+| mi_fw | 41,415 | 34 s, 0.23 GB | 2.2 min, 1.06 GB | 24 s, 1.24 GB; 6.5 min, 1.15 GB; 11 s, 0.36 GB | Known from the first reset edge |
+| mi_stage | 121,944 | 1.9 min, 0.56 GB | 4.8 min, 2.38 GB | 16 s, 1.10 GB; 5.1 min, 1.86 GB; 20 s, 0.63 GB | Known from the first reset edge |
+| mi_rpt | 156,894 | 1.8 min, 0.56 GB | 12.6 min, 2.94 GB | 18 s, 1.18 GB; 6.0 min, 2.20 GB; 21 s, 0.74 GB | Known from the first reset edge |
+
+The tests of each list gave the following results in `make
+gate-unit-<unit>`, on the builds above, with the frames and reports that
+the testbench checked against the reference model. Each time and peak is
+that of the test alone (`<test>.time`).
+
+| Unit as netlist | Test | Run time, peak memory | Frames and reports checked | Result |
+| --- | --- | --- | --- | --- |
+| mi_csr | top_smoke_reduced | 35 s, 0.18 GB | 40 and 0 | Passes |
+| mi_csr | top_stage_map_reduced | 39 s, 0.15 GB | 0 and 0 | Passes |
+| mi_csr | top_fw_scrub_frames_reduced | 49 s, 0.18 GB | 896 and 224 | Passes |
+| mi_csr | top_ecc_em_scrub_reduced | 2.7 min, 0.18 GB | 39 and 0 | Passes |
+| mi_rx | top_smoke_reduced | 36 s, 0.18 GB | 40 and 0 | Passes |
+| mi_rx | top_fw_ageing_reduced | 56 s, 0.18 GB | 14 and 13 | Passes |
+| mi_rx | top_fill_reduced | 48 s, 0.18 GB | 161 and 8 | Passes |
+| mi_tmd | top_smoke_reduced | 31 s, 0.18 GB | 40 and 0 | Passes |
+| mi_tmd | top_fw_ageing_reduced | 53 s, 0.18 GB | 14 and 13 | Passes |
+| mi_tmd | top_fw_scrub_frames_reduced | 45 s, 0.18 GB | 896 and 224 | Passes |
+| mi_tmd | top_fw_word_errors_reduced | 78 s, 0.18 GB | 25 and 25 | Passes |
+| mi_fw | top_smoke_reduced | 29 s, 0.18 GB | 40 and 0 | Passes |
+| mi_fw | top_fw_ageing_reduced | 47 s, 0.18 GB | 14 and 13 | Passes |
+| mi_fw | top_fill_reduced | 40 s, 0.18 GB | 161 and 8 | Passes |
+| mi_stage | top_smoke_reduced | 26 s, 0.18 GB | 40 and 0 | Passes |
+| mi_stage | top_stage_map_reduced | 30 s, 0.15 GB | 0 and 0 | Passes |
+| mi_stage | top_fw_word_errors_reduced | 66 s, 0.18 GB | 25 and 25 | Passes |
+| mi_stage | top_fw_word_race_reduced | 81 s, 0.18 GB | 29 and 29 | Passes |
+| mi_stage | top_fill_reduced | 34 s, 0.18 GB | 161 and 8 | Passes |
+| mi_rpt | top_smoke_reduced | 32 s, 0.19 GB | 40 and 0 | Passes |
+| mi_rpt | top_fw_ageing_reduced | 53 s, 0.19 GB | 14 and 13 | Passes |
+| mi_rpt | top_fw_scrub_frames_reduced | 47 s, 0.19 GB | 896 and 224 | Passes |
+| mi_rpt | top_fw_word_errors_reduced | 87 s, 0.19 GB | 25 and 25 | Passes |
+| mi_rpt | top_fw_word_race_reduced | 1.7 min, 0.19 GB | 29 and 29 | Passes |
 
 ## Formal
 
@@ -702,8 +751,8 @@ Each line gives an open item and its reason.
 | make pnr, whole units | mi_csr and mi_tmd pass on RTL commit 1c0ba12. mi_fw (50,164 cells after the flow's synthesis, five fakeregfile_64x64) misses after two attempts on that RTL: its best figures are +247.8 ps setup at WC after global routing, reached in 18 minutes. Its detailed routing stopped with "out of memory" at the 18 GB address-space cap (`PNR_MEMORY_mi_fw`) both times, with 6 threads after 10 minutes (17.1 GB resident, 70% of the first iteration) and with 4 threads after 20 minutes (17.2 GB resident, 90% of the first iteration, 12,649 violations left at 80%), so it needs a machine with more memory or a router run with fewer threads for longer than a session here. mi_rx passed on earlier RTL under the earlier SDC and has not been laid out on 1c0ba12. It needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing needed 14.1 GB resident with 3 threads, so the Makefile gives it 18 GB (`PNR_MEMORY_mi_rx`). |
 | make pnr, mi_prs and mi_dep | Not laid out on this machine. At the reduced size mi_prs has 262,817 cells and mi_dep about 750,000, and submodules of each alone (mi_prs_extract 84,573, mi_dep_wb 164,126, mi_dep_csum outside its trees 184,200) are past the 60,000 cells that one layout routes here in 18 GB, because they are byte selects and compares across the 1,024-bit path, the 16 containers and the 256-byte window. No RTL is split only to fit a layout, so their timing rests on `make synth` at full size, before placement. |
 | make pnr, hierarchical layouts | `make pnr-hier-mi_stage` and `make pnr-hier-mi_rpt` have not been run. Only the floorplans of the five blocks were run (section Place and route), each with positive setup slack under its own port budget. The block budgets were measured before placement on the project's synthesis of the reduced units, not the flow's, so wire delay on either side of a boundary is not in them, and the smallest margin that a budget leaves a block over its own delay is 230.3 ps (mi_fifo_dw `o_pop_data`). The minimum delays at both ends of a block boundary count on the other end keeping its measured fast-corner minimum, so hold across a block boundary rests on the unit run. The budgets were typed into the SDC from a timing script that is not in the repository, and must be measured again when a block or the logic around it changes. A path through a block from an input to an output (mi_rpt_build `i_r_tready` to `o_ready`) is held by both port budgets at once, and the measurement counted its delay outside the block as the block's own at the output. The platform's grid for blocks has no macro grid for the 50 fakeram7_128x64 inside mi_em, and its grid for the unit connects macros from M5 to M6 only, while the power pins of the RAM macros (and of the two fakeregfile_64x64 of mi_sal in mi_stage) are on M4. Whether these RAM macros are powered has not been checked, and the flow's power-grid check is disabled. Block pins are placed by each block's own floorplan without the unit's placement. The unit's synthesis needs the block abstracts, so the blocks run first, and a block changed alone must be laid out again before its unit. blocks.tcl compares each instance with its macro by ports only, so an instance that differs from the block layout in a parameter that leaves the ports alone (STAGE of mi_em and mi_tcm, or a report FIFO depth of 6 in place of 4) would not be caught. Both units take the defaults of these parameters, and the slice parameters in config.mk are typed from the package, not derived from it. The cell count of each unit outside its blocks has not been measured. |
-| make gate, reduced top | The netlist of the whole reduced top from `make synth-reduced` has 1,527,434 cells, and the reset check and top_smoke_reduced (gate-reset-mi_top, gate-test-mi_top) have not run on it, because it does not fit in memory. From the unit netlists, Icarus needs about 10 KB a cell (about 15 GB for this top) and Verilator about 17 KB a cell (about 26 GB), and the machine has 24 GB, shared with a full-size synthesis of up to 15 GB and a layout. On the earlier netlist of 2,338,376 cells both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. In their place both checks pass on the reduced top with one unit at a time as its netlist (mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt, `gate-unit-<unit>` and `gate-unit-reset-<unit>`). mi_prs and mi_dep are built by parts, whose netlists hold modules of the same names as the RTL, so they are not offered by these targets, and they and the glue of mi_top have not run as netlists at the top level. In the reset check the other units are the RTL as elaborated by Yosys, not their netlists. |
-| make gate, one-unit test scope | top_smoke_reduced loads a parse program only, with no match table, action or flow-watch setting, and raises no report, so with mi_stage, mi_fw or mi_rpt as a netlist it checks their pass-through of every slot, their reset and their register responses, not table lookups, actions, flow records or report frames. The reduced tests that reach these (top_fw_ageing_reduced, top_fw_scrub_frames_reduced, top_fw_word_errors_reduced, top_fw_word_race_reduced) flip bits in the RAMs of mi_stage or mi_fw through RTL paths, which a netlist of that unit does not have. Run by hand on the builds of `gate-unit-<unit>`, not by `make gate`, top_fw_ageing_reduced (13 reports) passed with mi_fw, mi_rpt, mi_rx or mi_tmd as the netlist, top_stage_map_reduced with mi_stage or mi_csr, and top_fw_scrub_frames_reduced with mi_csr. top_fw_ageing_reduced failed with mi_stage as the netlist, and top_fw_scrub_frames_reduced with mi_fw, each on its refused bit flips. |
+| make gate, reduced top | The netlist of the whole reduced top from `make synth-reduced` had 1,527,434 cells on the RTL before commit ca05109 and has not been synthesized since, and the reset check and top_smoke_reduced (gate-reset-mi_top, gate-test-mi_top) have not run on it, because it does not fit in memory. From the unit netlists, Icarus needs about 10 KB a cell (about 15 GB for this top) and Verilator about 17 KB a cell (about 26 GB), and the machine has 24 GB, shared with a full-size synthesis of up to 15 GB and a layout. On the earlier netlist of 2,338,376 cells both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. In their place the reset check and the unit's own test list pass on the reduced top with one unit at a time as its netlist (mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt, `gate-unit-reset-<unit>` and `gate-unit-<unit>`). mi_prs and mi_dep are built by parts, whose netlists hold modules of the same names as the RTL, so they are not offered by these targets, and they and the glue of mi_top have not run as netlists at the top level. In the reset check the other units are the RTL as elaborated by Yosys, not their netlists. |
+| make gate, one-unit test scope | The list of a unit (`GATE_UNIT_TESTS_<unit>`) leaves out every reduced test that flips bits in the RAMs of that unit, so what only those tests reach has not run on its netlist. With mi_stage as the netlist, the tests load the ternary entries, action programs and stage default of the flow-watch program, but no exact-match entry and no stateful register program, so exact-match hits, cuckoo moves and the stateful ALU have not run on it (top_ecc_em_scrub_reduced loads exact-match entries but flips two of their ways). With mi_fw as the netlist, the records raise new and refresh reports (top_fw_ageing_reduced) and the reports of top_fill_reduced, but their SECDED correction, their scrub, and the bucket, eviction and hysteresis reasons have not run on it. With mi_rpt as the netlist, no report is dropped, because only top_fill_reduced fills the report FIFO and only the full-size top_report_rate exceeds the token rate. Run by hand on the builds of `gate-unit-mi_stage` and `gate-unit-mi_fw`, not by `make gate`, top_fw_ageing_reduced failed with mi_stage as the netlist and top_fw_scrub_frames_reduced with mi_fw, each on its refused bit flip and the errors that follow from it (the walk not seen at the flow records, and ECC logs and status that the model expects set), while every frame and report matched the model (14 and 13, and 7,744 and 1,944). |
 | make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
 | make pnr-place-full-mi_fw, flow-record read | The read fails setup at full size once placed. After global placement of the full-size unit (`make pnr-place-full-mi_fw`, section Place and route) the worst path of the unit is the read, with -689.9 ps at WC (total -22,033.9 ps), against +378.4 ps before placement. It starts at the row register of the read select, whose net reaches the first multiplexer gate 962 ps after the clock edge through seven buffers, and then passes the row multiplexer, the SECDED decode and the record compare to the execute register (53 cells, 3,447.1 ps). Interconnect delay is 295.6 ps of it, so most of the loss is the buffering and cell delay of a select that spans both banks of tiles. The worst path from a tile output has -104.8 ps. Detailed placement leaves these figures nearly unchanged (-690.4 ps, the select at the first multiplexer gate after 996 ps, and -90.8 ps from a tile output). The flow's timing repair after placement and clock tree synthesis was not run, and it is not expected to recover a quarter of the period, so the read needs an RTL change before a full-size layout can meet the clock. |
 | make synth, figures before placement | Every figure of the synthesis table is before placement and without wire load. |
