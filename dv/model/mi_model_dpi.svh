@@ -21,6 +21,32 @@ import "DPI-C" function int mi_dpi_size_mismatch(
   input int side_depth
 );
 import "DPI-C" function void mi_dpi_reset();
+
+// Stops the run when the model was built for other sizes than mi_pkg
+function automatic void mi_model_check_sizes();
+  int mismatch;
+  mismatch = mi_dpi_size_mismatch(
+      mi_pkg::NUM_STAGES,
+      mi_pkg::NUM_CONT,
+      mi_pkg::NUM_OPS,
+      mi_pkg::EM_ROWS,
+      mi_pkg::TCM_ENTRIES,
+      mi_pkg::ACT_PROGS,
+      mi_pkg::SAL_WORDS,
+      mi_pkg::FW_RECORDS,
+      mi_pkg::PG_ENTRIES,
+      mi_pkg::PRS_STEPS,
+      mi_pkg::NUM_INST,
+      mi_pkg::RPT_FIFO_DEPTH,
+      mi_pkg::DL_BEATS,
+      mi_pkg::HRF_DEPTH,
+      mi_pkg::SIDE_DEPTH
+  );
+  if (mismatch != 0) begin
+    $fatal(1, "the reference model was built for other sizes than mi_pkg (size %0d differs)",
+           mismatch);
+  end
+endfunction
 import "DPI-C" function int mi_dpi_reg_write(
   input int unsigned addr,
   input int unsigned data,

@@ -230,7 +230,6 @@ module tb_top;
   initial begin
     string name;
     int    seed;
-    int    mismatch;
     if (!$value$plusargs("TEST=%s", name)) begin
       name = "smoke";
     end
@@ -238,27 +237,7 @@ module tb_top;
       seed = 1;
     end
     void'($urandom(seed));
-    mismatch = mi_dpi_size_mismatch(
-        mi_pkg::NUM_STAGES,
-        mi_pkg::NUM_CONT,
-        mi_pkg::NUM_OPS,
-        mi_pkg::EM_ROWS,
-        mi_pkg::TCM_ENTRIES,
-        mi_pkg::ACT_PROGS,
-        mi_pkg::SAL_WORDS,
-        mi_pkg::FW_RECORDS,
-        mi_pkg::PG_ENTRIES,
-        mi_pkg::PRS_STEPS,
-        mi_pkg::NUM_INST,
-        mi_pkg::RPT_FIFO_DEPTH,
-        mi_pkg::DL_BEATS,
-        mi_pkg::HRF_DEPTH,
-        mi_pkg::SIDE_DEPTH
-    );
-    if (mismatch != 0) begin
-      $fatal(1, "the reference model was built for other sizes than mi_pkg (size %0d differs)",
-             mismatch);
-    end
+    mi_model_check_sizes();
     env  = new();
     test = new(env, name, seed);
     env.request_reset(16);

@@ -68,8 +68,8 @@ module tb_fw;
   int unsigned table_slots;
   int unsigned ecc_checks;
   int unsigned reg_checks;
-  expect_t     pipe             [$];
-  ecc_t        ecc_expected     [$];
+  expect_t     pipe        [$];
+  ecc_t        ecc_expected[$];
 
   task automatic check_result(input expect_t e);
     if (report !== e.report || reasons !== e.reasons) begin
@@ -238,25 +238,7 @@ module tb_fw;
     int unsigned phase_cycles;
     expect_t     unused;
 
-    if (mi_dpi_size_mismatch(
-            NUM_STAGES,
-            NUM_CONT,
-            NUM_OPS,
-            EM_ROWS,
-            TCM_ENTRIES,
-            ACT_PROGS,
-            SAL_WORDS,
-            FW_RECORDS,
-            PG_ENTRIES,
-            PRS_STEPS,
-            NUM_INST,
-            RPT_FIFO_DEPTH,
-            DL_BEATS,
-            HRF_DEPTH,
-            SIDE_DEPTH
-        ) != 0) begin
-      $fatal(1, "the reference model was built for other sizes than mi_pkg");
-    end
+    mi_model_check_sizes();
     mi_dpi_reset();
     env = new(run_seed());
     errors = 0;

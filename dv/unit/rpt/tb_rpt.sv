@@ -873,31 +873,6 @@ module tb_rpt;
     end
   endfunction
 
-  function automatic void check_model_sizes();
-    int mismatch;
-    mismatch = mi_dpi_size_mismatch(
-        NUM_STAGES,
-        NUM_CONT,
-        NUM_OPS,
-        EM_ROWS,
-        TCM_ENTRIES,
-        ACT_PROGS,
-        SAL_WORDS,
-        FW_RECORDS,
-        PG_ENTRIES,
-        PRS_STEPS,
-        NUM_INST,
-        RPT_FIFO_DEPTH,
-        DL_BEATS,
-        HRF_DEPTH,
-        SIDE_DEPTH
-    );
-    if (mismatch != 0) begin
-      $fatal(1, "the reference model was built for other sizes than mi_pkg (size %0d differs)",
-             mismatch);
-    end
-  endfunction
-
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -927,7 +902,7 @@ module tb_rpt;
     model_mismatches = 0;
     next_collector = 0;
     force_length = 1'b0;
-    check_model_sizes();
+    mi_model_check_sizes();
     model_reset();
     clear_counts();
     shape(0, 100, 4'hF, 1'b0);
