@@ -824,7 +824,7 @@ Each line gives an open item and its reason.
 | Window FIFO at full size | The bit slices of the window FIFO of mi_dep fall below the 4,096-bit macro threshold at both sizes, so its RAM is built from flops. The behaviour is the same, and the area and flop counts of the full-size design have not been measured since. |
 | Sweep with maintenance | top_sweep_maint sends its table writes to stages that no frame uses, so it tests throughput with maintenance slots, not ordering. The output is the bottleneck, so the input cycles that maintenance takes do not show in its figure. |
 | Proof scope | The credit proof covers mi_rx and the three FIFOs of mi_top with a 40-cycle delay line in place of the header path, in the reduced configuration only, and takes that path as fixed-length and drop-free. The flow-record proof covers mi_fw_rec at 8 records of 11 bits on an error-free array. The hash, buckets and output register of mi_fw are covered by simulation only. |
-| Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em and mi_sal check against references written by the same engineer as the unit. The top-level tests and the deparser, stage, flow watch and report generator tests use the C reference model. The mi_rpt testbench also keeps its own report reference, which agrees with the model on every report of its tests. The mi_fw testbench also keeps its own reference as a second check, which agrees with the model on every slot of its ten tests where the specification gives a value. |
+| Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em and mi_sal check against references written by the same engineer as the unit. The top-level tests and the deparser, stage, flow watch and report generator tests use the C reference model. The mi_rpt testbench also keeps its own report reference, which agrees with the model on every report of its tests. The mi_fw testbench also keeps its own reference as a second check, which agrees with the model on every slot of its ten tests. |
 | Long scrub slots | A three-cycle scrub slot holds the input ready low for two to four cycles. |
 | Waived mutant | Row 15 of the mutant table survives its tests and is waived as equivalent, with the bounded proof named in the table. |
 | Model frame size | The reference model takes frames of at most 10,240 bytes. |
