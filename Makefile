@@ -730,27 +730,32 @@ gate-compare-mi_csr:
 	@tail -n 2 $(BUILD)/gate_compare_mi_csr/run.log
 	@grep -q '^TEST PASSED$$' $(BUILD)/gate_compare_mi_csr/run.log
 
-# The flow-record read of mi_fw selects across the rows of 640 register-file
-# tiles at full size, so its timing depends on wire delay. The full-size unit
-# is taken through the flow's floorplan and placement, with the tiles placed
-# on a grid by syn/pnr/macro_grid.tcl (config.mk). place_timing.tcl then
-# gives the worst setup paths at WC with parasitics estimated from the
-# placement, after global placement (on nets that the resizer has not yet
-# buffered) and after detailed placement, and the worst path through the row
-# register of the read select and through the tile outputs.
-PNR_READ_mi_fw := *u_tiles.rd_row_r*/Q *u_macro/rdata_out*
+# The flow-record read of mi_fw and the register read of mi_sal select across
+# the rows of their register-file tiles (640 and 256 at full size), so their
+# timing depends on wire delay. Each design of PNR_PLACE_FULL is taken at full
+# size through the flow's floorplan and placement, with the tiles placed on a
+# grid by syn/pnr/macro_grid.tcl (config.mk). place_timing.tcl then gives the
+# worst setup paths at WC with parasitics estimated from the placement, after
+# global placement (on nets that the resizer has not yet buffered) and after
+# detailed placement, and the worst path through each pin pattern of
+# PNR_READ_<design>: the row register of the read select and the tile outputs.
+PNR_PLACE_FULL  := mi_fw mi_sal
+PNR_READ_mi_fw  := *u_tiles.rd_row_r*/Q *u_macro/rdata_out*
+PNR_READ_mi_sal := *u_tiles.rd_row_r*/Q *u_macro/rdata_out*
+pnr_full_flow    = prlimit --as=$(call pnr_memory,$(1)) \
+                   $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$(1) MI_SIZE=full \
+                   WORK_HOME=$(PNR_DIR)/$(1)_full
 
-.PHONY: pnr-place-full-mi_fw
-pnr-place-full-mi_fw:
-	prlimit --as=$(call pnr_memory,mi_fw) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
-	  DESIGN_NAME=mi_fw MI_SIZE=full WORK_HOME=$(PNR_DIR)/mi_fw_full NUM_CORES=$(PNR_CORES) place
+define pnr_place_full
+.PHONY: pnr-place-full-$(1)
+pnr-place-full-$(1):
+	$(call pnr_full_flow,$(1)) NUM_CORES=$(PNR_CORES) place
 	for stage in 3_3_place_gp 3_place; do \
-	  PLACE_ODB=$$stage.odb PLACE_THROUGH='$(PNR_READ_mi_fw)' prlimit --as=$(call pnr_memory,mi_fw) \
-	    $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=mi_fw MI_SIZE=full \
-	    WORK_HOME=$(PNR_DIR)/mi_fw_full RUN_SCRIPT=$(CURDIR)/syn/pnr/place_timing.tcl \
-	    RUN_LOG_NAME_STEM=place_timing_$$stage run || exit 1; \
+	  PLACE_ODB=$$$$stage.odb PLACE_THROUGH='$(PNR_READ_$(1))' $(call pnr_full_flow,$(1)) \
+	    RUN_SCRIPT=$(CURDIR)/syn/pnr/place_timing.tcl RUN_LOG_NAME_STEM=place_timing_$$$$stage run || exit 1; \
 	done
-	grep -h '^place_timing:\|^worst slack' $(PNR_DIR)/mi_fw_full/logs/asap7/mi_fw/base/place_timing_*.log
+	grep -h '^place_timing:\|^worst slack' $(PNR_DIR)/$(1)_full/logs/asap7/$(1)/base/place_timing_*.log
+endef
 
 define pnr_design
 .PHONY: pnr-$(1)
@@ -814,6 +819,7 @@ endef
 
 $(foreach design,$(PNR_DESIGNS),$(eval $(call pnr_design,$(design))))
 $(foreach unit,$(PNR_HIER_UNITS),$(eval $(call pnr_hier,$(unit))))
+$(foreach design,$(PNR_PLACE_FULL),$(eval $(call pnr_place_full,$(design))))
 $(foreach design,$(GATE_DESIGNS),$(eval $(call gate_design,$(design))))
 
 # =============================================================================

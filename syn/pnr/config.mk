@@ -26,6 +26,8 @@ export SDC_FILE        = $(MI_ROOT)/syn/pnr/constraint.sdc
 
 # A submodule laid out alone takes the parameters of its one instance where
 # they differ from its defaults. A block is looked up by its nickname first.
+# mi_sal, placed alone at full size, takes its defaults in mi_stage (WORDS
+# SAL_WORDS, HALF_W CONT_W and RD_TO_EX 6, which is SAL_RD_TO_EX).
 MI_PARAMS_mi_dep_ins      = HEAD_W 22
 export VERILOG_TOP_PARAMS = $(or $(MI_PARAMS_$(DESIGN_NICKNAME)),$(MI_PARAMS_$(DESIGN_NAME)))
 
@@ -77,6 +79,17 @@ MI_MACRO_COLUMNS_mi_fw_full = 40
 MI_DIE_AREA_mi_fw_full      = 0 0 672 608
 MI_CORE_AREA_mi_fw_full     = 2 2 670 606
 
+# The full-size mi_sal holds 256 fakeregfile_128x64 tiles (71,910 um2) in two
+# banks of 16 columns by 8 rows (241.8 x 298.2 um each). Sixteen columns put
+# the 16 tiles of one input-stage group (eight RAM rows of two tiles) in one
+# grid row and give each bank 128 tiles. Twelve columns would come nearest
+# to a bank half as wide as tall, but they split the tiles 132 and 124 and
+# spread groups over two grid rows, for a far corner only 5 um nearer the
+# logic (386 against 391 um). The logic takes the 40 um between the banks.
+MI_MACRO_COLUMNS_mi_sal_full = 32
+MI_DIE_AREA_mi_sal_full      = 0 0 528 306
+MI_CORE_AREA_mi_sal_full     = 2 2 526 304
+
 export MI_MACRO_COLUMNS    = $(MI_MACRO_COLUMNS_$(MI_LAYOUT))
 export MI_MACRO_CHANNEL    = 10
 export MACRO_PLACEMENT_TCL = $(if $(MI_MACRO_COLUMNS),$(MI_ROOT)/syn/pnr/macro_grid.tcl)
@@ -85,10 +98,11 @@ export CORE_AREA           = $(MI_CORE_AREA_$(MI_LAYOUT))
 
 export CORE_UTILIZATION ?= $(if $(CORE_AREA),,$(or $(MI_UTILIZATION_$(DESIGN_NAME)),40))
 
-# The full-size mi_fw is placed only to time it, so its global placement is
-# timing driven but not routability driven. With both, it took 48.5 minutes,
-# most of them in 32 routability iterations that did not reach their target.
-ifeq ($(MI_LAYOUT),mi_fw_full)
+# A full-size design is placed only to time it, so its global placement is
+# timing driven but not routability driven. With both, mi_fw took 48.5
+# minutes, most of them in 32 routability iterations that did not reach their
+# target.
+ifeq ($(MI_SIZE),full)
 export GPL_ROUTABILITY_DRIVEN = 0
 endif
 export CORE_ASPECT_RATIO = 1

@@ -25,13 +25,9 @@ report_checks -path_delay max {*}$corner -fields {input_pins fanout cap slew} -d
 # =============================================================================
 # Output pins carry a fanout, and the increment of an input pin is the wire
 # delay from its driver
-proc report_wire_share { through corner } {
-  set pins [get_pins -quiet $through]
-  if { [llength $pins] == 0 } {
-    error "place_timing: no pin matches $through"
-  }
+proc report_wire_share { selection corner } {
   sta::redirect_string_begin
-  report_checks -path_delay max {*}$corner -through $pins \
+  report_checks -path_delay max {*}$corner {*}$selection \
     -fields {input_pins fanout} -digits 1
   set report [sta::redirect_string_end]
   puts $report
@@ -54,6 +50,17 @@ proc report_wire_share { through corner } {
 }
 
 foreach through [env_var_or_empty PLACE_THROUGH] {
+  set pins [get_pins -quiet $through]
+  if { [llength $pins] == 0 } {
+    error "place_timing: no pin matches $through"
+  }
   puts "place_timing: through $through"
-  report_wire_share $through $corner
+  report_wire_share [list -through $pins] $corner
 }
+
+# A submodule placed alone (mi_sal) keeps the unit port budgets, although its
+# ports face unregistered logic of its unit, so its worst path may be a port
+# path that does not exist in the unit. The worst path between two flops is
+# given for that reason.
+puts "place_timing: between registers"
+report_wire_share [list -from [all_registers -clock_pins] -to [all_registers -data_pins]] $corner
