@@ -643,6 +643,68 @@ path, and it leaves out the delay that wire load adds to the cells.
 | After resizing (flow's report) | -689.9 | -21,988.5 | not reported | not reported |
 | After detailed placement | -690.4 | -21,076.5 | -690.4 ps, 53 cells, 287.2 ps of wire in a 3,447.5 ps arrival (8%) | -90.8 ps, 46 cells, 199.3 ps of wire (7%) |
 
+The full-size mi_sal is placed in the same way (`make
+pnr-place-full-mi_sal`), so that the read of its register array is timed
+with the wire delay across its 256 fakeregfile_128x64 tiles. Its row select
+spans the same 128 tile rows as the flow-record read, and the SECDED decode
+follows the row multiplexer in the same cycle, ending at the first fetch
+register (fetch_r), but no compare follows. The tiles fill two banks of 16
+columns by 8 rows (241.8 x 298.2 um each), so that each input-stage group
+of eight tile rows lies in one grid row, with 40.3 um for the logic between
+the banks. The die is 528 x 306 um (50% utilization after detailed
+placement, `config.mk`). mi_sal is placed alone under the unit port budgets
+of `constraint.sdc`, although its ports face unregistered logic of
+mi_stage, so its worst path is the ALU result to `o_out`, which exists only
+in this run. The result leaves at about 1,270 ps against the 556 ps budget,
+while in the flat mi_stage of `make synth` it reaches the write-back
+register with positive slack before placement. place_timing.tcl therefore
+also reports the worst path between two flops. The target was run end to
+end on RTL commit ca05109 with `PNR_CORES=2`, on the machine shared with a
+full-size synthesis. The flow's
+synthesis gave 32,233 cells. The first global placement (without I/O)
+stopped at its limit of 5,000 iterations with an overflow of about 0.55
+instead of converging, which mi_fw did not show. The timing-driven global
+placement after it converged.
+
+The placement steps gave the following run times and peaks. The whole
+target took 28:20 and peaked at 1.17 GB resident (`/usr/bin/time -v`).
+
+| Step | Run time | Peak memory |
+| --- | --- | --- |
+| Synthesis | 0:46 | 0.4 GB |
+| Floorplan | 0:56 | 0.5 GB |
+| Macro placement (`macro_grid.tcl`) | 0:05 | 0.4 GB |
+| Tap cells and power grid | 0:16 | 0.5 GB |
+| Global placement without I/O, I/O placement | 18:38 | 0.6 GB |
+| Global placement | 4:06 | 1.0 GB |
+| Resizing | 0:53 | 0.8 GB |
+| Detailed placement | 1:16 | 1.1 GB |
+
+The timing of mi_sal at WC is given in the following table. The figures
+after the floorplan are from place_timing.tcl run on the floorplan result
+by hand, before any cell is placed, so they carry no wire delay. The worst
+path between flops is the read from the row register in both placements.
+
+| Stage | Worst setup slack, with the port paths (ps) | Total negative slack (ps) | Read path from the row register | Read path from a tile output | Worst path between flops |
+| --- | --- | --- | --- | --- | --- |
+| After floorplan | -449.9 | -12,834.8 | +1,507.1 ps, 27 cells, 1,262.2 ps arrival | +1,637.7 ps, 22 cells | +1,442.7 ps (execute register through the ALU to a write-data register of the RAM input stage) |
+| After global placement | -719.6 | -26,971.6 | +412.6 ps, 28 cells, 224.7 ps of wire in a 2,338.6 ps arrival (10%) | +910.8 ps, 24 cells, 89.8 ps of wire (5%) | the read from the row register |
+| After detailed placement | -718.3 | -26,969.2 | +416.4 ps, 29 cells, 250.9 ps of wire in a 2,334.7 ps arrival (11%) | +917.0 ps, 24 cells, 97.4 ps of wire (5%) | the read from the row register |
+
+The register read therefore meets the clock once placed, with 416.4 ps to
+spare after detailed placement. The row select reaches the first
+multiplexer gate 759.6 ps after the clock edge through an inverter and five
+buffers (848.2 ps through six buffers after global placement), against 962
+to 996 ps in the mi_fw placement above. The select drives the multiplexers
+of 72 code bits from two tile columns, where that of mi_fw drives five,
+which is the likely reason. Every negative slack of the run ends at an
+output port. After detailed placement the worst path from an input port to
+a flop has +900.2 ps (a write-data register of the input stage), the worst
+path to a tile input +2,032.5 ps, and no path runs from an input port
+straight to an output port (these three from OpenSTA on the placed result
+by hand). As for mi_fw, the flow's timing repair after placement and clock
+tree synthesis was not run.
+
 The gate-level checks gave the following results. The mi_csr and mi_tmd
 checks ran on the netlists of the layouts above (RTL commit 1c0ba12).
 
