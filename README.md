@@ -309,8 +309,10 @@ three cycles, and mi_fw computes the flow hash in the cycle of the slot and
 starts the read there. Neither unit's latency changes, because the stateful
 ALU drops one of its fetch registers. Before the input stage the two
 address nets had -5,694.7 ps and -18,001.6 ps of slack before buffering.
-mi_sal synthesized alone (`make build/synth/mi_sal/timing.txt`) now has
-+889.8 ps before buffering. In the same way each exact-match bank computes
+mi_sal synthesized alone (`make build/synth/mi_sal/timing.txt`, RTL commit
+ca05109) has -825.8 ps before buffering, all of it on its output port path,
+whose port budget does not hold inside mi_stage (section Place and route,
+full-size mi_sal). In the same way each exact-match bank computes
 its row in the key cycle and registers the RAM request once per way, so no
 address net reaches more than one way's 18 tiles. The bank 0 address net
 had -1,503.7 ps before buffering and now has +2,479.8 ps.
