@@ -438,8 +438,11 @@ of mi_rx to one of its outputs.
 The outputs that leave a unit a few gates after its registers are listed
 in the following table. The arrival is the latest arrival after the clock
 edge at the slow corner, before placement, from ``make synth`` of RTL commit
-1c0ba12: the unit's own run for a unit output, and the top run with the
-unit models for a net of mi_top.
+2ecda74: the unit's own run for a unit output, and the top run with the
+unit models for a net of mi_top. The arrivals of the delay line and
+header-result FIFO valid, of ``i_events`` and of ``i_tx_beat`` from mi_dep
+are from the run of RTL commit 1c0ba12, because the boundary report does
+not name them and they were not queried again.
 
 ==============================  ===================================  =====================================  ==============
 Output                          Gates                                Reason                                 Arrival
@@ -451,14 +454,14 @@ mi_csr ``o_maint``,             Select of the command, bank or       The head of
 mi_stage ``o_ecc`` (RAM_SAL)    AND3 of the route flag and the two   A table write's own read logs          233.6 ps
                                 opcode bits, ANDN2 into each error   nothing
                                 bit
-mi_dep ``o_dl_ready``           Select of a queue's push ready on    A read-ahead beat moves on in the      531.6 ps
+mi_dep ``o_dl_ready``           Select of a queue's push ready on    A read-ahead beat moves on in the      532.9 ps
                                 ``fetch_pos_r``, OR2 with the        cycle its successor arrives
                                 inverted ``fetch_valid_r``
-mi_dep ``o_hrf_ready``          OR3 of the window queue count,       The window and the result credit       285.2 ps
+mi_dep ``o_hrf_ready``          OR3 of the window queue count,       The window and the result credit       337.7 ps
                                 AND2 with the inverted credit bit    are both needed
 Delay line and header-result    OR3 of the staging count             Valid follows the count register       265.7 ps (delay line), 222.2 ps (header-result FIFO)
 FIFO ``o_pop_valid``
-mi_top ``i_hrf_pop`` of mi_rx   AND2 of the header-result FIFO       The credit returns on the pop          350.9 ps
+mi_top ``i_hrf_pop`` of mi_rx   AND2 of the header-result FIFO       The credit returns on the pop          378.4 ps
                                 ``o_pop_valid`` and ``o_hrf_ready``
 mi_top ``i_tx_beat`` of mi_tmd  AND2 of ``o_m_tvalid`` and the       Utilization counts accepted beats      148.7 ps from mi_dep, 596.9 ps from the block input ``i_m_tready``
                                 block input ``i_m_tready``

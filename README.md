@@ -201,11 +201,16 @@ The following features are in the RTL and run at the top level.
 ## Results
 
 This is a release candidate. `make synth` has run to its end on RTL commit
-1c0ba12 and finds no negative slack in any unit or in the whole top timed
-with the unit models, but the flow-record read of mi_fw misses the clock by
-690.4 ps once the full-size unit is placed. Of the reduced layouts, mi_csr
-and mi_tmd pass on that RTL, mi_fw misses (its detailed routing passed the
-18 GB cap twice), mi_rx passed on earlier RTL only, the
+2ecda74 and finds no negative slack in any unit or in the whole top timed
+with the unit models. The flow-record read of mi_fw now has an output
+register after its row select and passes once the full-size unit is
+placed, but the path from the slot through the flow hash to the record
+address registers misses the clock by 65.9 ps after placement (missed after
+two attempts), and the one change to mi_fw after 2ecda74 has not been
+through `make synth`. Of the reduced layouts, mi_csr and mi_tmd pass (the
+flow's synthesis of both gives the same netlist on the current RTL), mi_fw
+misses (its detailed routing passed the 18 GB cap twice), mi_rx passed on
+earlier RTL only, the
 hierarchical layouts of mi_stage and mi_rpt have not been run, and mi_prs
 and mi_dep are not laid out on this machine. No top-level test has run on
 the netlist of the whole top, only on the reduced top with one unit at a
@@ -237,9 +242,9 @@ stages.
 | Test plan cover points | every point hit | 296 of 296 hit, in the same run | make coverage-report |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
-| Timing at 360 MHz, slow corner, full size | no negative slack | +24.4 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, on RTL commit 1c0ba12, with every unit boundary within the 556 ps rule; after placement the flow-record read of mi_fw misses by 690.4 ps (missed, known issues) | make synth, make pnr-place-full-mi_fw |
-| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +67.7 ps, hold +32.9 ps) and mi_tmd (setup +383.7 ps, hold +22.5 ps) pass on RTL commit 1c0ba12 with no DRC; mi_fw missed after two attempts, +247.8 ps after global routing, its detailed routing stopped twice at the 18 GB cap; mi_rx passed on earlier RTL only; mi_stage and mi_rpt (hierarchical) not run; mi_prs and mi_dep not laid out | make pnr |
-| Gate-level netlist | one top-level test passes, known outputs after reset from X | On the reduced top with one unit as its netlist of `make synth-reduced` and the others as RTL, on the RTL of commit ca05109, every control output is known after reset from X and every test of the unit's list passes (top_smoke_reduced and two to four reduced tests of tables, actions, flow records, reports and FIFO fill, section Place and route), for each of mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt; the netlist of the whole reduced top (1,527,434 cells on earlier RTL) needs about 15 GB in Icarus and has not been run, and mi_prs, mi_dep and the glue of mi_top have not run as netlists at the top level | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`) |
+| Timing at 360 MHz, slow corner, full size | no negative slack | +23.1 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, on RTL commit 2ecda74, with every unit boundary within the 556 ps rule; after placement the full-size mi_fw has -65.9 ps on the path from the slot through the flow hash to the record address registers, while its flow-record read has +603.3 ps (missed after two attempts, known issues) | make synth, make pnr-place-full-mi_fw |
+| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +67.7 ps, hold +32.9 ps) and mi_tmd (setup +383.7 ps, hold +22.5 ps) pass on RTL commit 1c0ba12 with no DRC, and the flow's synthesis of both is unchanged on the current RTL; mi_fw missed after two attempts, +247.8 ps after global routing, its detailed routing stopped twice at the 18 GB cap; mi_rx passed on earlier RTL only; mi_stage and mi_rpt (hierarchical) not run; mi_prs and mi_dep not laid out | make pnr |
+| Gate-level netlist | one top-level test passes, known outputs after reset from X | On the reduced top with one unit as its netlist of `make synth-reduced` and the others as RTL, on the RTL of commit ca05109 (b24ad1b for mi_fw and mi_rpt, which changed after it), every control output is known after reset from X and every test of the unit's list passes (top_smoke_reduced and two to four reduced tests of tables, actions, flow records, reports and FIFO fill, section Place and route), for each of mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt; the netlist of the whole reduced top (1,527,434 cells on earlier RTL) needs about 15 GB in Icarus and has not been run, and mi_prs, mi_dep and the glue of mi_top have not run as netlists at the top level | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`) |
 
 ## Synthesis
 
@@ -318,9 +323,12 @@ address net reaches more than one way's 18 tiles. The bank 0 address net
 had -1,503.7 ps before buffering and now has +2,479.8 ps.
 
 The following table gives the results of one `make -j2 synth` invocation,
-started from an empty build folder and run to its end in 1 hour 43
-minutes, on RTL commit 1c0ba12 (the RTL of release 1.0), on this machine (8
-cores, 23 GB) beside a layout, a full-size placement and testbench builds.
+started from an empty build folder and run to its end in 1 hour 47
+minutes, on RTL commit 2ecda74, on this machine (8 cores, 23 GB) beside two
+full-size placements, gate-level runs and testbench builds. The RTL changed
+once after it, in commit 7d9253b (the container select of the mi_fw hash),
+so mi_fw and the whole top are not yet synthesized from the RTL of main
+(known issues).
 Every figure is read from the reports by `syn/synth/report.py`. Yosys
 times and peaks are over the runs of a unit built by parts. The worst path
 is the one after buffering, with the cells on it. The top row is the glue
@@ -328,25 +336,27 @@ of mi_top timed with the unit models, and the total counts the six stages.
 
 | Unit | Cells | Flops | RAM macros | Area (um2) | Worst setup slack (ps) | Before buffering (ps) | Worst path | Yosys time | Yosys peak (MB) | Timing run | Timing peak (MB) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mi_rx | 24,236 | 7,072 | none | 4,119.9 | +440.4 | +440.4 | slot register to o_slot, 2 cells | 0:08 | 188 | 0:20 | 327 |
-| mi_prs, by parts | 945,587 | 90,102 | none | 117,628.2 | +441.3 | +436.2 | extract side register to o_side, 2 cells | 5:15 over 3 runs | 3,760 | 19:10 | 4,652 |
-| mi_stage | 412,715 | 54,579 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 193,345.0 | +322.4 | +335.9 | slot register to o_ecc, 6 cells | 7:04 | 1,730 | 9:00 | 2,340 |
-| mi_tmd | 45,204 | 17,375 | none | 9,064.9 | +441.3 | +441.3 | o_events register to o_events, 2 cells | 0:12 | 222 | 0:55 | 416 |
-| mi_fw | 134,271 | 12,686 | 640 fakeregfile_128x64 | 193,371.5 | +378.4 | +448.6 | record row register to execute register, 63 cells | 2:47 | 600 | 5:48 | 1,092 |
-| mi_dep, by parts | 1,490,666 | 94,779 | 34 fakeram7_128x64, 20 fakeram7_64x256 | 212,152.9 | +24.4 | +78.7 | body FIFO push data to o_dl_ready, 15 cells | 24:04 over 5 runs | 8,462 | 1:03:25 | 7,082 |
-| mi_rpt | 134,655 | 23,321 | 12 fakeram7_64x256 | 37,275.8 | +447.6 | +442.9 | o_r_collector register to o_r_collector, 2 cells | 1:26 | 521 | 2:14 | 833 |
-| mi_csr | 34,716 | 6,713 | none | 5,178.3 | +168.0 | +218.9 | scrub table register to o_maint, 10 cells | 0:18 | 284 | 0:30 | 361 |
-| mi_top glue, with the unit models | 257,185 | 47,691 | 37 fakeram7_128x64, 38 fakeram7_64x256 | 107,526.5 | +419.8 | +412.9 | mi_rx ready to o_s_tready, 3 cells | 1:40 | 1,219 | 3:24 | 1,801 |
-| Whole top | 5,542,810 | 627,213 | 3,469 | 1,846,388.1 | +24.4 | +78.7 | mi_dep o_dl_ready | | | | |
+| mi_rx | 24,236 | 7,072 | none | 4,119.9 | +440.4 | +440.4 | slot register to o_slot, 2 cells | 0:16 | 188 | 0:18 | 327 |
+| mi_prs, by parts | 945,587 | 90,102 | none | 117,628.2 | +441.3 | +436.2 | extract side register to o_side, 2 cells | 9:15 over 3 runs | 3,767 | 12:32 | 4,652 |
+| mi_stage | 425,865 | 54,579 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 194,341.7 | +322.4 | +335.6 | slot register to o_ecc, 6 cells | 10:24 | 1,724 | 7:37 | 2,366 |
+| mi_tmd | 45,204 | 17,375 | none | 9,064.9 | +441.3 | +441.3 | o_events register to o_events, 2 cells | 0:36 | 219 | 0:50 | 416 |
+| mi_fw | 136,233 | 12,590 | 640 fakeregfile_128x64 | 193,186.0 | +448.6 | +448.6 | o_collector register to o_collector, 2 cells | 2:25 | 598 | 5:37 | 1,098 |
+| mi_dep, by parts | 1,490,110 | 94,779 | 34 fakeram7_128x64, 20 fakeram7_64x256 | 212,097.2 | +23.1 | +80.0 | body FIFO push data to o_dl_ready, 15 cells | 27:44 over 5 runs | 8,465 | 1:04:00 | 7,079 |
+| mi_rpt | 135,841 | 23,321 | 12 fakeram7_64x256 | 37,299.7 | +447.5 | +442.9 | o_r_tlast register to o_r_tlast, 2 cells | 3:03 | 510 | 1:44 | 837 |
+| mi_csr | 34,716 | 6,713 | none | 5,178.3 | +168.0 | +218.9 | scrub table register to o_maint, 10 cells | 0:38 | 287 | 0:25 | 360 |
+| mi_top glue, with the unit models | 267,749 | 47,691 | 37 fakeram7_128x64, 38 fakeram7_64x256 | 108,178.2 | +419.8 | +412.9 | mi_rx ready to o_s_tready, 3 cells | 3:01 | 1,238 | 3:35 | 1,821 |
+| Whole top | 5,634,866 | 627,117 | 3,469 | 1,852,802.9 | +23.1 | +80.0 | mi_dep o_dl_ready | | | | |
 
 No unit and no path of the top has negative setup slack at 360 MHz at the
 slow corner before placement. mi_dep has the least margin, on its delay
 line ready, which is an exception of the boundary rule (doc/
-microarchitecture.rst, section 8.2) and leaves at 531.6 ps against the
-556 ps allowed. The largest runs were the link of mi_dep (8,462 MB) and its
-timing run (7,082 MB, of which about 50 minutes writing its boundary
-model). With `-j2` the largest pair that ran together was the mi_dep link
-and the mi_prs timing run, about 13 GB.
+microarchitecture.rst, section 8.2) and leaves at 532.9 ps against the
+556 ps allowed. The flow-record read of mi_fw, which had +378.4 ps before
+its output register on RTL commit 1c0ba12, is no longer among the worst
+paths of the unit. The largest runs were the link of mi_dep (8,465 MB) and
+its timing run (7,079 MB, of which about 50 minutes writing its boundary
+model), and the whole invocation peaked at about 15 GB used on the machine
+with the other runs.
 
 The following table gives the worst path of each unit from an input port to
 a register and to an output port, with its arrival. Inputs arrive at 556 ps
@@ -356,11 +366,11 @@ and outputs are required by 556 ps.
 | --- | --- | --- | --- | --- | --- | --- |
 | mi_rx | +1,638.6 | 1,120.1 | i_hrf_pop to the ready register, 16 cells | +440.4 | 115.6 | slot register, 2 cells |
 | mi_prs | +1,151.3 | 1,606.3 | i_slot to the step 0 port flag, 27 cells | +441.3 | 114.7 | extract side register to o_side, 2 cells |
-| mi_stage | +938.2 | 1,789.8 | i_sweep_active to a ternary-match macro, 32 cells | +322.4 | 233.6 | slot register to o_ecc, 6 cells |
+| mi_stage | +1,016.3 | 1,711.7 | i_sweep_active to a ternary-match macro, 29 cells | +322.4 | 233.6 | slot register to o_ecc, 6 cells |
 | mi_tmd | +1,600.8 | 1,158.3 | i_rb_req to the register-bus answer, 19 cells | +441.3 | 114.7 | o_events register, 2 cells |
-| mi_fw | +1,420.7 | 1,338.2 | i_slot to the hash, 17 cells | +448.6 | 107.4 | o_collector register, 2 cells |
-| mi_dep | +198.0 | 2,571.6 | i_hrf to the write-back select, 58 cells | +24.4 | 531.6 | body FIFO push data to o_dl_ready, 15 cells |
-| mi_rpt | +1,096.0 | 1,663.5 | i_req to the sequence register, 28 cells | +447.6 | 108.4 | o_r_collector register, 2 cells |
+| mi_fw | +960.4 | 1,798.3 | i_slot through the hash to a record address register, 29 cells | +448.6 | 107.4 | o_collector register, 2 cells |
+| mi_dep | +199.8 | 2,569.8 | i_hrf to the write-back select, 58 cells | +23.1 | 532.9 | body FIFO push data to o_dl_ready, 15 cells |
+| mi_rpt | +1,098.6 | 1,660.5 | i_req to the sequence register, 27 cells | +447.5 | 108.5 | o_r_tlast register, 2 cells |
 | mi_csr | +1,709.0 | 1,050.5 | i_maint_ready to the scrub index, 14 cells | +168.0 | 388.0 | scrub table register to o_maint, 10 cells |
 
 The top run reports the unit boundaries with `syn/synth/boundary.tcl`. The
@@ -371,14 +381,14 @@ units and glue registers, against inputs by 556 ps and outputs free from
 
 | Instance | Latest input arrival (ps) | Pin | Earliest output required (ps) | Pin |
 | --- | --- | --- | --- | --- |
-| u_rx | 376.1 | i_maint | 1,707.3 | o_slot |
-| u_prs | 174.9 | i_rb_req | 1,755.7 | o_slot |
-| g_stage[0..5].u_stage | 240.1 | i_rb_req | 1,755.7 | o_slot |
-| u_tmd | 178.1 | i_tx_lport | 1,969.9 | o_slot |
-| u_fw | 206.9 | i_rb_req | 2,513.0 | o_collector |
-| u_dep | 265.7 | i_dl_valid | 1,652.0 | o_rpt |
+| u_rx | 378.4 | i_hrf_pop | 1,707.3 | o_slot |
+| u_prs | 167.7 | i_rb_req | 1,753.6 | o_slot |
+| g_stage[0..5].u_stage | 233.5 | i_rb_req | 1,516.4 | o_slot |
+| u_tmd | 178.1 | i_tx_lport | 2,043.0 | o_slot |
+| u_fw | 233.2 | i_rb_req | 2,538.3 | o_report |
+| u_dep | 230.5 | i_hrf_valid | 1,654.6 | o_rpt |
 | u_rpt | 176.0 | i_rb_req | 2,676.7 | o_rb_rsp |
-| u_csr | 220.5 | i_ecc | 1,494.2 | o_sweep_active |
+| u_csr | 220.5 | i_ecc | 1,572.3 | o_sweep_active |
 
 No unit pin between units and glue is past the rule. Over every path,
 1,552 input pins arrive after 556 ps and one output pin is required before
@@ -646,8 +656,11 @@ one flop could take the new value of another at the same edge.
 The layouts of `make pnr` gave the following results. Slack is after
 detailed routing at each corner. Run time is summed over the flow steps by
 check_pnr.py, and peak memory is that of the largest step. The mi_csr and
-mi_tmd rows are of RTL commit 1c0ba12 (the RTL of the synthesis table) under
-the current SDC, laid out with 3 and 4 cores beside the full-size
+mi_tmd rows are of RTL commit 1c0ba12 under the current SDC. The flow's
+synthesis of both (`make pnr-synth-mi_csr`, `make pnr-synth-mi_tmd`) on the
+current RTL (commit b24ad1b, which has every RTL change since) writes the
+same netlist as the one laid out, line for line once the source paths in
+its attributes are removed, so these layouts stand for the current RTL. They were laid out with 3 and 4 cores beside the full-size
 synthesis. Each was run to global routing first and held there, and its
 detailed routing was started once the memory it needs was free, which
 check_pnr.py counts once. The mi_rx row is of RTL from before the register
@@ -677,39 +690,40 @@ but not routability driven, because the unit is placed only to be timed.
 With both, it took 48.5 minutes, most of them in 32 routability
 iterations, and that run was stopped before it wrote its result.
 `syn/pnr/place_timing.tcl` reports the setup paths at WC with parasitics
-estimated from the placement. The run started from the flow's synthesis of
-the current RTL (160,932 cells, 12,686 flops), on the machine shared with
-other builds (load 6 to 12). The steps from floorplan to detailed
-placement took 44:38 in all, with a peak of 3.5 GB. The steps were run as the make
-target runs them, by hand in the build folder of `make synth`, and the
-target itself was not run end to end.
+estimated from the placement, and the worst paths through the row register
+of the read select (rd_row_r in mi_ram_tiles) and through the tile outputs.
+Wire delay is the sum of the interconnect delays on a path, and it leaves
+out the delay that wire load adds to the cells.
 
-The placement steps gave the following run times and peaks.
+On RTL commit 1c0ba12 the read selected across the 128 tile rows, decoded
+and compared in one cycle, and it failed by 690.4 ps after detailed
+placement (the select reached the first multiplexer gate after 962 to
+996 ps through seven buffers). The read now registers the word after the
+row select (OUTPUT_STAGE, section Synthesis) and mi_fw starts it in the
+cycle of the slot, so the flow hash, the record index and the select of
+the input-stage group now share that cycle. Two RTL commits were placed,
+each with `make pnr-place-full-mi_fw` run end to end from an empty folder
+on the machine shared with `make synth` and other builds. On ca05109 the
+read passes, but the path from `i_slot` through the container select, the
+CRC and the group select to a record address register fails, its container
+select a chain of about twenty gates. On 7d9253b the container select is
+one indexed multiplexer per word, and the same path fails by 65.9 ps. Its
+34 cells, 11 of them buffers, are the input buffers (556 to 1,023 ps), the container select and CRC (to 2,165 ps), and the
+group select and the load enable of the address registers (to 2,824 ps).
 
-| Step | Run time | Peak memory |
-| --- | --- | --- |
-| Floorplan | 3:08 | 1.3 GB |
-| Macro placement (`macro_grid.tcl`) | 0:09 | 0.6 GB |
-| Tap cells and power grid | 0:54 | 1.0 GB |
-| Global placement without I/O, I/O placement | 5:09 | 1.2 GB |
-| Global placement | 24:56 | 2.8 GB |
-| Resizing | 9:41 | 2.3 GB |
-| Detailed placement | 9:48 | 3.5 GB |
+| RTL commit | Flow's synthesis (cells) | Stage | Worst setup slack (ps) | Total negative slack (ps) | Read from the row register (ps) | Read from a tile output (ps) | Run time, peak |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| 1c0ba12 | 160,932 | after global placement | -689.9 | -22,033.9 | -689.9 | -104.8 | |
+| 1c0ba12 | | after detailed placement | -690.4 | -21,076.5 | -690.4 | -90.8 | 44:38 from floorplan, 3.5 GB |
+| ca05109 | 172,715 | after global placement | -335.4 | -73,466.3 | +572.9 | +1,376.8 | |
+| ca05109 | | after detailed placement | -330.8 | -71,395.6 | +575.4 (22 cells, 15% wire) | +1,397.2 (14 cells) | 1:23:15, 3.5 GB |
+| 7d9253b | 189,149 | after global placement | -74.7 | -7,257.9 | +580.7 | +1,319.2 | |
+| 7d9253b | | after detailed placement | -65.9 | -5,973.0 | +603.3 (20 cells, 17% wire) | +1,342.8 (14 cells) | 1:05:42, 3.6 GB |
 
-The timing after placement is given in the following table. The worst path
-of the unit is the flow-record read, from the row register of the read
-select (rd_row_r in mi_ram_tiles) through the buffer tree of the select,
-the row multiplexer, the SECDED decode and the record compare to the
-execute register. Wire delay is the sum of the interconnect delays on the
-path, and it leaves out the delay that wire load adds to the cells.
-
-| Stage | Worst setup slack (ps) | Total negative slack (ps) | Read path from the row register | Read path from a tile output |
-| --- | --- | --- | --- | --- |
-| Before placement (`make synth`, section Synthesis) | +378.4 | not reported | 63 cells | not reported |
-| After floorplan | +426.6 | 0 | not reported | not reported |
-| After global placement | -689.9 | -22,033.9 | -689.9 ps, 53 cells, 295.6 ps of wire in a 3,447.1 ps arrival (9%) | -104.8 ps, 47 cells, 216.6 ps of wire (8%) |
-| After resizing (flow's report) | -689.9 | -21,988.5 | not reported | not reported |
-| After detailed placement | -690.4 | -21,076.5 | -690.4 ps, 53 cells, 287.2 ps of wire in a 3,447.5 ps arrival (8%) | -90.8 ps, 46 cells, 199.3 ps of wire (7%) |
+The run of 7d9253b took 4:24 for the flow's synthesis, 3:00 for the
+floorplan, 4:24 for global placement without I/O, 27:59 for global
+placement, 10:18 for resizing and 10:52 for detailed placement, with the
+peak (3.6 GB) in detailed placement.
 
 The full-size mi_sal is placed in the same way (`make
 pnr-place-full-mi_sal`), so that the read of its register array is timed
@@ -800,7 +814,11 @@ beside the mi_csr checks. The Verilator build (`build.time`) is compiled
 with 2 jobs. The reset check takes the Yosys elaboration of the rest of the
 top (`elab.time`), the Icarus compile (`compile.time`) and the run
 (`run.time`). Every step stayed under the 4.5 GB cap (`GATE_TOP_MEM_KB`).
-The twelve targets ran one after another in 88 minutes. The synthesis and
+The twelve targets ran one after another in 88 minutes. mi_fw and mi_rpt
+changed after ca05109 (the hash select and the token bucket), so their four
+targets ran again, one after another, on RTL commit b24ad1b, which has
+every RTL change since, and passed every test of their lists. Their rows
+give that run, and the test table below gives the run on ca05109. The synthesis and
 build columns are of `make gate-unit-<unit>` and the reset check of `make
 gate-unit-reset-<unit>`.
 
@@ -809,9 +827,9 @@ gate-unit-reset-<unit>`.
 | mi_csr | 15,885 | 10 s, 0.14 GB | 84 s, 1.08 GB | 26 s, 1.30 GB; 6.5 min, 0.91 GB; 9 s, 0.26 GB | Known from the first reset edge |
 | mi_rx | 23,287 | 10 s, 0.18 GB | 86 s, 1.13 GB | 24 s, 1.25 GB; 6.4 min, 0.98 GB; 11 s, 0.29 GB | Known from the first reset edge |
 | mi_tmd | 35,230 | 16 s, 0.20 GB | 2.0 min, 1.05 GB | 26 s, 1.25 GB; 7.6 min, 1.10 GB; 12 s, 0.33 GB | Known from the first reset edge |
-| mi_fw | 41,415 | 34 s, 0.23 GB | 2.2 min, 1.06 GB | 24 s, 1.24 GB; 6.5 min, 1.15 GB; 11 s, 0.36 GB | Known from the first reset edge |
+| mi_fw (b24ad1b) | 47,647 | 28 s, 0.24 GB | 2.9 min, 1.21 GB | 20 s, 1.28 GB; 7.2 min, 1.26 GB; 11 s, 0.39 GB | Known from the first reset edge |
 | mi_stage | 121,944 | 1.9 min, 0.56 GB | 4.8 min, 2.38 GB | 16 s, 1.10 GB; 5.1 min, 1.86 GB; 20 s, 0.63 GB | Known from the first reset edge |
-| mi_rpt | 156,894 | 1.8 min, 0.56 GB | 12.6 min, 2.94 GB | 18 s, 1.18 GB; 6.0 min, 2.20 GB; 21 s, 0.74 GB | Known from the first reset edge |
+| mi_rpt (b24ad1b) | 157,883 | 2.0 min, 0.59 GB | 14.4 min, 3.11 GB | 20 s, 1.23 GB; 8.0 min, 2.32 GB; 23 s, 0.78 GB | Known from the first reset edge |
 
 The tests of each list gave the following results in `make
 gate-unit-<unit>`, on the builds above, with the frames and reports that
@@ -866,13 +884,14 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| make pnr, whole units | mi_csr and mi_tmd pass on RTL commit 1c0ba12. mi_fw (50,164 cells after the flow's synthesis, five fakeregfile_64x64) misses after two attempts on that RTL: its best figures are +247.8 ps setup at WC after global routing, reached in 18 minutes. Its detailed routing stopped with "out of memory" at the 18 GB address-space cap (`PNR_MEMORY_mi_fw`) both times, with 6 threads after 10 minutes (17.1 GB resident, 70% of the first iteration) and with 4 threads after 20 minutes (17.2 GB resident, 90% of the first iteration, 12,649 violations left at 80%), so it needs a machine with more memory or a router run with fewer threads for longer than a session here. mi_rx passed on earlier RTL under the earlier SDC and has not been laid out on 1c0ba12. It needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing needed 14.1 GB resident with 3 threads, so the Makefile gives it 18 GB (`PNR_MEMORY_mi_rx`). |
+| make pnr, whole units | mi_csr and mi_tmd pass on RTL commit 1c0ba12, and the flow's synthesis of both writes the same netlist on the current RTL (section Place and route). The mi_fw RTL has changed since its attempts. mi_fw (50,164 cells after the flow's synthesis, five fakeregfile_64x64) misses after two attempts on that RTL: its best figures are +247.8 ps setup at WC after global routing, reached in 18 minutes. Its detailed routing stopped with "out of memory" at the 18 GB address-space cap (`PNR_MEMORY_mi_fw`) both times, with 6 threads after 10 minutes (17.1 GB resident, 70% of the first iteration) and with 4 threads after 20 minutes (17.2 GB resident, 90% of the first iteration, 12,649 violations left at 80%), so it needs a machine with more memory or a router run with fewer threads for longer than a session here. mi_rx passed on earlier RTL under the earlier SDC and has not been laid out on 1c0ba12. It needs a die at 20% utilization for its 5,928 pins (`config.mk`), and its detailed routing needed 14.1 GB resident with 3 threads, so the Makefile gives it 18 GB (`PNR_MEMORY_mi_rx`). |
 | make pnr, mi_prs and mi_dep | Not laid out on this machine. At the reduced size mi_prs has 262,817 cells and mi_dep about 750,000, and submodules of each alone (mi_prs_extract 84,573, mi_dep_wb 164,126, mi_dep_csum outside its trees 184,200) are past the 60,000 cells that one layout routes here in 18 GB, because they are byte selects and compares across the 1,024-bit path, the 16 containers and the 256-byte window. No RTL is split only to fit a layout, so their timing rests on `make synth` at full size, before placement. |
 | make pnr, hierarchical layouts | `make pnr-hier-mi_stage` and `make pnr-hier-mi_rpt` have not been run. Only the floorplans of the five blocks were run (section Place and route), each with positive setup slack under its own port budget. The block budgets are measured before placement on the project's synthesis of the reduced units (`make pnr-budgets`), not the flow's, so wire delay on either side of a boundary is not in them, and the smallest margin that a budget leaves a block over its own delay is 230.3 ps (mi_fifo_dw `o_pop_data`). make pnr-budgets and the earlier measurement that first filled the SDC differ by up to 167 ps on mi_stage for reasons not found, and the SDC keeps the tighter value of each, so its rows are not all what make pnr-budgets prints. The minimum delays at both ends of a block boundary count on the other end keeping its measured fast-corner minimum, so hold across a block boundary rests on the unit run. The budgets must be measured again when a block or the logic around it changes. The grid of the unit is the platform's grid for designs with blocks, which joins macros from M5 to M6 only, while the power pins of the two fakeregfile_64x64 of mi_sal in mi_stage are on M4, so they are likely unpowered in the unit layout, and the unit's grid has not been checked. The check of the block grids (`syn/pnr/power_check.tcl`) runs before placement and covers macros and tap cells, not standard cells. Block pins are placed by each block's own floorplan without the unit's placement. The unit's synthesis needs the block abstracts, so the blocks run first, and a block changed alone must be laid out again before its unit. blocks.tcl compares each instance with its macro by ports only, so an instance that differs from the block layout in a parameter that leaves the ports alone (STAGE of mi_em and mi_tcm, or a report FIFO depth of 6 in place of 4) would not be caught. Both units take the defaults of these parameters, and the slice parameters in config.mk are typed from the package, not derived from it. The cell count of each unit outside its blocks has not been measured. |
 | make gate, reduced top | The netlist of the whole reduced top from `make synth-reduced` had 1,527,434 cells on the RTL before commit ca05109 and has not been synthesized since, and the reset check and top_smoke_reduced (gate-reset-mi_top, gate-test-mi_top) have not run on it, because it does not fit in memory. From the unit netlists, Icarus needs about 10 KB a cell (about 15 GB for this top) and Verilator about 17 KB a cell (about 26 GB), and the machine has 24 GB, shared with a full-size synthesis of up to 15 GB and a layout. On the earlier netlist of 2,338,376 cells both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`) before simulating a cycle. In their place the reset check and the unit's own test list pass on the reduced top with one unit at a time as its netlist (mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt, `gate-unit-reset-<unit>` and `gate-unit-<unit>`). mi_prs and mi_dep are built by parts, whose netlists hold modules of the same names as the RTL, so they are not offered by these targets, and they and the glue of mi_top have not run as netlists at the top level. In the reset check the other units are the RTL as elaborated by Yosys, not their netlists. |
 | make gate, one-unit test scope | The list of a unit (`GATE_UNIT_TESTS_<unit>`) leaves out every reduced test that flips bits in the RAMs of that unit, so what only those tests reach has not run on its netlist. With mi_stage as the netlist, the tests load the ternary entries, action programs and stage default of the flow-watch program, but no exact-match entry and no stateful register program, so exact-match hits, cuckoo moves and the stateful ALU have not run on it (top_ecc_em_scrub_reduced loads exact-match entries but flips two of their ways). With mi_fw as the netlist, the records raise new and refresh reports (top_fw_ageing_reduced) and the reports of top_fill_reduced, but their SECDED correction, their scrub, and the bucket, eviction and hysteresis reasons have not run on it. With mi_rpt as the netlist, no report is dropped, because only top_fill_reduced fills the report FIFO and only the full-size top_report_rate exceeds the token rate. Run by hand on the builds of `gate-unit-mi_stage` and `gate-unit-mi_fw`, not by `make gate`, top_fw_ageing_reduced failed with mi_stage as the netlist and top_fw_scrub_frames_reduced with mi_fw, each on its refused bit flip and the errors that follow from it (the walk not seen at the flow records, and ECC logs and status that the model expects set), while every frame and report matched the model (14 and 13, and 7,744 and 1,944). |
 | make synth, OpenSTA start on wide ports | OpenSTA seeds one input-delay arrival per port bit, and its tag set hashes them into one bucket, so the start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA. |
-| make pnr-place-full-mi_fw, flow-record read | The read fails setup at full size once placed. After global placement of the full-size unit (`make pnr-place-full-mi_fw`, section Place and route) the worst path of the unit is the read, with -689.9 ps at WC (total -22,033.9 ps), against +378.4 ps before placement. It starts at the row register of the read select, whose net reaches the first multiplexer gate 962 ps after the clock edge through seven buffers, and then passes the row multiplexer, the SECDED decode and the record compare to the execute register (53 cells, 3,447.1 ps). Interconnect delay is 295.6 ps of it, so most of the loss is the buffering and cell delay of a select that spans both banks of tiles. The worst path from a tile output has -104.8 ps. Detailed placement leaves these figures nearly unchanged (-690.4 ps, the select at the first multiplexer gate after 996 ps, and -90.8 ps from a tile output). The flow's timing repair after placement and clock tree synthesis was not run, and it is not expected to recover a quarter of the period, so the read needs an RTL change before a full-size layout can meet the clock. |
+| make pnr-place-full-mi_fw, hash to record address | Missed after two attempts. Placed at full size (`make pnr-place-full-mi_fw`, section Place and route), the flow-record read now passes (+603.3 ps from the row register after detailed placement, against -690.4 ps on RTL commit 1c0ba12), but starting the read in the cycle of the slot puts the flow hash, the record index and the group select of the RAM input stage in one cycle. The best figure, on RTL commit 7d9253b, is -65.9 ps at WC after detailed placement (total -5,973.0 ps): `i_slot` through the input buffers (to 1,023 ps), the container select and the CRC (to 2,165 ps) and the group select with the load enable to a record address register of the input stage (2,823.6 ps arrival, 34 cells). The first attempt (ca05109, container select as a chain of compares) had -330.8 ps. The flow's timing repair after placement was not run. Registering the record index before the group select, or loading the group address registers without an enable, are the changes left. |
+| make synth, RTL of main | The synthesis table is of RTL commit 2ecda74. Commit 7d9253b changed the container select of the mi_fw hash after that run, so mi_fw and the whole top have not been through `make synth` from the RTL of main. Its flow's synthesis and placement are those of the row above. |
 | make synth, figures before placement | Every figure of the synthesis table is before placement and without wire load. |
 | Port delay model | Port delays are taken from one register's clock arrival. In the mi_csr layout that register is within the 31.8 ps skew of the unit's own tree. The skew of the top-level tree is not known, so hold across unit boundaries under this model is not proven. With ideal port clocks instead, mi_csr missed hold at clock tree synthesis (-74.7 ps after 3,914 buffers). |
 | Full-size walk tests | top_fw_ageing and top_fw_scrub_frames at full size take about 19 CPU minutes each, because the walk reaches the flow records only after 2,073,600 cycles at the shortest SCRUB_INTERVAL, so they run by name outside `make test` and are not counted by make coverage. Their reduced versions (top_fw_ageing_reduced, top_fw_scrub_frames_reduced) run in `make test`. Both were last run by name on the current testbench and model (`build/tb/Vtb +TEST=fw_ageing +SEED=803 +verilator+seed+803`, and `fw_scrub_frames` with 804) and pass, in 1,142 and 1,134 CPU seconds. |
