@@ -199,19 +199,25 @@ static uint32_t flow_watch(const mi_hv_t *hv, const mi_frame_in_t *in, const hop
   return reasons;
 }
 
-void mi_model_fw_age(uint64_t now_ns)
+/* A valid record older than half the stamp range is marked refresh due */
+static void age_records(uint32_t first, uint32_t count, uint64_t now_ns)
 {
   mi_model_t *m   = mi_model;
   uint32_t    now = (uint32_t)(now_ns >> m->fw_time_shift) & MASK30;
-  int         r;
+  uint32_t    r;
 
-  for (r = 0; r < MI_FW_RECORDS; r++) {
+  for (r = first; r < first + count; r++) {
     uint64_t record = m->flow[r];
 
     if (((record >> 63) & 1u) && ((now - (uint32_t)(record & MASK30)) & MASK30) >= (1u << 29)) {
       m->flow[r] = record | ((uint64_t)1 << 62);
     }
   }
+}
+
+void mi_model_fw_age(uint64_t now_ns)
+{
+  age_records(0, MI_FW_RECORDS, now_ns);
 }
 
 void mi_model_rpt_dropped(int collector, int cause, uint32_t count)
@@ -616,17 +622,8 @@ uint32_t mi_model_fw_frame(const uint32_t cont[MI_MD_BASE], uint32_t qid, uint32
 /* Scrub slot of the flow-record word that holds the record, with ageing */
 void mi_model_fw_scrub(uint32_t record, uint64_t now_ns)
 {
-  mi_model_t *m     = mi_model;
-  uint32_t    first = record & (MI_FW_RECORDS - 1u) & ~(MI_FW_PER_WORD - 1u);
-  uint32_t    now   = (uint32_t)(now_ns >> m->fw_time_shift) & MASK30;
-  uint32_t    k;
+  uint32_t first = record & (MI_FW_RECORDS - 1u) & ~(MI_FW_PER_WORD - 1u);
 
   mi_ecc_flow_word(first, MI_FLOW_WRITE_BACK);
-  for (k = first; k < first + MI_FW_PER_WORD; k++) {
-    uint64_t value = m->flow[k];
-
-    if (((value >> 63) & 1u) && ((now - (uint32_t)(value & MASK30)) & MASK30) >= (1u << 29)) {
-      m->flow[k] = value | ((uint64_t)1 << 62);
-    }
-  }
+  age_records(first, MI_FW_PER_WORD, now_ns);
 }
