@@ -651,9 +651,9 @@ among such frames at every gap of 0 to 6 slots
 8. Status
 =========
 
-The cover points were measured by ``make coverage`` over the 148 tests of
+The cover points were measured by ``make coverage`` over the 150 tests of
 ``make test`` that write coverage data, all of which passed, and all 296
-cover-point bins are hit (``.ci/run`` of commit ba0531d). The first-cycle
+cover-point bins are hit (``.ci/run`` of commit 7e47e1e). The first-cycle
 bins of ``cg_refuse.cx_access_cycle`` are now those of the earliest
 reachable cycle (writes that land seven cycles after the command). The "Hit
 by" column names the tests of an earlier measurement over 17 top-level

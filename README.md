@@ -128,14 +128,16 @@ check's result, minutes and CPU minutes, and ends with `N passed, N failed`.
 
 The following figures are from two `.ci/run` of commit 27e097f. Since
 then the register boundaries, the reduced parse sizes, the FIFO and action
-splits and eight tests have been added (148 tests in `dv/tests.txt`). A
-`.ci/run` of commit ba0531d on a clean clone, on this 8-core machine with
-no other run beside it, ended `153 passed, 0 failed` (148 tests and the
-five other checks) in 13.7 minutes and 94.0 CPU minutes: lint 3.2, test
-11.1 (68.4 CPU minutes), coverage 0.1, elab 7.3, formal 6.8 and mutants
-6.8 minutes, with 94.57% of lines (1,167 of 1,234), 93.37% of branches
-(2,873 of 3,077) and 296 of 296 cover points. The 2-core time of the
-current tree has not been measured. The figures
+splits and ten tests have been added (150 tests in `dv/tests.txt`). A
+`.ci/run` of commit 7e47e1e on a clean clone, on this 8-core machine, ended
+`155 passed, 0 failed` (150 tests and the five other checks) in 15.3
+minutes and 98.7 CPU minutes, the first minutes beside a testbench build:
+lint 1.2, test 12.7 (72.1 CPU minutes), coverage 0.1, elab 8.4, formal 8.1
+and mutants 6.9 minutes, with 94.61% of lines (1,177 of 1,244), 93.28% of
+branches (2,900 of 3,109) and 296 of 296 cover points. Commit 8b0f4bf
+after it changed the model only (one ageing function for the walk and the
+scrub slot), and its affected tests were run alone (model_selftest,
+fw_directed, fw_random, fw_ecc_reduced, top_fw_ageing_reduced). The 2-core time of the current tree has not been measured. The figures
 below are those of commit 27e097f. They ran on clean clones with an empty HOME, one after
 the other on an otherwise idle
 8-core machine with 23 GB free. The 2-core run was held to cores 0 and 1
@@ -238,7 +240,7 @@ stages.
 | Report rate above the limit, mi_rpt alone, one collector with RPT_BURST 1 offered a report in every cycle, 100,000 requests | within 1% | 2,778 reports against 2,779.0 earned at the setting, -0.04% | make test (rpt_rate_single) |
 | Report port held not ready, against the same frames with it ready | main path unchanged | identical throughput (331.7 Gb/s) and per-frame latency, 2,512 reports dropped and counted as FIFO full | make test (top_report_stall) |
 | Reports below the limit | match the model, none missed or duplicated | every reason and edge, 84 reports byte for byte and in sequence | make test (top_fw_reasons, top_reports) |
-| Line and branch coverage under rtl/ | at least 90% each | 94.57% of lines (1,167 of 1,234), 93.37% of branches (2,873 of 3,077), no exclusion for a false loop, over the data of 148 tests merged in a `.ci/run` of commit ba0531d | make test, then make coverage-report (check_coverage.py on the merged data) |
+| Line and branch coverage under rtl/ | at least 90% each | 94.61% of lines (1,177 of 1,244), 93.28% of branches (2,900 of 3,109), no exclusion for a false loop, over the data of 150 tests merged in a `.ci/run` of commit 7e47e1e | make test, then make coverage-report (check_coverage.py on the merged data) |
 | Test plan cover points | every point hit | 296 of 296 hit, in the same run | make coverage-report |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
