@@ -245,9 +245,9 @@ rpt_reset         A reset in the middle of a report, and a request and register 
                   the first cycles after it
 ================  ========================================================================
 
-rpt_rate, rpt_backpressure and rpt_rate_single fail, because the unit drops
-for lack of a token some reports that the model's bucket sends. They are
-known failures, listed with the known issues of the README.
+At full size rpt_drops meets the first drop after 21 reports of 118 bytes
+(one beat), and after 20 reports of 129 and of 234 bytes (two beats). The
+top-level test ``fill_reduced`` meets only the two-beat case (section 7).
 
 5. Ports and Reset
 ==================
@@ -337,7 +337,9 @@ cycle in which the bit reads high if that is later, and the test fails when
 a write aimed at it or at the last cycle does not land there. No write can
 be performed in the cycles before, where the test only checks with reads
 that the bit is high from two cycles after the command. The mi_csr unit
-testbench also compares ``o_switch_pending`` with its model in every cycle.
+testbench also compares ``o_switch_pending`` with its model in every cycle,
+and its accesses pass the same slave, so no testbench performs a write in
+cycles 2 to 6 after a command.
 The flip point is sampled by ``ecc_race`` once the logs have been checked
 after a flip that met a table write of its word (in the cycle at whose end
 the write stores the word, and in the cycle after) or frame reads of it.
@@ -375,12 +377,19 @@ model scrubs way 1 before way 3, and the test fails unless ECC_ADDR and
 ECC_INFO then match the model and name way 3. The frames, the hit and miss counters and the registers above are
 compared with the model after the frames, after the walk and after an
 indirect read of each way, and the pair of flip counts is then sampled.
+No full-size test puts the walk on a row with two bad ways, because at full
+size the walk comes back to a row only after 2,335,744 cycles at the
+shortest interval, so the way order of the walk is checked for bank 1 of
+the reduced build only.
 Also on the reduced build, ``fw_word_race`` flips record 2 of flow-record
 word 0 in the cycle at whose end a flow-watched
 frame of record 1, or a table write of record 1, stores the word, and in
 the cycle after, while double flips wait in records 0 and 3. The ports do
 not show the store cycle, so the test measures it from the table RAM word
-with no flip, as ``ecc_race`` does for a table write. The access, the
+with no flip, as ``ecc_race`` does for a table write. The datasheet does
+not give the cycle in which a frame or a table write reads a flow-record
+word, so no test places a flip in the read cycle or between it and the
+store cycle. The access, the
 records of the word read indirectly and a frame that writes the word back
 are each followed by the same checks, and the point is sampled at the end
 of the step. The points are listed in the following table.
@@ -457,7 +466,10 @@ sweep_maint      The frames of sweep, 60 to 300 bytes with 12 words inserted, se
                  times back to back with the scrub on at its reset interval and a
                  stateful register write after every 1,000 frames. Every frame is
                  checked against the model, and the output must carry at least
-                 200 Gb/s with no frame lost.
+                 200 Gb/s with no frame lost. The writes go to stages that no
+                 frame uses, so the test covers throughput with maintenance
+                 slots, not ordering. The output is the bottleneck, so the input
+                 cycles that maintenance takes do not show in its figure.
 ===============  ======================================================================
 
 The walk reaches the flow records after the scrub slots of every stage, so
@@ -465,13 +477,15 @@ at full size, with six stages, it needs 129,600 slots or 2,073,600 cycles
 at the shortest SCRUB_INTERVAL of 16 cycles, and no register shortens the
 walk. The walk tests therefore run in ``make test`` on the reduced build
 (``tb_reduced``, one stage), where the walk reaches the flow records after
-240 slots. The full-size versions take about 22 CPU minutes each, past
+240 slots. The full-size versions take 19 to 22 CPU minutes each, past
 the 900-second limit of a test in ``make test``, so they are run by name
 and are not counted by ``make coverage``. Both passed at full size (1,346
 and 1,338 CPU seconds), and fw_ageing measured the walk's arrival at the
-flow records 2,073,688 cycles after the scrub was enabled. That run was
-made before fw_ageing was changed to enable the walk after its flows are
-in, and the full-size versions have not been run since. After ``make tb``, each is started from the top of the tree as
+flow records 2,073,688 cycles after the scrub was enabled. After fw_ageing
+was changed to enable the walk once its flows are in, both passed again by
+name on the tree of commit 518e725, in 1,142 and 1,134 CPU seconds. The
+RTL, the testbench and the model have changed since, and the full-size
+versions have not been run on them. After ``make tb``, each is started from the top of the tree as
 ``build/tb/Vtb +verilator+rand+reset+2 +TEST=<test> +SEED=<seed>
 +verilator+seed+<seed>`` and passes with a line ``TEST PASSED``. The
 programs and record indices of both tests follow from the configured stage
@@ -520,7 +534,11 @@ reads the inactive parse bank at the edges of the map: PG_NEXT of the last
 entry and CMAP of the last container with every bit set, the first entry
 and container past them, and the last word in front of CMAP. It loads a
 program that takes one step for each VLAN tag and sends stacks of four,
-five and six tags, so that the last needs a seventh step. Every frame and
+five and six tags, so that the last needs a seventh step. The driver's
+reduced program takes five of the six steps, so only this program reaches
+the sixth step and the step limit. The three-bit instance fields are
+checked by reading them back, not by their effect on the header-valid
+metadata. Every frame and
 register access is checked against the model, whose responses must also be
 the ones the specification gives for the build. Because a netlist run
 keeps no coverage, the test itself fails unless a header of every class
@@ -562,8 +580,13 @@ for the beats and header results that the deparser takes ahead of a held
 output, so the test cannot predict from the ports the cycle in which
 ``o_s_tready`` falls. It checks the rule through the used counts once the
 input is held off, and prints the beats and frames taken. The model holds
-none of the three FIFOs. The test fails unless the FIFO point of section 5 saw each FIFO
-reach its depth. Its frame counts and its two-beat phase suit the reduced
+none of the three FIFOs, so the test checks them through the drop counters,
+``o_s_tready``, the order of the reports that leave and the used counts. The test fails unless the FIFO point of section 5 saw each FIFO
+reach its depth. Run by name through ``dv/run_tests.py --only``, the input
+took 24 and 28 beats beyond DL_BEATS and 11 frames beyond HRF_DEPTH in its
+three phases. Its reports all have two beats, so the five-report case of
+the report FIFO is not met at the top level, and neither is the full-size
+figure of 20 reports, because the test raises 16 reports. Its frame counts and its two-beat phase suit the reduced
 sizes. Run by name on the full-size build, the test fails its own checks,
 because sixteen reports do not fill the report FIFO there and two-beat
 frames reach HRF_DEPTH frames together with DL_BEATS beats.
@@ -668,4 +691,5 @@ bins of ``cg_maintenance``, ``cg_refuse``, ``cg_ecc_race``,
 measurement, and the column names the one test that samples each. The walk
 and stage-map tests of section 7 sample no bin. ``cg_ecc_em_scrub`` (eight
 bins) and ``cg_fifo_full`` (three bins) are sampled by ``ecc_em_scrub_reduced``
-and ``fill_reduced``.
+and ``fill_reduced``. The deparser unit build of the reduced configuration
+(``unit_dep_reduced``) compiles the reference model at full size.
