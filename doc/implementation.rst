@@ -338,13 +338,14 @@ size, before placement.
 
 mi_csr, mi_rx, mi_tmd and mi_fw are laid out whole by ``make pnr-<unit>``.
 The mi_csr and mi_tmd layouts of RTL commit 1c0ba12 were made under the
-current SDC, with 3 and 4 cores beside the full-size synthesis. Each was run to global routing first
-and held there, and its detailed routing was started once the memory it
-needs was free, which check_pnr.py counts as one run. The flow's synthesis
-of both (``make pnr-synth-mi_csr``, ``make pnr-synth-mi_tmd``) on RTL commit
-b24ad1b, which has every RTL change since, writes the same netlist as the
-one laid out, line for line once the source paths in its attributes are
-removed, so these layouts stand for the current RTL.
+current SDC, with 3 and 4 cores beside the full-size synthesis. Each was run
+to global routing first and held there, and its detailed routing was started
+once the memory it needs was free, which check_pnr.py counts as one run. The
+flow's synthesis of both (``make pnr-synth-mi_csr``, ``make
+pnr-synth-mi_tmd``) on RTL commit b24ad1b, which has every RTL change since,
+writes the same netlist as the one laid out, line for line once the source
+paths in its attributes are removed, so these layouts stand for the current
+RTL.
 
 mi_fw (50,164 cells after the flow's synthesis, five fakeregfile_64x64)
 missed after two attempts on RTL commit 1c0ba12, and its RTL has changed
@@ -640,21 +641,21 @@ Its multiplexers are conditional operators, which give an unknown result
 for an unknown select where the inputs differ, while an if statement of the
 RTL would take its else branch.
 
-The one-unit check figures given in the README ran on the RTL of commit ca05109, on a
-machine shared with a full-size synthesis, a layout and other builds. The
-counts of the layout table are of the flow's own synthesis and differ from
-those of ``make synth-reduced``. Time and peak memory were measured with
-``/usr/bin/time -v`` by the make rules, and the peak is that of the largest
-process. The netlist of mi_csr was synthesized by ``make gate-unit-mi_csr``
-itself, and those of the other units by the same rule
+The one-unit check figures given in the README ran on the RTL of commit
+ca05109, on a machine shared with a full-size synthesis, a layout and other
+builds. The counts of the layout table are of the flow's own synthesis and
+differ from those of ``make synth-reduced``. Time and peak memory were
+measured with ``/usr/bin/time -v`` by the make rules, and the peak is that
+of the largest process. The netlist of mi_csr was synthesized by ``make
+gate-unit-mi_csr`` itself, and those of the other units by the same rule
 (``build/synth_reduced/<unit>/netlist.v``) run ahead, beside the mi_csr
 checks. The Verilator build (``build.time``) is compiled with 2 jobs. The
 reset check takes the Yosys elaboration of the rest of the top
 (``elab.time``), the Icarus compile (``compile.time``) and the run
 (``run.time``). Every step stayed under the 4.5 GB cap
 (``GATE_TOP_MEM_KB``). The twelve targets ran one after another in 88
-minutes. The four targets of mi_fw and mi_rpt ran again one after another
-on RTL commit b24ad1b.
+minutes. The four targets of mi_fw and mi_rpt ran again one after another on
+RTL commit b24ad1b.
 
 5.3 Test Scope of the One-Unit Checks
 -------------------------------------

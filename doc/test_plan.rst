@@ -546,34 +546,34 @@ was parsed and an insertion of every word count from 0 to 12 was made.
 
 The test ``fill_reduced`` (seed 66) fills the report FIFO, the delay line
 and the header-result FIFO of the reduced build. With the report port held
-not ready, sixteen frames that each raise a report arrive one at a time, and
-RPT_SENT and the three drop counters are read after each. Tokens are
+not ready, sixteen frames that each raise a report arrive one at a time,
+and RPT_SENT and the three drop counters are read after each. Tokens are
 plentiful, reports are enabled and the reports are placed far more than 16
 cycles apart, so the first drop must come after exactly RPT_FIFO_DEPTH + 5
 placed reports when the first two reports have one beat each, and after
 RPT_FIFO_DEPTH + 4 otherwise (datasheet, section 9.2). RPT_SENT may never
 pass RPT_FIFO_DEPTH + 5 while the port is held, every later report must be
-dropped and counted in RPT_DROP_FULL, and the reports that leave
-once it is released must be the oldest ones, in order and with consecutive
-sequence numbers. The model is then told of the drops, and the counters and
-sequence numbers are compared with it. The output is then held not ready
-while frames of one kind arrive back to back with no maintenance pending:
-nine-beat frames (1,025 to 1,100 bytes), then two-beat frames, then one-beat
-frames. ``o_s_tready`` must stay high until DL_BEATS beats or HRF_DEPTH
-frames have been taken, no output beat may leave, and the input must then
-hold the frames off with no more than DL_BEATS + 45 beats and HRF_DEPTH +
-11 frames taken (datasheet, section 3.5). Once the input is held off, the
-delay line must hold DL_BEATS - 1 beats when a frame is open at the input,
-because its newest beat waits in the receive unit, and DL_BEATS otherwise,
-unless the header-result FIFO holds HRF_DEPTH results. The nine-beat and
-two-beat frames are held off with fewer than HRF_DEPTH frames started,
-which only a full delay line explains, and the test fails unless the
-nine-beat frames are held off inside a frame and the two-beat frames
-between frames, so that both cases of the rule are met. The one-beat
-frames are held off only once HRF_DEPTH have started. After the output
-is released, the frames that had fully arrived must leave with no idle
-output cycle between their beats, as the specification's section 3.3 gives
-for waiting frames, and every frame is checked against the model. The used
+dropped and counted in RPT_DROP_FULL, and the reports that leave once it is
+released must be the oldest ones, in order and with consecutive sequence
+numbers. The model is then told of the drops, and the counters and sequence
+numbers are compared with it. The output is then held not ready while
+frames of one kind arrive back to back with no maintenance pending:
+nine-beat frames (1,025 to 1,100 bytes), then two-beat frames, then
+one-beat frames. ``o_s_tready`` must stay high until DL_BEATS beats or
+HRF_DEPTH frames have been taken, no output beat may leave, and the input
+must then hold the frames off with no more than DL_BEATS + 45 beats and
+HRF_DEPTH + 11 frames taken (datasheet, section 3.5). Once the input is
+held off, the delay line must hold DL_BEATS - 1 beats when a frame is open
+at the input, because its newest beat waits in the receive unit, and
+DL_BEATS otherwise, unless the header-result FIFO holds HRF_DEPTH results.
+The nine-beat and two-beat frames are held off with fewer than HRF_DEPTH
+frames started, which only a full delay line explains, and the test fails
+unless the nine-beat frames are held off inside a frame and the two-beat
+frames between frames, so that both cases of the rule are met. The one-beat
+frames are held off only once HRF_DEPTH have started. After the output is
+released, the frames that had fully arrived must leave with no idle output
+cycle between their beats, as the specification's section 3.3 gives for
+waiting frames, and every frame is checked against the model. The used
 counts of the delay line and the header-result FIFO must reach their depths
 in the two-beat and one-beat phases. The datasheet gives only upper bounds
 for the beats and header results that the deparser takes ahead of a held
@@ -581,15 +581,17 @@ output, so the test cannot predict from the ports the cycle in which
 ``o_s_tready`` falls. It checks the rule through the used counts once the
 input is held off, and prints the beats and frames taken. The model holds
 none of the three FIFOs, so the test checks them through the drop counters,
-``o_s_tready``, the order of the reports that leave and the used counts. The test fails unless the FIFO point of section 5 saw each FIFO
-reach its depth. Run by name through ``dv/run_tests.py --only``, the input
-took 24 and 28 beats beyond DL_BEATS and 11 frames beyond HRF_DEPTH in its
-three phases. Its reports all have two beats, so the five-report case of
-the report FIFO is not met at the top level, and neither is the full-size
-figure of 20 reports, because the test raises 16 reports. Its frame counts and its two-beat phase suit the reduced
-sizes. Run by name on the full-size build, the test fails its own checks,
-because sixteen reports do not fill the report FIFO there and two-beat
-frames reach HRF_DEPTH frames together with DL_BEATS beats.
+``o_s_tready``, the order of the reports that leave and the used counts.
+The test fails unless the FIFO point of section 5 saw each FIFO reach its
+depth. Run by name through ``dv/run_tests.py --only``, the input took 24
+and 28 beats beyond DL_BEATS and 11 frames beyond HRF_DEPTH in its three
+phases. Its reports all have two beats, so the five-report case of the
+report FIFO is not met at the top level, and neither is the full-size
+figure of 20 reports, because the test raises 16 reports. Its frame counts
+and its two-beat phase suit the reduced sizes. Run by name on the full-size
+build, the test fails its own checks, because sixteen reports do not fill
+the report FIFO there and two-beat frames reach HRF_DEPTH frames together
+with DL_BEATS beats.
 
 The test ``ecc_em_scrub_reduced`` (seed 67) is described in section 6. On
 the reduced build the walk passes every table in 304 slots (4,864 cycles at
