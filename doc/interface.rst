@@ -955,7 +955,8 @@ this mix. Parse banks are switched as in section 4.5.
 
 Every table RAM carries SECDED check bits. A single-bit error is corrected
 on the way to the data path, and a double-bit error is reported as section
-5 describes. Both are logged per RAM in ECC_LOG with counts, the last
+5 describes. The ternary entries, the parse banks and the hysteresis
+entries are held in registers and carry no check bits. Both are logged per RAM in ECC_LOG with counts, the last
 address and the last syndrome, and raise IRQ_STATUS bits.
 
 When CTRL.scrub_enable is high, the scrubber issues one scrub slot every
@@ -1041,8 +1042,10 @@ in ECC_INFO is the low 10 bits of the code word's syndrome.
 
 A reset clears the whole block: every register returns to its reset value,
 every counter and status bit is cleared, the FIFOs are emptied and frames in
-flight are lost. Every output is a register, so the reset reaches the
-outputs at the first rising edge at which ``i_rst_n`` is sampled low. From
+flight are lost. Every output except ``o_s_tready`` is a register, so the
+reset reaches the outputs at the first rising edge at which ``i_rst_n`` is
+sampled low. ``o_s_tready`` is a register gated by ``i_rst_n``, so it falls
+in the cycle in which ``i_rst_n`` falls. From
 then until reset ends, ``o_s_tready``,
 ``o_axil_awready``, ``o_axil_wready`` and ``o_axil_arready`` are low and
 ``o_m_tvalid``, ``o_r_tvalid``, ``o_axil_bvalid``, ``o_axil_rvalid`` and

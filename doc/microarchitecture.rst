@@ -378,6 +378,11 @@ register numbers of the full size and has no flops for its absent RAMs.
 Every RAM sits behind mi_ram_1p or mi_ram_2p. Arrays over 4,096 bits map to
 the ASAP7 fakeram7 (one port) and fakeregfile (one read, one write port)
 macros when MI_ASAP7_MACROS is defined, and are behavioural otherwise.
+Four arrays are registers instead, because each access reads every entry,
+or reads, compares and writes back one entry in a single cycle: the
+ternary entries of each stage, the two parse banks, the 64 hysteresis
+entries of mi_fw (4,416 bits, past the macro threshold) and the 64 queue
+averages of mi_tmd. They carry no check bits.
 Both wrappers build the macro array in mi_ram_tiles, which takes the shape
 of least footprint from the table in mi_ram_pkg, enables one row of tiles
 per access and holds the last read word. The two-port wrapper can instead
