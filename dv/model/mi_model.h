@@ -126,7 +126,8 @@ void mi_model_frame(const mi_frame_in_t *in, mi_frame_out_t *out);
 /* Beats discarded outside a frame (RX_DISCARD) */
 void mi_model_rx_discard(int beats);
 
-/* One full scrub walk of the flow records ending at time now_ns */
+/* Ageing of every flow record at time now_ns, as one scrub walk applies it,
+ * without the ECC write-back of its slots */
 void mi_model_fw_age(uint64_t now_ns);
 
 /* Table RAM errors: ram as numbered by the ECC log, loc the entry (exact
@@ -145,7 +146,7 @@ void mi_model_restore(int slot);
 
 /* Table commands and bank switches held pending: with hold on, each one
  * takes effect at once but stays busy until the caller completes it, and
- * the accesses refused while it is pending are refused */
+ * the writes that the block refuses while one is pending are refused */
 #define MI_PENDING_TABLE  0
 #define MI_PENDING_SWITCH 1
 void mi_model_hold_commands(int on);

@@ -51,10 +51,10 @@ extern "C" {
 #define MI_SIDE_DEPTH   64
 #endif
 
-/* The last four sizes are not modelled and serve the testbench's check of
+/* The last three sizes are not modelled and serve the testbench's check of
  * the model against mi_pkg */
 
-/* Container numbers at and above MI_CONTS read as zero */
+/* Source words from MI_CONTS to MI_MD_BASE - 1 read as zero */
 #define MI_MD_BASE      64
 #define MI_WINDOW       256
 #define MI_EM_BANKS     2

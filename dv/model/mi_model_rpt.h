@@ -21,7 +21,8 @@ enum {
 };
 
 /* One request as the deparser hands it over. The clone is already cut to
- * at most 128 bytes, so its length is the received length. */
+ * at most 128 bytes, and the model takes its length as the received
+ * length. */
 typedef struct {
   int      collector;
   uint32_t reasons;
