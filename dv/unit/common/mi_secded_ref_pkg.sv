@@ -47,6 +47,24 @@ package mi_secded_ref_pkg;
     return 0;
   endfunction
 
+  // Syndrome the decoder gives for a flip pattern of a code word: the parity
+  // error above the XOR of the Hamming positions of the flipped bits
+  function automatic int unsigned flip_syndrome(input int data_w, input word_t mask);
+    int r;
+    int position;
+    bit parity;
+    r = hamming_bits(data_w);
+    position = 0;
+    parity = 1'b0;
+    for (int b = 0; b < data_w + r + 1; b++) begin
+      if (mask[b]) begin
+        position ^= code_bit_position(data_w, b);
+        parity ^= 1'b1;
+      end
+    end
+    return (int'(parity) << r) | position;
+  endfunction
+
   // Builds the code word in position order, then packs it
   function automatic word_t encode(input int data_w, input word_t data);
     int    r;

@@ -97,17 +97,4 @@ package mi_em_ref_pkg;
     return CODE_W'(encode(ENTRY_W, word_t'(entry)));
   endfunction
 
-  // Syndrome the decoder reports for a flip pattern: the parity error on top
-  // of the XOR of the Hamming positions of the flipped bits
-  function automatic logic [9:0] flip_syndrome(input logic [CODE_W-1:0] mask);
-    int position;
-    position = 0;
-    for (int b = 0; b < CODE_W; b++) begin
-      if (mask[b]) begin
-        position ^= code_bit_position(ENTRY_W, b);
-      end
-    end
-    return 10'({^mask, 9'(position)});
-  endfunction
-
 endpackage

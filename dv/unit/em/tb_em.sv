@@ -119,7 +119,7 @@ module tb_em;
     value.corrected   = (flips(loc) == 1);
     value.uncorrected = (flips(loc) == 2);
     value.addr        = loc_ecc_addr(loc);
-    value.syndrome    = flip_syndrome(flip_mask[loc]);
+    value.syndrome    = 10'(flip_syndrome(ENTRY_W, word_t'(flip_mask[loc])));
     return value;
   endfunction
 
@@ -150,7 +150,7 @@ module tb_em;
       end
       if (chosen >= 0) begin
         value.addr        = loc_ecc_addr(chosen);
-        value.syndrome    = flip_syndrome(flip_mask[chosen]);
+        value.syndrome    = 10'(flip_syndrome(ENTRY_W, word_t'(flip_mask[chosen])));
         entry.cycle       = cycle;
         entry.event_value = value;
         ecc_q[b].push_back(entry);

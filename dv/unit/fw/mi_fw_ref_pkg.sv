@@ -91,28 +91,6 @@ package mi_fw_ref_pkg;
     return (a > b) ? a - b : b - a;
   endfunction
 
-  // Syndrome of a flip pattern in one record code word, as the decoder gives
-  // it: parity error on top of the XOR of the Hamming positions
-  function automatic logic [9:0] flip_syndrome(input logic [REC_CODE_W-1:0] mask);
-    int position;
-    position = 0;
-    for (int b = 0; b < REC_CODE_W; b++) begin
-      if (mask[b]) begin
-        position ^= code_bit_position(REC_W, b);
-      end
-    end
-    return 10'({^mask, 7'(position)});
-  endfunction
-
-  function automatic int popcount(input logic [REC_CODE_W-1:0] mask);
-    int count;
-    count = 0;
-    for (int b = 0; b < REC_CODE_W; b++) begin
-      count += int'(mask[b]);
-    end
-    return count;
-  endfunction
-
   // ===========================================================================
   // Model
   // ===========================================================================
@@ -188,7 +166,7 @@ package mi_fw_ref_pkg;
 
     // Record as an access reads it: corrected, or zero after two flips
     function logic [63:0] seen(input int unsigned index);
-      return (popcount(flips[index]) >= 2) ? 64'h0 : records[index];
+      return ($countones(flips[index]) >= 2) ? 64'h0 : records[index];
     endfunction
 
     // Error event of an access that reads the word
@@ -199,21 +177,21 @@ package mi_fw_ref_pkg;
       found  = 1'b0;
       for (int k = 0; k < PER_WORD; k++) begin
         int count;
-        count = popcount(flips[word*PER_WORD+k]);
+        count = $countones(flips[word*PER_WORD+k]);
         if (count == 1) begin
           result.corrected = 1'b1;
         end
         if (count == 2) begin
           result.uncorrected = 1'b1;
           if (!found) begin
-            result.syndrome = flip_syndrome(flips[word*PER_WORD+k]);
+            result.syndrome = 10'(flip_syndrome(REC_W, word_t'(flips[word*PER_WORD+k])));
             found = 1'b1;
           end
         end
       end
       for (int k = 0; k < PER_WORD; k++) begin
-        if (!found && popcount(flips[word*PER_WORD+k]) == 1) begin
-          result.syndrome = flip_syndrome(flips[word*PER_WORD+k]);
+        if (!found && $countones(flips[word*PER_WORD+k]) == 1) begin
+          result.syndrome = 10'(flip_syndrome(REC_W, word_t'(flips[word*PER_WORD+k])));
           found = 1'b1;
         end
       end
@@ -313,7 +291,7 @@ package mi_fw_ref_pkg;
       read_result_t result;
       int count;
       ecc = word_errors(index / PER_WORD);
-      count = popcount(flips[index]);
+      count = $countones(flips[index]);
       result.data = seen(index);
       result.single = (count == 1);
       result.double_error = (count >= 2);

@@ -967,7 +967,8 @@ package tb_fw_env_pkg;
           item.flips[b] = 1'b1;
         end
         model.flips[word*PER_WORD+k] = item.flips;
-        syndrome = flip_syndrome(item.flips);
+        syndrome =
+            10'(mi_secded_ref_pkg::flip_syndrome(REC_W, mi_secded_ref_pkg::word_t'(item.flips)));
         mi_dpi_ecc_inject(RAM_FLOW, word * PER_WORD + k, int'(count), 32'(syndrome),
                           item.flips[31:0], item.flips[63:32]);
         items.push_back(item);

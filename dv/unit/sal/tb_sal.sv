@@ -170,28 +170,6 @@ module tb_sal;
     endcase
   endfunction
 
-  function automatic int popcount(input logic [CODE_W-1:0] mask);
-    int count;
-    count = 0;
-    for (int b = 0; b < CODE_W; b++) begin
-      count += int'(mask[b]);
-    end
-    return count;
-  endfunction
-
-  // Syndrome the decoder gives for a flip pattern: parity error on top of
-  // the XOR of the Hamming positions
-  function automatic logic [9:0] flip_syndrome(input logic [CODE_W-1:0] mask);
-    int position;
-    position = 0;
-    for (int b = 0; b < CODE_W; b++) begin
-      if (mask[b]) begin
-        position ^= code_bit_position(WORD_W, b);
-      end
-    end
-    return 10'({^mask, 7'(position)});
-  endfunction
-
   function automatic expect_t ref_execute(
       input access_t access, input sal_instr_t instruction, input logic [HALF_W-1:0] cmp_operand,
       input logic [HALF_W-1:0] lo_operand, input logic [HALF_W-1:0] hi_operand);
@@ -205,12 +183,12 @@ module tb_sal;
     bit                   p;
 
     value               = model_mem[access.index];
-    flips               = popcount(flip_mask[access.index]);
+    flips               = $countones(flip_mask[access.index]);
     result.valid        = 1'b1;
     result.index        = access.index;
     result.single       = (flips == 1);
     result.double_error = (flips == 2);
-    result.syndrome     = flip_syndrome(flip_mask[access.index]);
+    result.syndrome     = 10'(flip_syndrome(WORD_W, word_t'(flip_mask[access.index])));
     if (flips == 2) begin
       value = value ^ flip_mask[access.index][WORD_W-1:0];
     end

@@ -15,7 +15,6 @@ module tb_tcm;
   localparam int NUM_WORDS = TCM_ENTRIES;
   localparam int RESULT_W = $bits(tcm_result_t);
   localparam int CODE_W = RESULT_W + hamming_bits(RESULT_W) + 1;
-  localparam int SYNDROME_W = hamming_bits(RESULT_W) + 1;
 
   // Maintenance data words
   localparam int WORD_MASK = 4;
@@ -72,17 +71,6 @@ module tb_tcm;
     end
   endfunction
 
-  function automatic logic [SYNDROME_W-1:0] flip_syndrome(input logic [CODE_W-1:0] mask);
-    int position;
-    position = 0;
-    for (int b = 0; b < CODE_W; b++) begin
-      if (mask[b]) begin
-        position ^= code_bit_position(RESULT_W, b);
-      end
-    end
-    return SYNDROME_W'({^mask, (SYNDROME_W - 1)'(position)});
-  endfunction
-
   function automatic tcm_result_t read_value(input int index);
     if (flips(index) == 2) begin
       return model_result[index] ^ tcm_result_t'(flip_mask[index][RESULT_W-1:0]);
@@ -102,7 +90,7 @@ module tb_tcm;
       entry.event_value.corrected   = (flips(index) == 1);
       entry.event_value.uncorrected = (flips(index) == 2);
       entry.event_value.addr        = 16'(index);
-      entry.event_value.syndrome    = 10'(flip_syndrome(flip_mask[index]));
+      entry.event_value.syndrome    = 10'(flip_syndrome(RESULT_W, word_t'(flip_mask[index])));
       ecc_q[0].push_back(entry);
     end
   endfunction
