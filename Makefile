@@ -526,9 +526,8 @@ PNR_DESIGNS ?= mi_csr mi_rx mi_tmd mi_fw
 # layout and the unit are checked at the end, so that one run reports on all.
 PNR_HIER_UNITS := mi_stage mi_rpt
 pnr_hier_dir    = $(PNR_DIR)/hier_$(1)
-pnr_hier_flow   = prlimit --as=$(call pnr_memory,$(1)) $(MAKE) -C $(FLOW_HOME) \
-                  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$(1) MI_HIER=1 \
-                  WORK_HOME=$(call pnr_hier_dir,$(1)) NUM_CORES=$(PNR_CORES)
+pnr_hier_flow   = $(call pnr_flow,$(1)) MI_HIER=1 WORK_HOME=$(call pnr_hier_dir,$(1)) \
+                  NUM_CORES=$(PNR_CORES)
 pnr_hier_blocks = $(shell sed -n 's/^MI_BLOCKS_$(1) *= *//p' syn/pnr/config.mk)
 PNR_DIR     := $(abspath $(BUILD))/pnr
 PNR_CORES   ?= 3
@@ -545,6 +544,10 @@ PNR_MEMORY_mi_fw ?= 18000000000
 PNR_MEMORY_mi_stage ?= 18000000000
 PNR_MEMORY_mi_rpt ?= 18000000000
 pnr_memory        = $(or $(PNR_MEMORY_$(1)),$(PNR_MEMORY))
+
+# The flow on design $(1) of syn/pnr/config.mk, under the cap of that design
+pnr_flow          = prlimit --as=$(call pnr_memory,$(1)) $(MAKE) -C $(FLOW_HOME) \
+                    DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$(1)
 
 # make gate runs checks on the synthesized netlist that the flow wrote, for
 # each design of GATE_DESIGNS, and on the reduced top, whole and with one
@@ -603,6 +606,11 @@ GATE_TOP_DIR     := $(BUILD)/gate_test_mi_top
 GATE_TOP_MEM_KB  ?= 4718592
 gate_top_limit    = prlimit --as=$$(( $(GATE_TOP_MEM_KB) * 1024 ))
 
+# Netlist $(2) with module $(1) renamed $(1)_netlist and its long lines broken
+# at their commas
+gate_rename       = awk -v unit=$(1) '{ sub("^module " unit "\\(", "module " unit "_netlist(") } \
+                    length > 10000 { gsub(/ , /, " ,\n") } { print }' $(2)
+
 # Runs the tests $(3) on the testbench of folder $(1) for target $(2), each
 # under the cap, with its time and peak memory in <test>.time. Every test
 # runs, and the target fails after the last if any failed.
@@ -633,10 +641,11 @@ gate: $(addprefix gate-reset-,$(GATE_DESIGNS)) $(addprefix gate-test-,$(GATE_DES
       $(addprefix gate-compare-,$(GATE_COMPARE_DESIGNS)) gate-reset-mi_top gate-test-mi_top \
       $(addprefix gate-unit-reset-,$(GATE_UNITS)) $(addprefix gate-unit-,$(GATE_UNITS))
 
-# The flow's synthesis step alone, for any design of the reduced configuration
+# The flow's synthesis step alone, for any design of the reduced configuration.
+# The + marks the line as a recursive make, which the $(MAKE) inside pnr_flow
+# does not.
 pnr-synth-%:
-	prlimit --as=$(call pnr_memory,$*) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
-	  DESIGN_NAME=$* WORK_HOME=$(PNR_DIR)/$* NUM_CORES=$(PNR_CORES) synth
+	+$(call pnr_flow,$*) WORK_HOME=$(PNR_DIR)/$* NUM_CORES=$(PNR_CORES) synth
 	@grep -m1 ' cells$$' $(PNR_DIR)/$*/reports/asap7/$*/base/synth_stat.txt
 
 gate-reset-mi_top: $(GATE_TOP_NETLIST)
@@ -650,8 +659,7 @@ gate-reset-mi_top: $(GATE_TOP_NETLIST)
 
 gate-test-mi_top: $(GATE_TOP_NETLIST)
 	@mkdir -p $(GATE_TOP_DIR)
-	awk '{ sub(/^module mi_top\(/, "module mi_top_netlist(") } \
-	  length > 10000 { gsub(/ , /, " ,\n") } { print }' $(GATE_TOP_NETLIST) > $(GATE_TOP_DIR)/netlist.v
+	$(call gate_rename,mi_top,$(GATE_TOP_NETLIST)) > $(GATE_TOP_DIR)/netlist.v
 	$(gate_top_limit) $(VERILATOR) --binary $(GATE_FLAGS) $(tb_FLAGS) -CFLAGS -DMI_REDUCED --hierarchical \
 	  --top-module tb_top -Mdir $(GATE_TOP_DIR) -o Vtb dv/gate/gate_mi_top.vlt \
 	  $(GATE_TOP_DIR)/netlist.v $(GATE_CELLS) \
@@ -700,8 +708,7 @@ gate_unit_list = awk -v unit=$(1) 'function expand(list, line) { \
 .PHONY: $(addprefix gate-unit-,$(GATE_UNITS))
 $(addprefix gate-unit-,$(GATE_UNITS)): gate-unit-%: $(SYNTH_REDUCED_DIR)/%/netlist.v
 	@mkdir -p $(BUILD)/gate_unit_$*
-	awk -v unit=$* '{ sub("^module " unit "\\(", "module " unit "_netlist(") } \
-	  length > 10000 { gsub(/ , /, " ,\n") } { print }' $< > $(BUILD)/gate_unit_$*/netlist.v
+	$(call gate_rename,$*,$<) > $(BUILD)/gate_unit_$*/netlist.v
 	$(call gate_unit_list,$*) > $(BUILD)/gate_unit_$*/rtl.f
 	$(gate_top_limit) /usr/bin/time -v -o $(BUILD)/gate_unit_$*/build.time \
 	  $(VERILATOR) --binary $(GATE_FLAGS) $(tb_reduced_FLAGS) +define+TB_GATE_$(shell echo $* | tr a-z A-Z) \
@@ -764,9 +771,7 @@ gate-compare-mi_csr:
 PNR_PLACE_FULL  := mi_fw mi_sal
 PNR_READ_mi_fw  := *u_tiles.rd_row_r*/Q *u_macro/rdata_out*
 PNR_READ_mi_sal := *u_tiles.rd_row_r*/Q *u_macro/rdata_out*
-pnr_full_flow    = prlimit --as=$(call pnr_memory,$(1)) \
-                   $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$(1) MI_SIZE=full \
-                   WORK_HOME=$(PNR_DIR)/$(1)_full
+pnr_full_flow    = $(call pnr_flow,$(1)) MI_SIZE=full WORK_HOME=$(PNR_DIR)/$(1)_full
 
 define pnr_place_full
 .PHONY: pnr-place-full-$(1)
@@ -782,8 +787,7 @@ endef
 define pnr_design
 .PHONY: pnr-$(1)
 pnr-$(1):
-	prlimit --as=$(call pnr_memory,$(1)) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
-	  DESIGN_NAME=$(1) WORK_HOME=$(PNR_DIR)/$(1) NUM_CORES=$(PNR_CORES) finish
+	$(call pnr_flow,$(1)) WORK_HOME=$(PNR_DIR)/$(1) NUM_CORES=$(PNR_CORES) finish
 	$(PYTHON) syn/pnr/check_pnr.py --work $(PNR_DIR)/$(1) --design $(1)
 endef
 
