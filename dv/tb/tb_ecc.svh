@@ -49,18 +49,13 @@ function automatic int ecc_code_width(int ram);
   return data_w + mi_secded_ref_pkg::hamming_bits(data_w) + 1;
 endfunction
 
-// Syndrome a flip pattern gives: parity error on top of the XOR of the
-// Hamming positions, low 10 bits
+// Syndrome of a flip of bit_a, and of bit_b unless it is negative, as the
+// ECC log keeps it in 10 bits
 function automatic int unsigned ecc_syndrome(int ram, int bit_a, int bit_b);
-  int data_w = ecc_data_width(ram);
-  int r = mi_secded_ref_pkg::hamming_bits(data_w);
-  int position = mi_secded_ref_pkg::code_bit_position(data_w, bit_a);
-  int parity = 1;
-  if (bit_b >= 0) begin
-    position ^= mi_secded_ref_pkg::code_bit_position(data_w, bit_b);
-    parity = 0;
-  end
-  return 32'((parity << r) | position) & 32'h3FF;
+  mi_secded_ref_pkg::word_t mask = '0;
+  mask[bit_a] = 1'b1;
+  if (bit_b >= 0) mask[bit_b] = 1'b1;
+  return mi_secded_ref_pkg::flip_syndrome(ecc_data_width(ram), mask) & 32'h3FF;
 endfunction
 
 // ============================================================================
