@@ -215,9 +215,11 @@ module tb_top;
 
 `ifndef MI_REDUCED
   `include "tb_ecc_paths.svh"
+  `include "tb_ecc_apply.svh"
   `include "tb_fill_paths.svh"
 `elsif TB_RAM_PATHS_REDUCED
   `include "tb_ecc_reduced.svh"
+  `include "tb_ecc_apply.svh"
   `include "tb_fill_paths.svh"
 `else
   `include "tb_ecc_none.svh"
