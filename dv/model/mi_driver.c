@@ -439,6 +439,7 @@ void mi_drv_program(const mi_drv_bus_t *bus, int stage, int program, const uint3
   uint32_t words[MI_TBL_WORDS];
   int      i;
 
+  memset(words, 0, sizeof(words));
   for (i = 0; i < MI_OPS; i++) {
     words[i] = ops[i];
   }
