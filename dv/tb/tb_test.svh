@@ -88,6 +88,7 @@ class tb_test;
       "stage_map":        test_stage_map();
       "smoke_reduced":    test_smoke_reduced();
       "fw_spacing":       test_fw_spacing();
+      "tbl_index":        test_tbl_index();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1079,5 +1080,6 @@ class tb_test;
   `include "tb_test_reduced.svh"
   `include "tb_test_fill.svh"
   `include "tb_test_fw_gap.svh"
+  `include "tb_test_index.svh"
 
 endclass

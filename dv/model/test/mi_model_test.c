@@ -773,6 +773,17 @@ static void test_registers(void)
   set(MI_REG_TBL_INDEX, 5);
   set(MI_REG_TBL_CMD, 0x0300);
   check("bad way", reg(MI_REG_TBL_STATUS), 0x12);
+  set(MI_REG_TBL_WDATA, 0xDEADBEEFu);
+  for (k = 3; k < 7; k++) {
+    set(MI_REG_TBL_INDEX, (1u << 16) | (300u << 7) | (1u << k) | 4u);
+    set(MI_REG_TBL_CMD, 0x0301);
+    check("index bits 6:3 refused", reg(MI_REG_TBL_STATUS), 0x12);
+  }
+  set(MI_REG_TBL_INDEX, (1u << 16) | (300u << 7) | 4u);
+  set(MI_REG_TBL_CMD, 0x0300);
+  check("entry kept", reg(MI_REG_TBL_RDATA), 0x01010101u);
+  set(MI_REG_TBL_WDATA, 0x01010101u);
+  set(MI_REG_TBL_INDEX, 5);
   set(MI_REG_TBL_CMD, 0x0700);
   check("bad stage", reg(MI_REG_TBL_STATUS), 0x12);
   set(MI_REG_TBL_CMD, 0x0070);
