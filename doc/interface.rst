@@ -62,7 +62,10 @@ not exist, so the instance fields of PG_NEXT and CMAP hold three bits (bit
 27 of PG_NEXT and bit 13 of CMAP are ignored on a write and read as zero),
 MD_HDR_VALID bits 15:8 and the words MD_HDR_OFF2 and MD_HDR_OFF3 read as
 zero. Parse graph entries 16 to 63 and containers 16 to 63 are outside the
-register map.
+register map. Containers 16 to 63 do not exist. As a source word, a flow
+hash word (FW_HASH_SEL) or the User container (TMD_USER_CONT) they read as
+zero, and an operation or a stateful ALU output that names one writes
+nothing.
 
 SIDE_DEPTH is the number of frames whose header locations, found by the
 parser for the deparser, can wait while their slots pass the stages and
@@ -557,7 +560,9 @@ The updates are keep, set (operand), add, subtract, minimum, maximum and
 zero, and update code 7 keeps the value. The register is written with new lo and new hi. When SAL_CTRL enables
 them, the output is written to container SAL_CTRL.dst (marked dirty) and
 *p* to predicate bit SAL_CTRL.pred_bit. These writes take effect after the
-operations and win over them.
+operations and win over them. An output container at or above the
+container count writes nothing and marks nothing dirty, and the register
+and the predicate are still written.
 
 Frames update the array strictly in arrival order. A frame always reads the
 value left by the frame before it on the same index, whatever the spacing

@@ -325,7 +325,7 @@ void mi_stage_run_traced(int stage_number, mi_hv_t *hv, mi_stage_cover_t *cover)
     cover->sal_out   = (int)((instr >> 42) & 3u);
     cover->sal_index = index;
 
-    if ((s->sal_ctrl >> 22) & 1u) {
+    if (((s->sal_ctrl >> 22) & 1u) && ((s->sal_ctrl >> 16) & 0x3Fu) < MI_CONTS) {
       uint32_t dst = (s->sal_ctrl >> 16) & 0x3Fu;
 
       hv->cont[dst] = out;

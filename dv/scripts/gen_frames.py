@@ -1279,6 +1279,25 @@ def smoke_reduced(f):
 TESTS.update({"smoke_reduced": smoke_reduced})
 
 
+# -----------------------------------------------------------------------------
+# Stateful ALU output past the containers
+# -----------------------------------------------------------------------------
+
+
+def sal_range(f):
+    """Frames of one queue and one flow, each carrying the User word."""
+    report_templates(f)
+    f.settings.update(fw_time_shift=0, fw_refresh=0, fw_lat_delta=0, fw_depth_delta=0)
+    for phase in range(2):
+        f.settings["phase%d_first" % phase] = len(f.frames)
+        for _ in range(12):
+            f.add(fw_packet(f, "10.30.0.1", length=f.rng.choice((90, 150, 300)),
+                            bitmap=0xF040), qid=3)
+
+
+TESTS.update({"sal_range": sal_range})
+
+
 def main():
     global FW_RECORDS
     parser_args = argparse.ArgumentParser(description=__doc__)

@@ -89,6 +89,7 @@ class tb_test;
       "smoke_reduced":    test_smoke_reduced();
       "fw_spacing":       test_fw_spacing();
       "tbl_index":        test_tbl_index();
+      "sal_range":        test_sal_range();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1081,5 +1082,6 @@ class tb_test;
   `include "tb_test_fill.svh"
   `include "tb_test_fw_gap.svh"
   `include "tb_test_index.svh"
+  `include "tb_test_sal.svh"
 
 endclass
