@@ -396,7 +396,24 @@ leaves unmodified with ``o_m_err`` low.
 The frame has a telemetry block when the parse recorded a header of class
 shim and, as the next recorded header, one of class telemetry directly
 behind it. When there is more than one header of class shim, the first one
-counts. The header classes are listed in the following table.
+counts. This decides whether the frame is processed for telemetry (section
+6.4), and the shim and telemetry header words are read from these two
+headers.
+
+The deparser finds the block again in the header instances as they stand
+when parsing ends. It takes the shim with the lowest offset among the valid
+instances of class shim, writes the new shim word there and the new
+telemetry header word 0 four bytes behind it, inserts the metadata 12 bytes
+behind it, and adds to the lengths of the headers in front of it (section
+7). The telemetry header instance is not used. A program must therefore
+parse the shim as a 4-byte header and must not record a later header in
+the instance of the shim. When a later header has replaced the instance of
+the shim, and no other instance holds a shim, the frame is still processed
+and counted as section 6.4 gives, but leaves with no telemetry field
+changed and no words inserted. A later header in the instance of the
+telemetry header has no effect on the edits.
+
+The header classes are listed in the following table.
 
 =====  ==========  ==============================================
 Code   Class       Use

@@ -1298,6 +1298,28 @@ def sal_range(f):
 TESTS.update({"sal_range": sal_range})
 
 
+# -----------------------------------------------------------------------------
+# A header in the instance of the shim or the telemetry header
+# -----------------------------------------------------------------------------
+
+
+def shim_reuse(f):
+    """Telemetry frames with bytes behind the telemetry header, which the
+    testbench parses as one more header in the instance of the telemetry
+    header and then of the shim."""
+    for phase in range(2):
+        f.settings["phase%d_first" % phase] = len(f.frames)
+        for bitmap in (0xF000, 0xFFFF, 0x8040, 0x0000):
+            f.add(f.udp(f.rng.randint(100, 300), tel=f.tel(bitmap, rhc=4)))
+            f.add(f.udp(180, ipv6=True, tel=f.tel(bitmap, stack=2)))
+            f.add(f.tcp(200, tel=f.tel(bitmap)))
+        f.add(f.udp(200, tel=f.tel(0xF000, rhc=0)))
+        f.add(f.udp(120, dport=OTHER_PORT))
+
+
+TESTS.update({"shim_reuse": shim_reuse})
+
+
 def main():
     global FW_RECORDS
     parser_args = argparse.ArgumentParser(description=__doc__)

@@ -90,6 +90,7 @@ class tb_test;
       "fw_spacing":       test_fw_spacing();
       "tbl_index":        test_tbl_index();
       "sal_range":        test_sal_range();
+      "shim_reuse":       test_shim_reuse();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1083,5 +1084,6 @@ class tb_test;
   `include "tb_test_fw_gap.svh"
   `include "tb_test_index.svh"
   `include "tb_test_sal.svh"
+  `include "tb_test_shim.svh"
 
 endclass
