@@ -391,7 +391,8 @@ A step applies the following rules in order.
 If a thirteenth step would be needed (the state is not 0 after twelve
 steps), the frame has a parse error. A truncated or parse-error frame is
 counted, takes no part in lookups, state updates, averages or reports, and
-leaves unmodified with ``o_m_err`` low.
+leaves unmodified. Its last beat carries ``o_m_err`` only when the frame
+also has a late receive error (section 3.2).
 
 The frame has a telemetry block when the parse recorded a header of class
 shim and, as the next recorded header, one of class telemetry directly

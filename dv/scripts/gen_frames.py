@@ -1196,6 +1196,14 @@ def parse_paths(f):
     f.add(Frames.fill(f.ether() / f.ip(ipv6=True) / long_ext /
                       UDP(sport=SOURCE_PORT, dport=SHIM_PORT) / Raw(tel), 600, f.rng), exclude=1)
 
+    # The same parse error with a late malformed keep and a late abort, the
+    # abort made by the start beat of a last good frame
+    for late in ({"bad_keep_beat": 3}, {"abort_after": 3}):
+        f.add(Frames.fill(f.ether() / f.ip(ipv6=True) / long_ext /
+                          UDP(sport=SOURCE_PORT, dport=SHIM_PORT) / Raw(tel), 600, f.rng),
+              exclude=1, **late)
+    f.add(f.udp(200, tel=tel))
+
 
 
 
