@@ -204,25 +204,32 @@ length is above GIANT_LIMIT, it has a malformed keep, or it was aborted by a
 start-of-frame beat.
 
 The header slot of a frame (section 4.1) is issued when its second beat is
-accepted, or when its last beat is accepted if it has only one. An error
-known at that point is an early error, as the following table gives.
+accepted. The slot of a one-beat frame is issued when that beat is accepted
+with ``i_s_tlast`` high, or else when the beat that ends the frame (a
+start-of-frame beat, or a last beat with ``tkeep`` all zero) is accepted. A
+frame is complete at its slot when it has one beat, or two beats of which
+the second has ``i_s_tlast`` high. A two-beat frame that is aborted, or
+that is ended by a third beat with ``tkeep`` all zero, is therefore not
+complete at its slot. An error known when the slot is issued is an early
+error, as the following table gives.
 
 ============================================  ==============================================
 Error                                         Early when
 ============================================  ==============================================
 Sideband error                                Always
 Malformed keep                                Found on the first or second beat
-Runt or giant                                 The frame has at most two beats
+Runt or giant                                 The frame is complete at its slot
 Abort by a start-of-frame beat                The frame had one beat when it was aborted
 ============================================  ==============================================
 
 An abort known at that point is reported in MD_STATUS as a malformed keep.
 An errored frame with an early error is a bypass frame: it is not parsed,
 takes no part in table lookups, state updates, averages or reports, and leaves unmodified with ``o_m_err`` high on
-its last beat. An error found later (a giant frame longer than 256 bytes, a
-malformed keep after the second beat, an abort after the second beat) is a
-late error. Such a frame is processed exactly as a good frame, including its
-report, and only its last output beat carries ``o_m_err``.
+its last beat. An error found later (a runt or giant frame that is not
+complete at its slot, a malformed keep found after the second beat, an
+abort of a frame of two or more beats) is a late error. Such a frame is
+processed exactly as a good frame, including its report, and only its last
+output beat carries ``o_m_err``.
 
 3.3 Output stream
 -----------------
@@ -260,10 +267,10 @@ length, which is defined as follows.
 ========================================  =====================================  ==========================
 Frame                                     Header-path length                     Flags in MD_STATUS
 ========================================  =====================================  ==========================
-Ends within its first 256 bytes            Received length                        none
-Longer, outer header of class IPv4         IPv4 offset + IPv4 total length        len_from_ip
-Longer, outer header of class IPv6         IPv6 offset + 40 + payload length      len_from_ip
-Longer, no IP header                       0                                      len_unknown
+Complete at its slot (section 3.2)         Received length                        none
+Other, outer header of class IPv4          IPv4 offset + IPv4 total length        len_from_ip
+Other, outer header of class IPv6          IPv6 offset + 40 + payload length      len_from_ip
+Other, no IP header                        0                                      len_unknown
 ========================================  =====================================  ==========================
 
 The outer IP header is the first header of class IPv4 or IPv6 found by the
@@ -362,7 +369,8 @@ state, a header offset in the window, a key offset and a length offset.
 The first step takes its state and offsets from PRS_INIT at offset 0. A
 step reads the 32-bit lookahead word at header offset + key offset and the
 length byte at header offset + length offset. Bytes past the window, or
-past the end of a frame that ends within the window, read as zero.
+past the end of a frame that is complete at its slot (section 3.2), read
+as zero.
 
 The key is the state, two flags and the lookahead word. The port flag is
 set when lookahead bits 15:0 equal PRS_SHIM_PORT. The DSCP flag is set when
@@ -375,13 +383,13 @@ valid entry that matches is taken.
 A step applies the following rules in order.
 
 #. If the state is 0 (accept), parsing has ended.
-#. If the header offset is at or past the end of a frame that ended within
-   the window, the frame is truncated.
+#. If the header offset is at or past the end of a frame that is complete
+   at its slot, the frame is truncated.
 #. If the header offset is 256 or more, the frame has a parse error.
 #. If no entry matches, parsing ends and the header is not recorded.
 #. The header length is ``len_base + (((byte & len_mask) >> len_shift) <<
-   len_scale)``. If the header passes the end of a frame that ended within
-   the window, the frame is truncated. Otherwise, if it passes byte 256 or
+   len_scale)``. If the header passes the end of a frame that is complete
+   at its slot, the frame is truncated. Otherwise, if it passes byte 256 or
    its length is odd, the frame has a parse error.
 #. The entry's instance is recorded as valid with the header offset and
    the entry's class. A later header with the same instance replaces it.
