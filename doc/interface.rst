@@ -801,11 +801,15 @@ is rewritten with valid set, refresh_due clear, the frame's signature,
 buckets and *t*. Otherwise it is unchanged.
 
 Each of the 64 queues has a hysteresis entry with a high and a low
-threshold of 33 bits, a metric (hop latency saturated to 2^32, or dequeue
-depth), an enable and a state. An enabled entry in the low state whose
-metric reaches the high threshold moves to the high state and raises an
-upward crossing. In the high state a metric at or below the low threshold
-moves it back and raises a downward crossing.
+threshold of 33 bits, a metric (latency or dequeue depth), an enable and a
+state. The latency metric is the egress time minus the ingress timestamp
+modulo 2^48 (section 6.3), saturated to 2^32 rather than to the 2^32 - 1 of
+the Latency word and the latency bucket, so that a high threshold of 2^32
+is reached by every latency of 2^32 ns or more and by no shorter one. An
+enabled entry in the low state whose metric reaches the high threshold
+moves to the high state and raises an upward crossing. In the high state a
+metric at or below the low threshold moves it back and raises a downward
+crossing.
 
 The frame is reported when any reason is raised, to the collector named by
 its control word. Records and hysteresis entries are updated strictly in
