@@ -361,6 +361,12 @@ MD_CTRL       80     Control word: 7:0 predicates, 9:8 collector,
 
 The control word is zero when a frame enters the first stage.
 
+MD_STATUS bits 0, 1, 2 and 17 hold the early receive errors of section
+3.2. A frame with an early error is a bypass frame and no program runs on
+it, and a late error is not known while the slot passes the stages, so a
+program always reads these four bits as zero. They are kept in the word
+for the fixed layout.
+
 4.3 Parse graph
 ---------------
 
