@@ -76,7 +76,7 @@ class tb_env;
 
   function new();
     tm                = new();
-    mac               = new("mac", 1'b1);
+    mac               = new("mac", 1'b1, 1'b1);
     col               = new("collector", 1'b0);
     axil              = new();
     cover_points      = new();

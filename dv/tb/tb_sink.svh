@@ -6,6 +6,7 @@ class tb_sink;
 
   string                       name;
   bit                          count_util;
+  bit                          frame_rules;
   int                          ready_pct;
 
   // Ready for the next cycle, and the one on the bus now
@@ -37,9 +38,10 @@ class tb_sink;
   longint                      beats;
   longint                      last_accept;
 
-  function new(string sink_name, bit util);
-    name       = sink_name;
-    count_util = util;
+  function new(string sink_name, bit util, bit frame_port = 1'b0);
+    name        = sink_name;
+    count_util  = util;
+    frame_rules = frame_port;
     ready_pct  = 100;
     ready      = 1'b1;
     ready_now  = 1'b0;
@@ -164,6 +166,9 @@ class tb_sink;
         current.bytes.push_back(data[8*i+:8]);
       end
     end
+    if (frame_rules) begin
+      check_frame_rules(data, keep, last, sof, side);
+    end
     if (count_util) begin
       util_count[current.eg_port[2:0]] += bytes;
     end
@@ -173,6 +178,25 @@ class tb_sink;
       current.last_cycle = c;
       done.push_back(current);
       in_frame = 1'b0;
+    end
+  endfunction
+
+  // Zero data outside the keep, sideband only on its own beat
+  function void check_frame_rules(logic [BUS_BITS-1:0] data, logic [BUS_BYTES-1:0] keep, bit last,
+                                  bit sof, bit [31:0] side);
+    for (int i = 0; i < BUS_BYTES; i++) begin
+      if (!keep[i] && data[8*i+:8] !== 8'h00) begin
+        tb_error($sformatf("%s: byte %0d outside the keep is %h, not zero", name, i,
+                           data[8*i+:8]));
+        break;
+      end
+    end
+    if (!sof && side[21:0] != '0) begin
+      tb_error($sformatf("%s: egress port %h and queue %h after the first beat", name,
+                         side[15:0], side[21:16]));
+    end
+    if (!last && side[24]) begin
+      tb_error($sformatf("%s: error flag before the last beat", name));
     end
   endfunction
 
