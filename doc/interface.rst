@@ -62,7 +62,10 @@ not exist, so the instance fields of PG_NEXT and CMAP hold three bits (bit
 27 of PG_NEXT and bit 13 of CMAP are ignored on a write and read as zero),
 MD_HDR_VALID bits 15:8 and the words MD_HDR_OFF2 and MD_HDR_OFF3 read as
 zero. Parse graph entries 16 to 63 and containers 16 to 63 are outside the
-register map.
+register map. Containers 16 to 63 do not exist. As a source word, a flow
+hash word (FW_HASH_SEL) or the User container (TMD_USER_CONT) they read as
+zero, and an operation or a stateful ALU output that names one writes
+nothing.
 
 SIDE_DEPTH is the number of frames whose header locations, found by the
 parser for the deparser, can wait while their slots pass the stages and
@@ -201,25 +204,32 @@ length is above GIANT_LIMIT, it has a malformed keep, or it was aborted by a
 start-of-frame beat.
 
 The header slot of a frame (section 4.1) is issued when its second beat is
-accepted, or when its last beat is accepted if it has only one. An error
-known at that point is an early error, as the following table gives.
+accepted. The slot of a one-beat frame is issued when that beat is accepted
+with ``i_s_tlast`` high, or else when the beat that ends the frame (a
+start-of-frame beat, or a last beat with ``tkeep`` all zero) is accepted. A
+frame is complete at its slot when it has one beat, or two beats of which
+the second has ``i_s_tlast`` high. A two-beat frame that is aborted, or
+that is ended by a third beat with ``tkeep`` all zero, is therefore not
+complete at its slot. An error known when the slot is issued is an early
+error, as the following table gives.
 
 ============================================  ==============================================
 Error                                         Early when
 ============================================  ==============================================
 Sideband error                                Always
 Malformed keep                                Found on the first or second beat
-Runt or giant                                 The frame has at most two beats
+Runt or giant                                 The frame is complete at its slot
 Abort by a start-of-frame beat                The frame had one beat when it was aborted
 ============================================  ==============================================
 
 An abort known at that point is reported in MD_STATUS as a malformed keep.
 An errored frame with an early error is a bypass frame: it is not parsed,
 takes no part in table lookups, state updates, averages or reports, and leaves unmodified with ``o_m_err`` high on
-its last beat. An error found later (a giant frame longer than 256 bytes, a
-malformed keep after the second beat, an abort after the second beat) is a
-late error. Such a frame is processed exactly as a good frame, including its
-report, and only its last output beat carries ``o_m_err``.
+its last beat. An error found later (a runt or giant frame that is not
+complete at its slot, a malformed keep found after the second beat, an
+abort of a frame of two or more beats) is a late error. Such a frame is
+processed exactly as a good frame, including its report, and only its last
+output beat carries ``o_m_err``.
 
 3.3 Output stream
 -----------------
@@ -257,10 +267,10 @@ length, which is defined as follows.
 ========================================  =====================================  ==========================
 Frame                                     Header-path length                     Flags in MD_STATUS
 ========================================  =====================================  ==========================
-Ends within its first 256 bytes            Received length                        none
-Longer, outer header of class IPv4         IPv4 offset + IPv4 total length        len_from_ip
-Longer, outer header of class IPv6         IPv6 offset + 40 + payload length      len_from_ip
-Longer, no IP header                       0                                      len_unknown
+Complete at its slot (section 3.2)         Received length                        none
+Other, outer header of class IPv4          IPv4 offset + IPv4 total length        len_from_ip
+Other, outer header of class IPv6          IPv6 offset + 40 + payload length      len_from_ip
+Other, no IP header                        0                                      len_unknown
 ========================================  =====================================  ==========================
 
 The outer IP header is the first header of class IPv4 or IPv6 found by the
@@ -351,6 +361,12 @@ MD_CTRL       80     Control word: 7:0 predicates, 9:8 collector,
 
 The control word is zero when a frame enters the first stage.
 
+MD_STATUS bits 0, 1, 2 and 17 hold the early receive errors of section
+3.2. A frame with an early error is a bypass frame and no program runs on
+it, and a late error is not known while the slot passes the stages, so a
+program always reads these four bits as zero. They are kept in the word
+for the fixed layout.
+
 4.3 Parse graph
 ---------------
 
@@ -359,7 +375,8 @@ state, a header offset in the window, a key offset and a length offset.
 The first step takes its state and offsets from PRS_INIT at offset 0. A
 step reads the 32-bit lookahead word at header offset + key offset and the
 length byte at header offset + length offset. Bytes past the window, or
-past the end of a frame that ends within the window, read as zero.
+past the end of a frame that is complete at its slot (section 3.2), read
+as zero.
 
 The key is the state, two flags and the lookahead word. The port flag is
 set when lookahead bits 15:0 equal PRS_SHIM_PORT. The DSCP flag is set when
@@ -372,13 +389,13 @@ valid entry that matches is taken.
 A step applies the following rules in order.
 
 #. If the state is 0 (accept), parsing has ended.
-#. If the header offset is at or past the end of a frame that ended within
-   the window, the frame is truncated.
+#. If the header offset is at or past the end of a frame that is complete
+   at its slot, the frame is truncated.
 #. If the header offset is 256 or more, the frame has a parse error.
 #. If no entry matches, parsing ends and the header is not recorded.
 #. The header length is ``len_base + (((byte & len_mask) >> len_shift) <<
-   len_scale)``. If the header passes the end of a frame that ended within
-   the window, the frame is truncated. Otherwise, if it passes byte 256 or
+   len_scale)``. If the header passes the end of a frame that is complete
+   at its slot, the frame is truncated. Otherwise, if it passes byte 256 or
    its length is odd, the frame has a parse error.
 #. The entry's instance is recorded as valid with the header offset and
    the entry's class. A later header with the same instance replaces it.
@@ -388,12 +405,30 @@ A step applies the following rules in order.
 If a thirteenth step would be needed (the state is not 0 after twelve
 steps), the frame has a parse error. A truncated or parse-error frame is
 counted, takes no part in lookups, state updates, averages or reports, and
-leaves unmodified with ``o_m_err`` low.
+leaves unmodified. Its last beat carries ``o_m_err`` only when the frame
+also has a late receive error (section 3.2).
 
 The frame has a telemetry block when the parse recorded a header of class
 shim and, as the next recorded header, one of class telemetry directly
 behind it. When there is more than one header of class shim, the first one
-counts. The header classes are listed in the following table.
+counts. This decides whether the frame is processed for telemetry (section
+6.4), and the shim and telemetry header words are read from these two
+headers.
+
+The deparser finds the block again in the header instances as they stand
+when parsing ends. It takes the shim with the lowest offset among the valid
+instances of class shim, writes the new shim word there and the new
+telemetry header word 0 four bytes behind it, inserts the metadata 12 bytes
+behind it, and adds to the lengths of the headers in front of it (section
+7). The telemetry header instance is not used. A program must therefore
+parse the shim as a 4-byte header and must not record a later header in
+the instance of the shim. When a later header has replaced the instance of
+the shim, and no other instance holds a shim, the frame is still processed
+and counted as section 6.4 gives, but leaves with no telemetry field
+changed and no words inserted. A later header in the instance of the
+telemetry header has no effect on the edits.
+
+The header classes are listed in the following table.
 
 =====  ==========  ==============================================
 Code   Class       Use
@@ -557,7 +592,9 @@ The updates are keep, set (operand), add, subtract, minimum, maximum and
 zero, and update code 7 keeps the value. The register is written with new lo and new hi. When SAL_CTRL enables
 them, the output is written to container SAL_CTRL.dst (marked dirty) and
 *p* to predicate bit SAL_CTRL.pred_bit. These writes take effect after the
-operations and win over them.
+operations and win over them. An output container at or above the
+container count writes nothing and marks nothing dirty, and the register
+and the predicate are still written.
 
 Frames update the array strictly in arrival order. A frame always reads the
 value left by the frame before it on the same index, whatever the spacing
@@ -770,11 +807,15 @@ is rewritten with valid set, refresh_due clear, the frame's signature,
 buckets and *t*. Otherwise it is unchanged.
 
 Each of the 64 queues has a hysteresis entry with a high and a low
-threshold of 33 bits, a metric (hop latency saturated to 2^32, or dequeue
-depth), an enable and a state. An enabled entry in the low state whose
-metric reaches the high threshold moves to the high state and raises an
-upward crossing. In the high state a metric at or below the low threshold
-moves it back and raises a downward crossing.
+threshold of 33 bits, a metric (latency or dequeue depth), an enable and a
+state. The latency metric is the egress time minus the ingress timestamp
+modulo 2^48 (section 6.3), saturated to 2^32 rather than to the 2^32 - 1 of
+the Latency word and the latency bucket, so that a high threshold of 2^32
+is reached by every latency of 2^32 ns or more and by no shorter one. An
+enabled entry in the low state whose metric reaches the high threshold
+moves to the high state and raises an upward crossing. In the high state a
+metric at or below the low threshold moves it back and raises a downward
+crossing.
 
 The frame is reported when any reason is raised, to the collector named by
 its control word. Records and hysteresis entries are updated strictly in

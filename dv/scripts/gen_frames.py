@@ -1196,6 +1196,14 @@ def parse_paths(f):
     f.add(Frames.fill(f.ether() / f.ip(ipv6=True) / long_ext /
                       UDP(sport=SOURCE_PORT, dport=SHIM_PORT) / Raw(tel), 600, f.rng), exclude=1)
 
+    # The same parse error with a late malformed keep and a late abort, the
+    # abort made by the start beat of a last good frame
+    for late in ({"bad_keep_beat": 3}, {"abort_after": 3}):
+        f.add(Frames.fill(f.ether() / f.ip(ipv6=True) / long_ext /
+                          UDP(sport=SOURCE_PORT, dport=SHIM_PORT) / Raw(tel), 600, f.rng),
+              exclude=1, **late)
+    f.add(f.udp(200, tel=tel))
+
 
 
 
@@ -1277,6 +1285,47 @@ def smoke_reduced(f):
 
 
 TESTS.update({"smoke_reduced": smoke_reduced})
+
+
+# -----------------------------------------------------------------------------
+# Stateful ALU output past the containers
+# -----------------------------------------------------------------------------
+
+
+def sal_range(f):
+    """Frames of one queue and one flow, each carrying the User word."""
+    report_templates(f)
+    f.settings.update(fw_time_shift=0, fw_refresh=0, fw_lat_delta=0, fw_depth_delta=0)
+    for phase in range(2):
+        f.settings["phase%d_first" % phase] = len(f.frames)
+        for _ in range(12):
+            f.add(fw_packet(f, "10.30.0.1", length=f.rng.choice((90, 150, 300)),
+                            bitmap=0xF040), qid=3)
+
+
+TESTS.update({"sal_range": sal_range})
+
+
+# -----------------------------------------------------------------------------
+# A header in the instance of the shim or the telemetry header
+# -----------------------------------------------------------------------------
+
+
+def shim_reuse(f):
+    """Telemetry frames with bytes behind the telemetry header, which the
+    testbench parses as one more header in the instance of the telemetry
+    header and then of the shim."""
+    for phase in range(2):
+        f.settings["phase%d_first" % phase] = len(f.frames)
+        for bitmap in (0xF000, 0xFFFF, 0x8040, 0x0000):
+            f.add(f.udp(f.rng.randint(100, 300), tel=f.tel(bitmap, rhc=4)))
+            f.add(f.udp(180, ipv6=True, tel=f.tel(bitmap, stack=2)))
+            f.add(f.tcp(200, tel=f.tel(bitmap)))
+        f.add(f.udp(200, tel=f.tel(0xF000, rhc=0)))
+        f.add(f.udp(120, dport=OTHER_PORT))
+
+
+TESTS.update({"shim_reuse": shim_reuse})
 
 
 def main():

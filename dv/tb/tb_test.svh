@@ -88,6 +88,9 @@ class tb_test;
       "stage_map":        test_stage_map();
       "smoke_reduced":    test_smoke_reduced();
       "fw_spacing":       test_fw_spacing();
+      "tbl_index":        test_tbl_index();
+      "sal_range":        test_sal_range();
+      "shim_reuse":       test_shim_reuse();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1079,5 +1082,8 @@ class tb_test;
   `include "tb_test_reduced.svh"
   `include "tb_test_fill.svh"
   `include "tb_test_fw_gap.svh"
+  `include "tb_test_index.svh"
+  `include "tb_test_sal.svh"
+  `include "tb_test_shim.svh"
 
 endclass
