@@ -634,6 +634,27 @@ passes, as does a frame that misses a table write and whose own write-back
 keeps it, and the write of flow 3, which has no frames in the stream, is
 checked only by the read that follows the stream.
 
+The test ``tbl_index`` (seed 71 at full size, 72 as ``tbl_index_reduced``)
+first writes valid entries into every exact-match way that a refused
+index could reach, then sends, as a write and as a read, every
+exact-match command that the specification refuses: index bits 6:3 set, a
+way above 4 and a row at or past the rows of the bank. TBL_STATUS,
+TBL_RDATA and every way that the refused commands could alias are read
+back and compared with the model.
+
+The test ``sal_range_reduced`` (seed 73) sends a stateful ALU output to a
+container past the 16 of the reduced build and then to the last container,
+each used as the User word and as the flow hash word, and checks that the
+first writes nothing. At full size the six-bit field always names a
+container that exists.
+
+The test ``shim_reuse_reduced`` (seed 74) loads a parse program in which a
+header behind the telemetry header is recorded first in the instance of
+the telemetry header and then in that of the shim, and checks the frames,
+the INSERTED counter and the reports against the model, which follows the
+rule of the specification (section 4.3) that such a frame is counted and
+not edited.
+
 The points that the reduced tests check are listed in the following table.
 
 ====================================================  =================================
@@ -671,6 +692,13 @@ flow-record word, behind a rewrite of the word at
 every gap of 0 to 6 slots
 Flow-record writes, reads and scrubs of that word     fw_spacing_reduced
 among such frames at every gap of 0 to 6 slots
+Exact-match commands with index bits 6:3, a way       tbl_index_reduced, tbl_index
+above 4 or a row past the bank refused, and no way
+changed
+Stateful ALU output past the container count          sal_range_reduced
+writing nothing
+Shim instance reused by a later header: counted,      shim_reuse_reduced
+frame not edited
 ====================================================  =================================
 
 8. Status
