@@ -93,3 +93,79 @@ No.   Failing case                                Severity  Fix                 
       length before insertion and has no length             the output stream per local port, in         unit test ``tmd_random``
       for long non-IP frames                                intervals fixed in cycles.
 ====  ==========================================  ========  ==========================================  ==============================
+
+4. Reading of the RTL
+=====================
+
+The RTL of the release was read in full against the house rules and the
+Microarchitecture document, with the two SDC files. No case was found in
+which a result differs from the Datasheet. The findings were
+not applied, because the synthesis and the layouts of the release were made
+on this RTL. They are listed in the following table, and the first five
+also stand in the known issues of the README.
+
+====  ==========================================  ==========================================
+No.   Finding                                     Fix left
+====  ==========================================  ==========================================
+16    The parser marks the shim found without     Set the shim found only when the telemetry
+      checking that the telemetry header          header follows at shim + 4, and pass the
+      follows it 4 bytes on. A program that       shim offset to the deparser in the
+      parses the shim at another length or        metadata.
+      records a later header in the shim's
+      instance, gets frames counted as
+      inserted and edited wrongly or not at
+      all. The Datasheet (section 4.3) makes
+      both a rule of the program.
+17    A frame of unknown header-path length       Skip insertion for a frame of unknown
+      passes the MTU check as length 0, so a      length.
+      program that finds the shim behind a
+      non-IP header can send frames past the
+      MTU.
+18    ``i_rst_n`` reaches every flop directly,    One registered reset copy per unit in
+      and gates ``o_s_tready`` and some logic.    mi_top, with the raw reset kept on the
+      make synth takes it as a false path.        output gate only.
+19    The enables of the RAM input stage          Reset these registers inside the
+      (mi_ram_2p, mi_ram_tiles) are not reset     wrappers.
+      and rely on the caller holding its
+      enables low in reset, so a write to an
+      unknown address can take place in the
+      first cycle of reset. The reset sweep
+      and the FIFO pointers hide it.
+20    The two SDC files give different output     Give one load with its source, and one
+      loads (3.898 in make synth, 2.0 in the      clock name.
+      layouts) and clock names, without a
+      written reason.
+21    The hysteresis entries of mi_fw (4,416      None needed for function. Stated in the
+      bits) are registers, past the 4,096-bit     Microarchitecture document, section 7.
+      macro threshold, because each frame
+      reads, compares and writes back one
+      entry in a cycle.
+22    The same function is written twice: two     One module or package function each.
+      CRC implementations (mi_em_crc and the
+      mi_fw hash), two keep-count helpers (mi_rx
+      and mi_dep), the write-history
+      forwarding of mi_sal and mi_fw_rec, and
+      mi_stage_regs beside mi_rb_slave.
+23    Register writes take effect at the end of   One write point, as the Microarchitecture
+      the request cycle in mi_prs_bank,           document gives it (section 5.1).
+      mi_csr_global and mi_csr_table, and at
+      the end of the response cycle in the
+      units on mi_rb_slave.
+24    Widths and fields written as literals:      Named widths and fields in the packages,
+      the sweep address in nine files (the        and a package for mi_tmd.
+      package names SWEEP_ADDR_W), tag,
+      collector and reason widths, register
+      field positions, and the parameters of
+      mi_tmd repeated across its files.
+25    Reset and assertion style differ between    One style.
+      units (trailing reset branches against
+      reset blocks, assertions without labels
+      or messages, a missing ``disable iff``
+      in mi_dep_wb).
+26    Dead fields and comments that hold at one   Remove or correct them.
+      size only: ``rx_slot_t.bank`` is always
+      0, the saturation of mi_tmd_util never
+      fires at the built sizes, and the
+      parser comments count its steps at full
+      size.
+====  ==========================================  ==========================================

@@ -365,6 +365,12 @@ Each line gives an open item and its reason.
 | Sweep with maintenance tests throughput, not ordering | top_sweep_maint sends its table writes to stages that no frame uses. The output is the bottleneck, so the input cycles that maintenance takes do not show in its figure. |
 | Proof scope (make formal) | The credit proof covers mi_rx and the three FIFOs of mi_top in the reduced configuration only, with a fixed-length, drop-free 40-cycle delay line in place of the header path. The flow-record proof covers mi_fw_rec at 8 records of 11 bits on an error-free array, and the hash, buckets and output register of mi_fw are covered by simulation only. |
 | Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em and mi_sal check against references written by the same engineer as the unit. The top-level tests and the deparser, stage, flow watch and report generator tests use the C reference model, and the mi_rpt and mi_fw testbenches also keep their own references, which agree with the model on every report and on every slot of their tests. |
+| Shim checked by the program only | The parser marks the shim found without checking that the telemetry header follows it, so a program that parses the shim at another length than 4 bytes, or records a later header in its instance, gets frames counted as inserted and edited wrongly or not at all. The Datasheet (section 4.3) makes both a rule of the program, and the check was not added to the RTL of the release evidence (Design Review, section 4). |
+| MTU check of a frame of unknown length | A frame whose header-path length is unknown passes the MTU check as length 0 (Datasheet, section 3.4), so a program that finds the shim behind a non-IP header can send frames past the MTU. The default program finds the shim only behind UDP or TCP over IP (Design Review, section 4). |
+| Reset fan-out not timed | `i_rst_n` reaches every flop directly and gates `o_s_tready`, and make synth takes it as a false path, so its delay to about 627,000 flops is left to the integration. A registered copy per unit is the fix left (Design Review, section 4). |
+| RAM input-stage enables not reset | The enables of the RAM input stage of mi_ram_2p and mi_ram_tiles rely on the caller holding its enables low in reset, so a write to an unknown address can take place in the first cycle of reset. The reset sweep rewrites every table RAM and the FIFO pointers are reset, so nothing written then is read (Design Review, section 4). |
+| Output load of the two SDC files | make synth loads every output with 3.898 and the layouts with 2.0, and the clock names differ, without a written reason (Design Review, section 4). |
+| RTL reading findings not applied | Repeated functions, two register write points, literal widths and fields, mixed reset and assertion style and a few dead fields were found by a reading of the release RTL and left, because the release evidence was made on it (Design Review, section 4). |
 | Register-bus request net | mi_top registers the request once for every unit, because Yosys merges identical copies of the register, so the request still reaches every unit of the die from one flop. Copies placed near each unit would need enables of their own. |
 | Long scrub slots | A three-cycle scrub slot holds the input ready low for two to four cycles. |
 | Waived mutant (make mutants) | Row 15 of the mutant table survives its tests and is waived as equivalent, with the bounded proof named in the table. |
