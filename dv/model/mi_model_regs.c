@@ -183,7 +183,7 @@ static int table_access(int write, int table, int stage_number, uint32_t index)
       uint32_t       way  = index & 7u;
       mi_em_entry_t *e;
 
-      if (way >= MI_EM_WAYS) {
+      if (way >= MI_EM_WAYS || (index & 0x78u) != 0 || row >= MI_EM_ROWS) {
         return 0;
       }
       e = &stage->em[bank][row][way];

@@ -777,6 +777,24 @@ static void test_registers(void)
   check("bad stage", reg(MI_REG_TBL_STATUS), 0x12);
   set(MI_REG_TBL_CMD, 0x0070);
   check("bad table", reg(MI_REG_TBL_STATUS), 0x12);
+
+  /* exact-match index bits 6:3 must be zero, and a refused command
+   * leaves the entry and TBL_RDATA alone */
+  set(MI_REG_TBL_WDATA, 0xBAD0BAD0u);
+  set(MI_REG_TBL_INDEX, (1u << 16) | (300u << 7) | 0x08u | 4u);
+  set(MI_REG_TBL_CMD, 0x0301);
+  check("index bit 3 write", reg(MI_REG_TBL_STATUS), 0x12);
+  set(MI_REG_TBL_INDEX, (1u << 16) | (300u << 7) | 0x40u | 4u);
+  set(MI_REG_TBL_CMD, 0x0300);
+  check("index bit 6 read", reg(MI_REG_TBL_STATUS), 0x12);
+  check("TBL_RDATA after refused read", reg(MI_REG_TBL_RDATA), 0x01010101u);
+  set(MI_REG_TBL_CMD, 0x0302);
+  check("operation 2", reg(MI_REG_TBL_STATUS), 0x12);
+  set(MI_REG_TBL_INDEX, (1u << 16) | (300u << 7) | 4u);
+  set(MI_REG_TBL_CMD, 0x0300);
+  check("entry kept", reg(MI_REG_TBL_RDATA), 0x01010101u);
+  check("TBL_STATUS after a good read", reg(MI_REG_TBL_STATUS), 0x2);
+  set(MI_REG_TBL_WDATA, 0x01010101u);
   set(MI_REG_TBL_WDATA + 8u, 0x1Fu);
   set(MI_REG_TBL_INDEX, 3);
   set(MI_REG_TBL_CMD, 0x0061);
