@@ -609,6 +609,46 @@ passes, as does a frame that misses a table write and whose own write-back
 keeps it, and the write of flow 3, which has no frames in the stream, is
 checked only by the read that follows the stream.
 
+Four tests check register access rules and table commands against the
+model, and also hold the model's own responses to the ones the datasheet
+gives. ``tbl_errors_reduced`` (seed 69) writes live data to one entry of
+every table and then issues every kind of command that the datasheet
+refuses (section 10.1): operations 2 and 3, table codes 7 to 15, stages
+beyond the last for codes 0 to 4, exact-match ways 5 to 7, each of index
+bits 6:3, rows beyond the reduced bank, and indices beyond every other
+table. Each one is placed so that it would alias a live entry if upper bits
+were dropped. Every refused command must show the error in the first
+TBL_STATUS read after its write response and leave TBL_RDATA and every
+entry unchanged, and the flow-record and hysteresis commands must be
+accepted with any stage number. ``reg_rules_reduced`` (seed 70) sends the
+receive-error frames of ``rx_errors`` (without the frame longer than the
+reduced delay line), then writes and reads every address 1 to 3 bytes past
+eleven registers, writes every kind of read-only register, reads the three
+write-only registers, writes TBL_CMD, COUNTER_CLEAR, BANK_SWITCH,
+IRQ_STATUS and ECC_UNCORR with partial strobes, and writes zero to
+COUNTER_CLEAR, BANK_SWITCH and IRQ_STATUS. The counters, STATUS,
+TBL_STATUS, TBL_RDATA and IRQ_STATUS are read against the model after each
+group, so an access that was refused in its response but acted on shows.
+``reg_meet_reduced`` (seed 71) presents a write and a read of one register
+with the read from three cycles before to three cycles after the write, on
+nine read-write registers, three times. The read must return the value
+before the write when the slave performed it first, and the written value
+otherwise, including when both complete in one cycle (section 14.1). The
+test fails unless at least one pair completed in one cycle and one read
+was performed first. ``sweep_command`` (seed 25, full size) and
+``sweep_command_reduced`` (seed 72) write a table command during the reset
+sweep, from the first cycle after reset: a stateful ALU write of the last
+word of the last stage after power-on, and a flow-record write of the last
+record after a second reset. TBL_STATUS must read busy alone, and STATUS
+the sweep and the table busy, in every read performed before the sweep
+ends, and the entry must then read back as written (section 12).
+``oversize_reduced`` (seed 73) sends frames with no IP header of 16,256 to
+17,000 bytes, around the limit at which the received length saturates,
+first under the reset GIANT_LIMIT and then under a limit of 16,383. The
+model takes frames of up to 144 beats, so it gives each output at the
+saturated length (sections 3.1 and 3.3). These five tests sample no cover
+point of their own.
+
 The points that the reduced tests check are listed in the following table.
 
 ====================================================  =================================
@@ -646,6 +686,16 @@ flow-record word, behind a rewrite of the word at
 every gap of 0 to 6 slots
 Flow-record writes, reads and scrubs of that word     fw_spacing_reduced
 among such frames at every gap of 0 to 6 slots
+Every refused table command, with no access, and      tbl_errors_reduced
+TBL_RDATA kept
+Unaligned addresses, read-only writes, write-only     reg_rules_reduced
+reads and partial strobes on command registers
+A read and a write of one register completing in      reg_meet_reduced
+one cycle, the write performed first
+A table write during the reset sweep, busy until      sweep_command_reduced
+the sweep ends and not wiped by it
+Frames past 16,383 bytes cut to the saturated         oversize_reduced
+received length, giant and not giant
 ====================================================  =================================
 
 8. Status

@@ -14,7 +14,9 @@ extern "C" {
 /* Frame interface                                                           */
 /* ========================================================================= */
 
-#define MI_MAX_BEATS 80
+/* Room for frames past the 16,383-byte limit of the received length, so
+ * that the saturation can be modeled */
+#define MI_MAX_BEATS 144
 
 typedef struct {
   uint16_t ig_port;

@@ -31,6 +31,7 @@ GENEVE_PORT = 6081
 SOURCE_PORT = 49999
 OTHER_PORT = 49998
 MAX_FRAME = 9216
+LOCAL_ETHERTYPE = 0x88B5
 
 WORDS_OF_BIT = {15: 1, 14: 1, 13: 1, 12: 1, 11: 2, 10: 2, 9: 1, 8: 1, 7: 1, 6: 1}
 
@@ -460,6 +461,17 @@ def late_giant(f):
                       UDP(sport=SOURCE_PORT, dport=SHIM_PORT) / Raw(f.tel(0xFFFF, rhc=30)))
             f.add(Frames.fill(packet, length, f.rng), qid=0, deq_depth=4096, ts_offset=300,
                   flow_first=int(member == 0))
+
+
+def oversize(f):
+    """Frames with no IP header around the 16,383-byte limit of the received
+    length. The testbench sends them under the reset giant limit and again
+    under the largest one."""
+    f.settings.update(giant_limit=16383)
+    for length in (16256, 16383, 16384, 16385, 16511, 16512, 17000):
+        packet = f.ether()
+        packet.type = LOCAL_ETHERTYPE
+        f.add(Frames.fill(packet, length, f.rng))
 
 
 def throughput_random(f):
@@ -1110,7 +1122,8 @@ TESTS = {"smoke": smoke, "sweep": sweep, "jumbo": jumbo, "latency": latency,
          "fw_scrub": fw_scrub, "fill": fill, "fw_spacing": fw_spacing}
 
 
-TESTS.update({"late_giant": late_giant, "throughput_random": throughput_random})
+TESTS.update({"late_giant": late_giant, "throughput_random": throughput_random,
+              "oversize": oversize})
 
 
 # -----------------------------------------------------------------------------

@@ -88,6 +88,11 @@ class tb_test;
       "stage_map":        test_stage_map();
       "smoke_reduced":    test_smoke_reduced();
       "fw_spacing":       test_fw_spacing();
+      "tbl_errors":       test_tbl_errors();
+      "reg_rules":        test_reg_rules();
+      "reg_meet":         test_reg_meet();
+      "sweep_command":    test_sweep_command();
+      "oversize":         test_oversize();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1079,5 +1084,6 @@ class tb_test;
   `include "tb_test_reduced.svh"
   `include "tb_test_fill.svh"
   `include "tb_test_fw_gap.svh"
+  `include "tb_test_rules.svh"
 
 endclass

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_test_late.svh : late-errored first frame of a flow
+// tb_test_late.svh : late-errored giant frames
 // ============================================================================
 
   localparam int REASON_NEW_FLOW = 2;
@@ -67,3 +67,19 @@
                          frame.describe(), frame.exp_err, reasons));
     end
   endfunction
+
+  // ==========================================================================
+  // Frames past the received-length limit
+  // ==========================================================================
+  // The received length saturates at 16,383 bytes and the output follows
+  // it (datasheet, sections 3.1 and 3.3). The frames carry no IP header, so
+  // their header-path length is 0. They are giants under the reset limit
+  // and good frames under a limit of 16,383.
+  task test_oversize();
+    standard_setup("oversize");
+    send_frames(0, frame_count);
+    wait_quiet();
+    reg_write(REG_GIANT_LIMIT, 32'(tb_meta(-1, "giant_limit", 16383)));
+    send_frames(0, frame_count);
+    finish();
+  endtask

@@ -445,6 +445,33 @@ static void test_jumbo(void)
   check("jumbo last byte", frame_out.bytes[1003], (uint8_t)(945 * 7));
 }
 
+/* A frame past 16,383 bytes leaves with the saturated received length */
+static void test_oversize(void)
+{
+  static uint8_t bytes[17000];
+  int            i;
+
+  default_program();
+  for (i = 0; i < 17000; i++) {
+    bytes[i] = (uint8_t)(i * 13);
+  }
+  bytes[12] = 0x88;
+  bytes[13] = 0xB5;
+  frame_start();
+  frame_bytes(bytes, 17000);
+  mi_model_frame(&frame_in, &frame_out);
+  check("oversize length", (uint64_t)frame_out.len, 16383);
+  check("oversize giant", (uint64_t)frame_out.err, 1);
+  check("oversize last byte", frame_out.bytes[16382], (uint8_t)(16382 * 13));
+
+  set(MI_REG_GIANT_LIMIT, 16383);
+  frame_start();
+  frame_bytes(bytes, 16384);
+  mi_model_frame(&frame_in, &frame_out);
+  check("16,384 bytes length", (uint64_t)frame_out.len, 16383);
+  check("16,384 bytes at the giant limit", (uint64_t)frame_out.err, 0);
+}
+
 /* Shim behind TCP, found by the DSCP of the IPv4 header */
 static void test_dscp(void)
 {
@@ -1462,6 +1489,7 @@ int main(void)
   test_stack12();
   test_reduced_program();
   test_jumbo();
+  test_oversize();
   test_dscp();
   test_stage();
   test_em_row();
