@@ -646,7 +646,12 @@ ends, and the entry must then read back as written (section 12).
 17,000 bytes, around the limit at which the received length saturates,
 first under the reset GIANT_LIMIT and then under a limit of 16,383. The
 model takes frames of up to 144 beats, so it gives each output at the
-saturated length (sections 3.1 and 3.3). These five tests sample no cover
+saturated length (sections 3.1 and 3.3). ``out_fields_reduced`` (seed 74)
+sends the frames of ``rx_errors`` twice, first with input gaps and output
+backpressure, and checks on every output beat that the data bytes outside
+``o_m_tkeep``, ``o_m_eg_port`` and ``o_m_qid`` after the first beat and
+``o_m_err`` before the last beat are zero (section 3.3). The MAC model of
+the other tests does not check these. These six tests sample no cover
 point of their own.
 
 The points that the reduced tests check are listed in the following table.
@@ -696,6 +701,8 @@ A table write during the reset sweep, busy until      sweep_command_reduced
 the sweep ends and not wiped by it
 Frames past 16,383 bytes cut to the saturated         oversize_reduced
 received length, giant and not giant
+Output bytes outside the keep, and the egress port,   out_fields_reduced
+queue and error flag outside their beat, zero
 ====================================================  =================================
 
 8. Status

@@ -7,6 +7,8 @@ class tb_sink;
   string                       name;
   bit                          count_util;
   int                          ready_pct;
+  bit                          check_fields;
+  int unsigned                 fields_checked;
 
   // Ready for the next cycle, and the one on the bus now
   bit                          ready;
@@ -166,6 +168,24 @@ class tb_sink;
     end
     if (count_util) begin
       util_count[current.eg_port[2:0]] += bytes;
+    end
+
+    // Fields outside their beat and bytes outside the keep are zero
+    if (check_fields) begin
+      fields_checked++;
+      if (!sof && side[21:0] !== '0) begin
+        tb_error($sformatf("%s: egress port or queue 0x%06h on a beat after the first", name,
+                           side[21:0]));
+      end
+      if (!last && side[24] !== 1'b0) begin
+        tb_error($sformatf("%s: error flag on a beat before the last", name));
+      end
+      for (int i = 0; i < BUS_BYTES; i++) begin
+        if (!keep[i] && data[8*i+:8] !== 8'h00) begin
+          tb_error($sformatf("%s: byte %0d outside the keep is 0x%02h", name, i, data[8*i+:8]));
+          break;
+        end
+      end
     end
 
     if (last) begin

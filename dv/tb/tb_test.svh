@@ -93,6 +93,7 @@ class tb_test;
       "reg_meet":         test_reg_meet();
       "sweep_command":    test_sweep_command();
       "oversize":         test_oversize();
+      "out_fields":       test_out_fields();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask

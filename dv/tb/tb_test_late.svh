@@ -83,3 +83,27 @@
     send_frames(0, frame_count);
     finish();
   endtask
+
+  // ==========================================================================
+  // Output fields outside their beat
+  // ==========================================================================
+  // Data bytes outside the keep, the egress port and queue after the first
+  // beat, and the error flag before the last beat must be zero (datasheet,
+  // section 3.3), on frames with receive errors, insertion and extra beats,
+  // under input gaps and output backpressure.
+  task test_out_fields();
+    env.mac.check_fields = 1'b1;
+    standard_setup("rx_errors");
+    env.tm.gap_in_pct  = 10;
+    env.tm.gap_out_pct = 20;
+    env.mac.ready_pct  = 70;
+    send_frames(0, frame_count);
+    wait_quiet();
+    env.mac.ready_pct = 100;
+    send_frames(0, frame_count);
+    finish();
+    $display("MEASURE out_fields beats=%0d", env.mac.fields_checked);
+    if (env.mac.fields_checked == 0) begin
+      tb_error("no output beat was checked");
+    end
+  endtask
