@@ -621,8 +621,9 @@ were dropped. Every refused command must show the error in the first
 TBL_STATUS read after its write response and leave TBL_RDATA and every
 entry unchanged, and the flow-record and hysteresis commands must be
 accepted with any stage number. ``reg_rules_reduced`` (seed 70) sends the
-receive-error frames of ``rx_errors`` (without the frame longer than the
-reduced delay line), then writes and reads every address 1 to 3 bytes past
+stray beats of ``rx_errors`` alone, which must be counted in RX_DISCARD
+and leave IRQ_STATUS clear, and then its receive-error frames (without the
+frame longer than the reduced delay line). It then writes and reads every address 1 to 3 bytes past
 eleven registers, writes every kind of read-only register, reads the three
 write-only registers, writes TBL_CMD, COUNTER_CLEAR, BANK_SWITCH,
 IRQ_STATUS and ECC_UNCORR with partial strobes, and writes zero to
@@ -651,8 +652,12 @@ sends the frames of ``rx_errors`` twice, first with input gaps and output
 backpressure, and checks on every output beat that the data bytes outside
 ``o_m_tkeep``, ``o_m_eg_port`` and ``o_m_qid`` after the first beat and
 ``o_m_err`` before the last beat are zero (section 3.3). The MAC model of
-the other tests does not check these. These six tests sample no cover
-point of their own.
+the other tests does not check these. ``util_zero_reduced`` (seed 75)
+runs the frames of ``util_qavg`` with UTIL_INTERVAL 0, which acts as an
+interval of one cycle (section 14.4), so the utilization average is
+updated in every cycle. These seven tests sample no cover point of their
+own. ``oversize_reduced`` fails, because the block sends every byte of a
+frame longer than 16,383 bytes, and is a known failure.
 
 The points that the reduced tests check are listed in the following table.
 
@@ -703,6 +708,9 @@ Frames past 16,383 bytes cut to the saturated         oversize_reduced
 received length, giant and not giant
 Output bytes outside the keep, and the egress port,   out_fields_reduced
 queue and error flag outside their beat, zero
+Discarded beats alone set no receive error bit        reg_rules_reduced
+Utilization intervals of one cycle from               util_zero_reduced
+UTIL_INTERVAL 0
 ====================================================  =================================
 
 8. Status

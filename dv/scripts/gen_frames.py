@@ -372,6 +372,13 @@ def util_qavg(f):
               qid=index % 4, deq_depth=f.rng.getrandbits(21))
 
 
+def util_zero(f):
+    """The frames of util_qavg with UTIL_INTERVAL 0, which acts as one
+    cycle."""
+    util_qavg(f)
+    f.settings.update(util_interval=0)
+
+
 STAGE_DESTINATIONS = ["10.9.0.%d" % k for k in range(8)]
 
 
@@ -1123,7 +1130,7 @@ TESTS = {"smoke": smoke, "sweep": sweep, "jumbo": jumbo, "latency": latency,
 
 
 TESTS.update({"late_giant": late_giant, "throughput_random": throughput_random,
-              "oversize": oversize})
+              "oversize": oversize, "util_zero": util_zero})
 
 
 # -----------------------------------------------------------------------------

@@ -55,7 +55,8 @@ class tb_test;
       "insert_128_129":   test_insert_128_129();
       "reset_mid":        test_reset_mid();
       "axil":             test_axil();
-      "util_qavg":        test_util_qavg();
+      "util_qavg":        test_util_qavg("util_qavg");
+      "util_zero":        test_util_qavg("util_zero");
       "stages":           test_stages();
       "reports":          test_reports();
       "reset_mid_report": test_reset_mid_report();
@@ -711,10 +712,10 @@ class tb_test;
   // --------------------------------------------------------------------------
   // Averages across utilization intervals
   // --------------------------------------------------------------------------
-  task test_util_qavg();
+  task test_util_qavg(string kind);
     int rounds;
     int size;
-    standard_setup("util_qavg");
+    standard_setup(kind);
     rounds = int'(tb_meta(-1, "rounds", 1));
     size   = frame_count / rounds;
 

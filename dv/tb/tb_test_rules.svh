@@ -189,6 +189,17 @@
     bit [15:0] stage_data = REG_STAGE_BASE + RULES_STAGE_DEFAULT_DATA;
     standard_setup("rx_errors");
 
+    // Beats discarded outside a frame raise no receive error
+    for (int i = 0; i < frame_count; i++) begin
+      if (tb_meta(i, "stray", 0) != 0) send_frames(i, 1);
+    end
+    wait_quiet();
+    reg_read(REG_IRQ_STATUS, value);
+    reg_read(REG_RX_DISCARD, value);
+    if (value == 0) begin
+      tb_error("no beat was discarded");
+    end
+
     // Counters and the receive error bit set. The 9,300-byte frame of the
     // file is left out, because it would run longer than the reduced delay
     // line and test nothing here.
