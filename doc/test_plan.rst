@@ -657,7 +657,10 @@ runs the frames of ``util_qavg`` with UTIL_INTERVAL 0, which acts as an
 interval of one cycle (section 14.4), so the utilization average is
 updated in every cycle. These seven tests sample no cover point of their
 own. ``oversize_reduced`` fails, because the block sends every byte of a
-frame longer than 16,383 bytes, and is a known failure.
+frame longer than 16,383 bytes, and is a known failure. Run by name on the
+full-size build (``build/tb/Vtb`` with the test's plusargs), tbl_errors,
+reg_rules, reg_meet, out_fields and util_zero pass, and oversize fails in
+the same way.
 
 The points that the reduced tests check are listed in the following table.
 
