@@ -168,7 +168,9 @@ Any other pattern is a malformed keep. The received length of a frame is
 128 bytes for every beat before the last plus the number of high ``tkeep``
 bits of the last beat, saturated to 16,383. This rule is applied to
 malformed frames as well, except that every beat of a frame ended by an
-abort counts 128 bytes, because each arrived as a beat before the last. A
+abort counts 128 bytes, because each arrived as a beat before the last.
+Only the length saturates: a longer frame leaves with every byte it
+brought, and it is a giant only while GIANT_LIMIT is below 16,383. A
 frame whose received length is zero is discarded whole and counted in
 RX_RUNT only.
 
@@ -239,15 +241,16 @@ once and in arrival order. ``o_m_sof``, ``o_m_eg_port`` and ``o_m_qid`` are
 valid on the first beat, ``o_m_err`` on the last beat. The output keep is
 always well formed: every beat but the last is full, and the last beat
 carries the frame's remaining bytes from byte 0 up. Output data follow the
-received-length rule of section 3.1 even for a malformed input keep. Data
+received-length rule of section 3.1, before its saturation, even for a
+malformed input keep. Data
 bytes outside ``o_m_tkeep`` are zero, ``o_m_eg_port`` and ``o_m_qid`` are
 zero except on the first beat, and ``o_m_err`` is zero except on the last
 beat.
 
 The output beats of a frame are the input beats with the edits of section 7
 and, when insertion takes place, 4*n* bytes inserted at the stack offset,
-where *n* is the hop word count. The output length is the received length
-plus 4*n*. When the output needs more beats than the input, the extra beat
+where *n* is the hop word count. The output length is the received length,
+before its saturation, plus 4*n*. When the output needs more beats than the input, the extra beat
 follows directly. While frames and their header results are waiting, the
 output presents a new beat in every cycle in which the previous one was
 accepted, so no idle cycle separates two frames.

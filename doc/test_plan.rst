@@ -655,6 +655,62 @@ the INSERTED counter and the reports against the model, which follows the
 rule of the specification (section 4.3) that such a frame is counted and
 not edited.
 
+Four tests check register access rules and table commands against the
+model, and also hold the model's own responses to the ones the datasheet
+gives. ``tbl_errors_reduced`` (seed 69) writes live data to one entry of
+every table and then issues every kind of command that the datasheet
+refuses (section 10.1): operations 2 and 3, table codes 7 to 15, stages
+beyond the last for codes 0 to 4, exact-match ways 5 to 7, each of index
+bits 6:3, rows beyond the reduced bank, and indices beyond every other
+table. Each one is placed so that it would alias a live entry if upper bits
+were dropped. Every refused command must show the error in the first
+TBL_STATUS read after its write response and leave TBL_RDATA and every
+entry unchanged, and the flow-record and hysteresis commands must be
+accepted with any stage number. ``reg_rules_reduced`` (seed 70) sends the
+stray beats of ``rx_errors`` alone, which must be counted in RX_DISCARD
+and leave IRQ_STATUS clear, and then its receive-error frames (without the
+frame longer than the reduced delay line). It then writes and reads every address 1 to 3 bytes past
+eleven registers, writes every kind of read-only register, reads the three
+write-only registers, writes TBL_CMD, COUNTER_CLEAR, BANK_SWITCH,
+IRQ_STATUS and ECC_UNCORR with partial strobes, and writes zero to
+COUNTER_CLEAR, BANK_SWITCH and IRQ_STATUS. The counters, STATUS,
+TBL_STATUS, TBL_RDATA and IRQ_STATUS are read against the model after each
+group, so an access that was refused in its response but acted on shows.
+``reg_meet_reduced`` (seed 76) presents a write and a read of one register
+with the read from three cycles before to three cycles after the write, on
+nine read-write registers, three times. The read must return the value
+before the write when the slave performed it first, and the written value
+otherwise, including when both complete in one cycle (section 14.1). The
+test fails unless at least one pair completed in one cycle and one read
+was performed first. ``sweep_command`` (seed 25, full size) and
+``sweep_command_reduced`` (seed 77) write a table command during the reset
+sweep, from the first cycle after reset: a stateful ALU write of the last
+word of the last stage after power-on, and a flow-record write of the last
+record after a second reset. TBL_STATUS must read busy alone, and STATUS
+the sweep and the table busy, in every read performed before the sweep
+ends, and the entry must then read back as written (section 12).
+``oversize_reduced`` (seed 78) sends frames with no IP header of 16,256 to
+17,000 bytes, around the limit at which the received length saturates,
+first under the reset GIANT_LIMIT and then under a limit of 16,383. The
+model takes frames of up to 144 beats, and every byte of each frame must
+leave, with ``o_m_err`` from the saturated length (sections 3.1 and 3.3).
+The test first failed against an earlier wording of the datasheet, under
+which a longer frame was cut to the saturated length. The datasheet now
+gives what the block does, and the model follows it. No frame past 16,383
+bytes with an IP header or a telemetry block is sent. ``out_fields_reduced`` (seed 79)
+sends the frames of ``rx_errors`` twice, first with input gaps and output
+backpressure, and checks on every output beat that the data bytes outside
+``o_m_tkeep``, ``o_m_eg_port`` and ``o_m_qid`` after the first beat and
+``o_m_err`` before the last beat are zero (section 3.3). The output sink of
+every test makes the same checks, and this test adds input gaps and output
+backpressure on frames with receive errors. ``util_zero_reduced`` (seed 75)
+runs the frames of ``util_qavg`` with UTIL_INTERVAL 0, which acts as an
+interval of one cycle (section 14.4), so the utilization average is
+updated in every cycle. These seven tests sample no cover point of their
+own. Run by name on the full-size build (``build/tb/Vtb`` with the test's
+plusargs), tbl_errors, reg_rules, reg_meet, out_fields and util_zero
+passed before the datasheet change above.
+
 The points that the reduced tests check are listed in the following table.
 
 ====================================================  =================================
@@ -699,6 +755,21 @@ Stateful ALU output past the container count          sal_range_reduced
 writing nothing
 Shim instance reused by a later header: counted,      shim_reuse_reduced
 frame not edited
+Every refused table command, with no access, and      tbl_errors_reduced
+TBL_RDATA kept
+Unaligned addresses, read-only writes, write-only     reg_rules_reduced
+reads and partial strobes on command registers
+A read and a write of one register completing in      reg_meet_reduced
+one cycle, the write performed first
+A table write during the reset sweep, busy until      sweep_command_reduced
+the sweep ends and not wiped by it
+Frames past 16,383 bytes leaving whole, giant and     oversize_reduced
+not giant
+Output bytes outside the keep, and the egress port,   out_fields_reduced
+queue and error flag outside their beat, zero
+Discarded beats alone set no receive error bit        reg_rules_reduced
+Utilization intervals of one cycle from               util_zero_reduced
+UTIL_INTERVAL 0
 ====================================================  =================================
 
 8. Status

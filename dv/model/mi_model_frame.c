@@ -319,8 +319,8 @@ static int header_path_length(const mi_rx_t *rx, const mi_parse_t *p, const uint
 
 static void pass_unchanged(const mi_frame_in_t *in, const mi_rx_t *rx, mi_frame_out_t *out)
 {
-  out->len = rx->len;
-  memcpy(out->bytes, in->data, (size_t)rx->len);
+  out->len = rx->bytes;
+  memcpy(out->bytes, in->data, (size_t)rx->bytes);
   mi_model_count(MI_CNT_TX_FRAMES);
 }
 
@@ -555,7 +555,7 @@ void mi_model_frame(const mi_frame_in_t *in, mi_frame_out_t *out)
     edit.cont[i].value     = hv.cont[i];
     edit.cont[i].dirty     = (int)((hv.dirty >> i) & 1u);
   }
-  out->len = mi_model_edit(in->data, rx.len, &edit, out->bytes);
+  out->len = mi_model_edit(in->data, rx.bytes, &edit, out->bytes);
   mi_model_count(MI_CNT_TX_FRAMES);
 }
 

@@ -392,6 +392,7 @@ typedef struct {
   int discarded;
   int beats;
   int len;
+  int bytes;
   int ended;
   int sb_err;
   int runt;

@@ -81,6 +81,8 @@ void mi_rx_classify(const mi_frame_in_t *in, mi_rx_t *rx)
   } else {
     rx->len = 128 * (rx->beats - 1) + keep_count(in, rx->beats - 1);
   }
+  /* Only the length saturates: every byte of a longer frame leaves */
+  rx->bytes = rx->len;
   if (rx->len > 16383) {
     rx->len = 16383;
   }

@@ -8,6 +8,7 @@ class tb_sink;
   bit                          count_util;
   bit                          frame_rules;
   int                          ready_pct;
+  int unsigned                 rules_checked;
 
   // Ready for the next cycle, and the one on the bus now
   bit                          ready;
@@ -168,6 +169,7 @@ class tb_sink;
     end
     if (frame_rules) begin
       check_frame_rules(data, keep, last, sof, side);
+      rules_checked++;
     end
     if (count_util) begin
       util_count[current.eg_port[2:0]] += bytes;

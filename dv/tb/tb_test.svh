@@ -55,7 +55,8 @@ class tb_test;
       "insert_128_129":   test_insert_128_129();
       "reset_mid":        test_reset_mid();
       "axil":             test_axil();
-      "util_qavg":        test_util_qavg();
+      "util_qavg":        test_util_qavg("util_qavg");
+      "util_zero":        test_util_qavg("util_zero");
       "stages":           test_stages();
       "reports":          test_reports();
       "reset_mid_report": test_reset_mid_report();
@@ -91,6 +92,12 @@ class tb_test;
       "tbl_index":        test_tbl_index();
       "sal_range":        test_sal_range();
       "shim_reuse":       test_shim_reuse();
+      "tbl_errors":       test_tbl_errors();
+      "reg_rules":        test_reg_rules();
+      "reg_meet":         test_reg_meet();
+      "sweep_command":    test_sweep_command();
+      "oversize":         test_oversize();
+      "out_fields":       test_out_fields();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -708,10 +715,10 @@ class tb_test;
   // --------------------------------------------------------------------------
   // Averages across utilization intervals
   // --------------------------------------------------------------------------
-  task test_util_qavg();
+  task test_util_qavg(string kind);
     int rounds;
     int size;
-    standard_setup("util_qavg");
+    standard_setup(kind);
     rounds = int'(tb_meta(-1, "rounds", 1));
     size   = frame_count / rounds;
 
@@ -1085,5 +1092,6 @@ class tb_test;
   `include "tb_test_index.svh"
   `include "tb_test_sal.svh"
   `include "tb_test_shim.svh"
+  `include "tb_test_rules.svh"
 
 endclass

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_test_late.svh : late-errored first frame of a flow
+// tb_test_late.svh : late-errored giant frames
 // ============================================================================
 
   localparam int REASON_NEW_FLOW = 2;
@@ -67,3 +67,42 @@
                          frame.describe(), frame.exp_err, reasons));
     end
   endfunction
+
+  // ==========================================================================
+  // Frames past the received-length limit
+  // ==========================================================================
+  // The received length saturates at 16,383 bytes and the output follows
+  // it (datasheet, sections 3.1 and 3.3). The frames carry no IP header, so
+  // their header-path length is 0. They are giants under the reset limit
+  // and good frames under a limit of 16,383.
+  task test_oversize();
+    standard_setup("oversize");
+    send_frames(0, frame_count);
+    wait_quiet();
+    reg_write(REG_GIANT_LIMIT, 32'(tb_meta(-1, "giant_limit", 16383)));
+    send_frames(0, frame_count);
+    finish();
+  endtask
+
+  // ==========================================================================
+  // Output fields outside their beat
+  // ==========================================================================
+  // Data bytes outside the keep, the egress port and queue after the first
+  // beat, and the error flag before the last beat must be zero (datasheet,
+  // section 3.3), on frames with receive errors, insertion and extra beats,
+  // under input gaps and output backpressure.
+  task test_out_fields();
+    standard_setup("rx_errors");
+    env.tm.gap_in_pct  = 10;
+    env.tm.gap_out_pct = 20;
+    env.mac.ready_pct  = 70;
+    send_frames(0, frame_count);
+    wait_quiet();
+    env.mac.ready_pct = 100;
+    send_frames(0, frame_count);
+    finish();
+    $display("MEASURE out_fields beats=%0d", env.mac.rules_checked);
+    if (env.mac.rules_checked == 0) begin
+      tb_error("no output beat was checked");
+    end
+  endtask

@@ -445,6 +445,33 @@ static void test_jumbo(void)
   check("jumbo last byte", frame_out.bytes[1003], (uint8_t)(945 * 7));
 }
 
+/* A frame past 16,383 bytes leaves whole, and only its length saturates */
+static void test_oversize(void)
+{
+  static uint8_t bytes[17000];
+  int            i;
+
+  default_program();
+  for (i = 0; i < 17000; i++) {
+    bytes[i] = (uint8_t)(i * 13);
+  }
+  bytes[12] = 0x88;
+  bytes[13] = 0xB5;
+  frame_start();
+  frame_bytes(bytes, 17000);
+  mi_model_frame(&frame_in, &frame_out);
+  check("oversize length", (uint64_t)frame_out.len, 17000);
+  check("oversize giant", (uint64_t)frame_out.err, 1);
+  check("oversize last byte", frame_out.bytes[16999], (uint8_t)(16999 * 13));
+
+  set(MI_REG_GIANT_LIMIT, 16383);
+  frame_start();
+  frame_bytes(bytes, 16384);
+  mi_model_frame(&frame_in, &frame_out);
+  check("16,384 bytes length", (uint64_t)frame_out.len, 16384);
+  check("16,384 bytes at the giant limit", (uint64_t)frame_out.err, 0);
+}
+
 /* Shim behind TCP, found by the DSCP of the IPv4 header */
 static void test_dscp(void)
 {
@@ -788,6 +815,24 @@ static void test_registers(void)
   check("bad stage", reg(MI_REG_TBL_STATUS), 0x12);
   set(MI_REG_TBL_CMD, 0x0070);
   check("bad table", reg(MI_REG_TBL_STATUS), 0x12);
+
+  /* exact-match index bits 6:3 must be zero, and a refused command
+   * leaves the entry and TBL_RDATA alone */
+  set(MI_REG_TBL_WDATA, 0xBAD0BAD0u);
+  set(MI_REG_TBL_INDEX, (1u << 16) | (300u << 7) | 0x08u | 4u);
+  set(MI_REG_TBL_CMD, 0x0301);
+  check("index bit 3 write", reg(MI_REG_TBL_STATUS), 0x12);
+  set(MI_REG_TBL_INDEX, (1u << 16) | (300u << 7) | 0x40u | 4u);
+  set(MI_REG_TBL_CMD, 0x0300);
+  check("index bit 6 read", reg(MI_REG_TBL_STATUS), 0x12);
+  check("TBL_RDATA after refused read", reg(MI_REG_TBL_RDATA), 0x01010101u);
+  set(MI_REG_TBL_CMD, 0x0302);
+  check("operation 2", reg(MI_REG_TBL_STATUS), 0x12);
+  set(MI_REG_TBL_INDEX, (1u << 16) | (300u << 7) | 4u);
+  set(MI_REG_TBL_CMD, 0x0300);
+  check("entry kept", reg(MI_REG_TBL_RDATA), 0x01010101u);
+  check("TBL_STATUS after a good read", reg(MI_REG_TBL_STATUS), 0x2);
+  set(MI_REG_TBL_WDATA, 0x01010101u);
   set(MI_REG_TBL_WDATA + 8u, 0x1Fu);
   set(MI_REG_TBL_INDEX, 3);
   set(MI_REG_TBL_CMD, 0x0061);
@@ -1455,6 +1500,7 @@ int main(void)
   test_stack12();
   test_reduced_program();
   test_jumbo();
+  test_oversize();
   test_dscp();
   test_stage();
   test_em_row();

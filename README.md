@@ -374,7 +374,8 @@ Each line gives an open item and its reason.
 | Register-bus request net | mi_top registers the request once for every unit, because Yosys merges identical copies of the register, so the request still reaches every unit of the die from one flop. Copies placed near each unit would need enables of their own. |
 | Long scrub slots | A three-cycle scrub slot holds the input ready low for two to four cycles. |
 | Waived mutant (make mutants) | Row 15 of the mutant table survives its tests and is waived as equivalent, with the bounded proof named in the table. |
-| Model frame size | The reference model takes frames of at most 10,240 bytes. |
+| Model frame size | The reference model takes frames of at most 144 beats (18,432 bytes). |
+| Frames past 16,383 bytes | Their received length saturates at 16,383, so at GIANT_LIMIT 16,383 they leave whole without `o_m_err` (Datasheet, section 3.1). The header-path length of an IP frame longer than 16,383 bytes does not fit MD_LENGTH, and the Datasheet does not give its value. |
 | Receive slot width | mi_rx still carries the maintenance request beside the header window in its own slot. |
 | Elaboration time (make elab-rtl) | Yosys's `check` pass still takes 148 of the 236 CPU seconds of the behavioural read. `mi_prs_bank` accounts for 4 seconds of it when read alone, and the modules that take the rest have not been found (Implementation, section 6.4). |
 | Hysteresis placement check | top_race_hyst finds where each table write fell among the frames from the reports, with a margin of eight frames on the output timing, so the placement it finds is not exact. |
