@@ -60,9 +60,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # =============================================================================
 # Floorplan and placement
 # =============================================================================
-# A unit whose ports outnumber the pin positions on the edge of a 40% die
-# gets a larger die (mi_rx: 5,928 pins need a 569 um perimeter)
-MI_UTILIZATION_mi_rx = 20
+# A design whose ports outnumber the pin positions on the edge of a 40% die
+# gets a larger die (mi_rx: 5,928 pins need a 569 um perimeter, the block
+# mi_act_op 4,332 pins and 416 um, and mi_rpt_build 4,083 pins)
+MI_UTILIZATION_mi_rx        = 20
+MI_UTILIZATION_mi_act_op    = 15
+MI_UTILIZATION_mi_rpt_build = 25
 
 # The full-size mi_fw holds 640 fakeregfile_128x64 tiles (8.36 x 33.6 um,
 # 179,776 um2 of the 198,192 um2 placed), which the automatic macro placer did not
