@@ -808,6 +808,36 @@ pnr-hier-block:
 	  DESIGN_NAME=$(BLOCK) DESIGN_NICKNAME=$(UNIT)_$(BLOCK) WORK_HOME=$(call pnr_hier_dir,$(UNIT)) \
 	  NUM_CORES=$(PNR_CORES) $(STEP)
 
+# One flow step of one unit around its block abstracts (UNIT, STEP)
+.PHONY: pnr-hier-unit
+pnr-hier-unit:
+	$(call pnr_hier_flow,$(UNIT)) $(STEP)
+
+# make pnr-hier-floorplan-<unit> checks the power grid of a unit short of a
+# layout. Each block is run to its floorplan and its abstract written from
+# there, and the unit is run to its floorplan around these abstracts, which
+# stops if a macro or tap cell is off the grid (power_check.tcl). The runs
+# go to a folder of their own, so that no layout takes these abstracts for
+# finished blocks. The flow's rule for an abstract also names
+# <block>_typ.lib, which a run at two corners does not write, and make runs
+# the whole block flow again while that file is missing, so the abstract is
+# written once more without corners.
+PNR_FLOORPLAN_DIR := $(PNR_DIR)/floorplan
+pnr_abstract      = $(MAKE) pnr-hier-block PNR_DIR=$(PNR_FLOORPLAN_DIR) UNIT=$(1) BLOCK=$(2) \
+                    STEP=do-generate_abstract ABSTRACT_SOURCE=2_floorplan
+
+define pnr_hier_floorplan
+.PHONY: pnr-hier-floorplan-$(1)
+pnr-hier-floorplan-$(1):
+	for block in $(call pnr_hier_blocks,$(1)); do \
+	  $(MAKE) pnr-hier-block PNR_DIR=$(PNR_FLOORPLAN_DIR) UNIT=$(1) BLOCK=$$$$block STEP=floorplan && \
+	  $(call pnr_abstract,$(1),$$$$block) && \
+	  $(call pnr_abstract,$(1),$$$$block) CORNERS= || exit 1; \
+	done
+	$(MAKE) pnr-hier-unit PNR_DIR=$(PNR_FLOORPLAN_DIR) UNIT=$(1) STEP=floorplan
+	grep -h '^power_check:' $(PNR_FLOORPLAN_DIR)/hier_$(1)/logs/asap7/$(1)/base/2_4_floorplan_pdn.log
+endef
+
 # make pnr-budgets measures the block port budgets of syn/pnr/constraint.sdc
 # and prints them as its dict rows. Each unit of PNR_HIER_UNITS is
 # synthesized in the reduced configuration with its blocks as boxes, and
@@ -887,6 +917,7 @@ endef
 
 $(foreach design,$(PNR_DESIGNS),$(eval $(call pnr_design,$(design))))
 $(foreach unit,$(PNR_HIER_UNITS),$(eval $(call pnr_hier,$(unit))))
+$(foreach unit,$(PNR_HIER_UNITS),$(eval $(call pnr_hier_floorplan,$(unit))))
 $(foreach design,$(PNR_PLACE_FULL),$(eval $(call pnr_place_full,$(design))))
 $(foreach design,$(GATE_DESIGNS),$(eval $(call gate_design,$(design))))
 

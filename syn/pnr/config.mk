@@ -147,6 +147,12 @@ override ADDITIONAL_LIBS = $(MI_MACRO_LIBS)
 export WC_LIB_FILES     += $(foreach block,$(BLOCKS),$(call MI_BLOCK_STEM,$(block))_WC.lib)
 export BC_LIB_FILES     += $(foreach block,$(BLOCKS),$(call MI_BLOCK_STEM,$(block))_BC.lib)
 
+# The platform's grid for designs with blocks joins macros from M5 to M6
+# only, so unit_pdn.tcl also joins the M4 supply pins of the RAM macros left
+# in the unit. The floorplan stops if a macro or tap cell is off the grid.
+export PDN_TCL      = $(MI_ROOT)/syn/pnr/unit_pdn.tcl
+export POST_PDN_TCL = $(MI_ROOT)/syn/pnr/power_check.tcl
+
 export MI_BLOCKS              = $(BLOCKS)
 export MI_BLOCK_LIBS          = $(foreach block,$(BLOCKS),$(call MI_BLOCK_STEM,$(block))_WC.lib)
 export SYNTH_CANONICALIZE_TCL = $(MI_ROOT)/syn/pnr/blocks.tcl
