@@ -375,7 +375,9 @@ as its own design from ``syn/pnr/block.mk``, which includes config.mk and
 selects the block power grid of ``syn/pnr/block_pdn.tcl`` (section 3.4),
 and writes its abstract (a LEF view and a Liberty timing model for each
 corner). It then lays out the unit around the block macros with the
-platform's power grid for designs with blocks. Every block layout and the
+platform's power grid for designs with blocks, to which
+``syn/pnr/unit_pdn.tcl`` joins the RAM macros left in the unit (section
+3.4). Every block layout and the
 unit are checked by check_pnr.py at the end of the run.
 
 A block is a module name, and one layout serves every instance of it, so
@@ -415,14 +417,32 @@ instance (a macro or a tap cell) is off its grid. Standard cells are not
 yet placed at that step and are not checked. The five block floorplans of
 the table below pass the check. mi_em is the only block with RAM macros,
 and pdngen leaves 28 crossings of one macro edge without a via, where a
-stripe overlaps the pins by 0.04 um. The grid of the unit around its blocks
-is the platform's grid for designs with blocks, which joins macros from M5
-to M6 only. That fits the block abstracts, whose supply pins are M5
-stripes, but not the two fakeregfile_64x64 of mi_sal in mi_stage, whose
-pins are on M4, and it has not been checked (known issues).
+stripe overlaps the pins by 0.04 um.
 
-The two fakeregfile_64x64 of mi_sal are therefore likely unpowered in the
-unit layout of mi_stage.
+The platform's grid for designs with blocks joins macros from M5 to M6
+only. That fits the block abstracts, whose supply pins are on M5, but on
+the mi_stage unit floorplan it left both fakeregfile_64x64 of mi_sal
+unconnected on VDD. ``syn/pnr/unit_pdn.tcl``, which config.mk selects for a
+unit with blocks, therefore also joins the M4 supply pins of every macro
+to the M5 stripes that cross them, and ``syn/pnr/power_check.tcl`` runs
+after the unit's power grid as it does in a block. ``make
+pnr-hier-floorplan-<unit>`` runs each block to its floorplan, writes its
+abstract from there and runs the unit floorplan around these abstracts,
+in a folder of its own (``build/pnr/floorplan``). The following table gives
+what the check covered on both nets. The reduced mi_rpt has no RAM macro
+outside its blocks.
+
+========  ==========================================================  =================  ======
+Unit      Macros checked                                              Tap cells checked  Result
+========  ==========================================================  =================  ======
+mi_stage  8 (mi_em, mi_tcm, four mi_act_op, two fakeregfile_64x64)    15,208             Pass
+mi_rpt    4 (mi_rpt_build, three mi_fifo_dw)                          8,866              Pass
+========  ==========================================================  =================  ======
+
+These abstracts come from the block floorplans, not from finished blocks.
+The flow's rule for a block abstract also names ``<block>_typ.lib``, which
+a run at two corners does not write, so each unit run writes the block
+abstracts again, which reruns only the abstract step of a finished block.
 
 3.5 Block Floorplans
 --------------------
@@ -469,8 +489,8 @@ assumptions:
   in place of 4) would not be caught. Both units take the defaults of these
   parameters, and the slice parameters in config.mk are typed from the
   package, not derived from it.
-* The check of the block grids runs before placement and covers macros and
-  tap cells, not standard cells.
+* The check of the block and unit grids runs before placement and covers
+  macros and tap cells, not standard cells.
 * The cell count of each unit outside its blocks has not been measured.
 
 4. Full-Size Placements
