@@ -443,7 +443,7 @@ of mi_rx to one of its outputs.
 The outputs that leave a unit a few gates after its registers are listed
 in the following table. The arrival is the latest arrival after the clock
 edge at the slow corner, before placement, from ``make synth`` of RTL commit
-2ecda74: the unit's own run for a unit output, and the top run with the
+7d9253b: the unit's own run for a unit output, and the top run with the
 unit models for a net of mi_top. The arrivals of the delay line and
 header-result FIFO valid, of ``i_events`` and of ``i_tx_beat`` from mi_dep
 are from the run of RTL commit 1c0ba12, because the boundary report does

@@ -87,12 +87,12 @@ The following features are in the RTL and run at the top level.
 
 This is a release candidate. Every feature of the specification is in the
 RTL and runs at the top level, every target measured by simulation is met,
-and no test of `dv/tests.txt` is a known failure. `make synth` of RTL commit
-2ecda74 finds no negative slack before placement, in any unit or in the
-whole top timed with the unit models, and mi_fw has changed once since.
-Placed at full size, mi_fw misses by 65.9 ps (`make pnr-place-full-mi_fw`).
-Of the reduced layouts of `make pnr`, only mi_csr and mi_tmd pass, and the
-whole top has not run as a netlist in `make gate`. Known issues lists what
+and no test of `dv/tests.txt` is a known failure. `make synth` of the RTL
+of this tree finds no negative slack before placement, in any unit or in
+the whole top timed with the unit models. Placed at full size, mi_fw misses
+by 65.9 ps (`make pnr-place-full-mi_fw`). Of the reduced layouts of `make
+pnr`, mi_csr and mi_tmd pass whole, and the blocks of mi_stage and mi_rpt
+are being laid out. The whole top has not run as a netlist in `make gate`. Known issues lists what
 remains.
 
 The following table gives each target of the specification, the figure
@@ -118,7 +118,7 @@ stages.
 | Test plan cover points | every point hit | 296 of 296 hit, in the same run | make coverage-report |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
-| Timing at 360 MHz, slow corner, full size | no negative slack | +23.1 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, on RTL commit 2ecda74, with every unit boundary within the 556 ps rule; after placement the full-size mi_fw has -65.9 ps on the path from the slot through the flow hash to the record address registers, while its flow-record read has +603.3 ps (missed after two attempts, known issues) | make synth, make pnr-place-full-mi_fw |
+| Timing at 360 MHz, slow corner, full size | no negative slack | +23.1 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, on RTL commit 7d9253b (the RTL of this tree), with every unit boundary within the 556 ps rule; after placement the full-size mi_fw has -65.9 ps on the path from the slot through the flow hash to the record address registers, while its flow-record read has +603.3 ps (missed after two attempts, known issues) | make synth, make pnr-place-full-mi_fw |
 | Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +67.7 ps, hold +32.9 ps) and mi_tmd (setup +383.7 ps, hold +22.5 ps) pass on RTL commit 1c0ba12 with no DRC, and the flow's synthesis of both is unchanged on the current RTL; mi_fw missed after two attempts, +247.8 ps after global routing, its detailed routing stopped twice at the 18 GB cap; mi_rx passed on earlier RTL only; mi_stage and mi_rpt (hierarchical) not run; mi_prs and mi_dep not laid out | make pnr |
 | Gate-level netlist | one top-level test passes, known outputs after reset from X | On the reduced top with one unit as its netlist of `make synth-reduced` and the others as RTL, on the RTL of commit ca05109 (b24ad1b for mi_fw and mi_rpt, which changed after it), every control output is known after reset from X and every test of the unit's list passes (top_smoke_reduced and two to four reduced tests of tables, actions, flow records, reports and FIFO fill, section Gate-level checks), for each of mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt; the netlist of the whole reduced top (1,527,434 cells on earlier RTL) needs about 15 GB in Icarus and has not been run, and mi_prs, mi_dep and the glue of mi_top have not run as netlists at the top level | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`) |
 
@@ -149,10 +149,11 @@ the minutes of each check in the three runs.
 ### Synthesis
 
 The following table gives the results of one `make -j2 synth` invocation on
-RTL commit 2ecda74 (method in Implementation, section 1), started from an
-empty build folder and run to its end in 1 hour 47 minutes on this machine
-(8 cores, 23 GB) beside two full-size placements, gate-level runs and
-testbench builds. Every figure is read from the reports by
+RTL commit 7d9253b, the RTL of this tree (method in Implementation, section
+1), started from an empty build folder and run to its end in 1 hour 57
+minutes on this machine (8 cores, 23 GB) beside block layouts and testbench
+builds. Every unit and part was built from that commit, and every unit but
+mi_fw wrote the same netlist as in the run of RTL commit 2ecda74 before it. Every figure is read from the reports by
 `syn/synth/report.py`. Yosys times and peaks are over the runs of a unit
 built by parts. The worst path is the one after buffering, with the cells
 on it. The top row is the glue of mi_top timed with the unit models, and
@@ -160,25 +161,25 @@ the total counts the six stages.
 
 | Unit | Cells | Flops | RAM macros | Area (um2) | Worst setup slack (ps) | Before buffering (ps) | Worst path | Yosys time | Yosys peak (MB) | Timing run | Timing peak (MB) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mi_rx | 24,236 | 7,072 | none | 4,119.9 | +440.4 | +440.4 | slot register to o_slot, 2 cells | 0:16 | 188 | 0:18 | 327 |
-| mi_prs, by parts | 945,587 | 90,102 | none | 117,628.2 | +441.3 | +436.2 | extract side register to o_side, 2 cells | 9:15 over 3 runs | 3,767 | 12:32 | 4,652 |
-| mi_stage | 425,865 | 54,579 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 194,341.7 | +322.4 | +335.6 | slot register to o_ecc, 6 cells | 10:24 | 1,724 | 7:37 | 2,366 |
-| mi_tmd | 45,204 | 17,375 | none | 9,064.9 | +441.3 | +441.3 | o_events register to o_events, 2 cells | 0:36 | 219 | 0:50 | 416 |
-| mi_fw | 136,233 | 12,590 | 640 fakeregfile_128x64 | 193,186.0 | +448.6 | +448.6 | o_collector register to o_collector, 2 cells | 2:25 | 598 | 5:37 | 1,098 |
-| mi_dep, by parts | 1,490,110 | 94,779 | 34 fakeram7_128x64, 20 fakeram7_64x256 | 212,097.2 | +23.1 | +80.0 | body FIFO push data to o_dl_ready, 15 cells | 27:44 over 5 runs | 8,465 | 1:04:00 | 7,079 |
-| mi_rpt | 135,841 | 23,321 | 12 fakeram7_64x256 | 37,299.7 | +447.5 | +442.9 | o_r_tlast register to o_r_tlast, 2 cells | 3:03 | 510 | 1:44 | 837 |
-| mi_csr | 34,716 | 6,713 | none | 5,178.3 | +168.0 | +218.9 | scrub table register to o_maint, 10 cells | 0:38 | 287 | 0:25 | 360 |
-| mi_top glue, with the unit models | 267,749 | 47,691 | 37 fakeram7_128x64, 38 fakeram7_64x256 | 108,178.2 | +419.8 | +412.9 | mi_rx ready to o_s_tready, 3 cells | 3:01 | 1,238 | 3:35 | 1,821 |
-| Whole top | 5,634,866 | 627,117 | 3,469 | 1,852,802.9 | +23.1 | +80.0 | mi_dep o_dl_ready | | | | |
+| mi_rx | 24,236 | 7,072 | none | 4,119.9 | +440.4 | +440.4 | slot register to o_slot, 2 cells | 0:18 | 189 | 0:31 | 327 |
+| mi_prs, by parts | 945,587 | 90,102 | none | 117,628.2 | +441.3 | +436.2 | extract side register to o_side, 2 cells | 8:46 over 3 runs | 3,763 | 16:18 | 4,647 |
+| mi_stage | 425,865 | 54,579 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 194,341.7 | +322.4 | +335.6 | slot register to o_ecc, 6 cells | 11:45 | 1,741 | 9:19 | 2,365 |
+| mi_tmd | 45,204 | 17,375 | none | 9,064.9 | +441.3 | +441.3 | o_events register to o_events, 2 cells | 0:41 | 222 | 0:50 | 416 |
+| mi_fw | 162,146 | 12,590 | 640 fakeregfile_128x64 | 194,876.7 | +448.6 | +448.6 | o_collector register to o_collector, 2 cells | 2:40 | 669 | 8:31 | 1,162 |
+| mi_dep, by parts | 1,490,110 | 94,779 | 34 fakeram7_128x64, 20 fakeram7_64x256 | 212,097.2 | +23.1 | +80.0 | body FIFO push data to o_dl_ready, 15 cells | 31:18 over 5 runs | 8,450 | 1:05:50 | 7,079 |
+| mi_rpt | 135,841 | 23,321 | 12 fakeram7_64x256 | 37,299.7 | +447.5 | +442.9 | o_r_tlast register to o_r_tlast, 2 cells | 3:06 | 516 | 3:35 | 836 |
+| mi_csr | 34,716 | 6,713 | none | 5,178.3 | +168.0 | +218.9 | scrub table register to o_maint, 10 cells | 0:52 | 286 | 0:42 | 359 |
+| mi_top glue, with the unit models | 267,749 | 47,691 | 37 fakeram7_128x64, 38 fakeram7_64x256 | 108,178.2 | +419.8 | +412.9 | mi_rx ready to o_s_tready, 3 cells | 4:07 | 1,227 | 3:18 | 1,821 |
+| Whole top | 5,660,779 | 627,117 | 3,469 | 1,854,493.7 | +23.1 | +80.0 | mi_dep o_dl_ready | | | | |
 
 mi_dep has the least margin, on its delay line ready, an exception of the
 boundary rule (Microarchitecture, section 8.2) that leaves at 532.9 ps
 against the 556 ps allowed. The flow-record read of mi_fw, which had
 +378.4 ps before its output register on RTL commit 1c0ba12, is no longer
 among the worst paths of the unit. The largest runs were the link of mi_dep
-(8,465 MB) and its timing run (7,079 MB, of which about 50 minutes writing
-its boundary model), and the whole invocation peaked at about 15 GB used on
-the machine with the other runs.
+(8,450 MB) and its timing run (7,079 MB, of which about 50 minutes writing
+its boundary model). The machine peaked at 18.0 GB used, when the mi_dep
+link met the mi_prs timing run (4.3 GB) and a testbench build.
 
 The following table gives the worst path of each unit from an input port to
 a register and to an output port, with its arrival. Inputs arrive at 556 ps
@@ -190,7 +191,7 @@ and outputs are required by 556 ps.
 | mi_prs | +1,151.3 | 1,606.3 | i_slot to the step 0 port flag, 27 cells | +441.3 | 114.7 | extract side register to o_side, 2 cells |
 | mi_stage | +1,016.3 | 1,711.7 | i_sweep_active to a ternary-match macro, 29 cells | +322.4 | 233.6 | slot register to o_ecc, 6 cells |
 | mi_tmd | +1,600.8 | 1,158.3 | i_rb_req to the register-bus answer, 19 cells | +441.3 | 114.7 | o_events register, 2 cells |
-| mi_fw | +960.4 | 1,798.3 | i_slot through the hash to a record address register, 29 cells | +448.6 | 107.4 | o_collector register, 2 cells |
+| mi_fw | +951.4 | 1,818.1 | i_slot through the hash to a record address register of the input stage, 37 cells | +448.6 | 107.4 | o_collector register, 2 cells |
 | mi_dep | +199.8 | 2,569.8 | i_hrf to the write-back select, 58 cells | +23.1 | 532.9 | body FIFO push data to o_dl_ready, 15 cells |
 | mi_rpt | +1,098.6 | 1,660.5 | i_req to the sequence register, 27 cells | +447.5 | 108.5 | o_r_tlast register, 2 cells |
 | mi_csr | +1,709.0 | 1,050.5 | i_maint_ready to the scrub index, 14 cells | +168.0 | 388.0 | scrub table register to o_maint, 10 cells |
@@ -204,10 +205,10 @@ stages are given by their worst.
 | Instance | Latest input arrival (ps) | Pin | Earliest output required (ps) | Pin |
 | --- | --- | --- | --- | --- |
 | u_rx | 378.4 | i_hrf_pop | 1,707.3 | o_slot |
-| u_prs | 167.7 | i_rb_req | 1,753.6 | o_slot |
-| g_stage[0..5].u_stage | 233.5 | i_rb_req | 1,516.4 | o_slot |
+| u_prs | 169.5 | i_rb_req | 1,753.6 | o_slot |
+| g_stage[0..5].u_stage | 263.9 | i_rb_req | 1,507.4 | o_slot |
 | u_tmd | 178.1 | i_tx_lport | 2,043.0 | o_slot |
-| u_fw | 233.2 | i_rb_req | 2,538.3 | o_report |
+| u_fw | 235.4 | i_rb_req | 2,538.3 | o_report |
 | u_dep | 230.5 | i_hrf_valid | 1,654.6 | o_rpt |
 | u_rpt | 176.0 | i_rb_req | 2,676.7 | o_rb_rsp |
 | u_csr | 220.5 | i_ecc | 1,572.3 | o_sweep_active |
@@ -349,7 +350,6 @@ Each line gives an open item and its reason.
 | One-unit gate-level test scope (make gate, `gate-unit-<unit>`) | A unit's list leaves out the tests that flip bits in its RAMs, so exact-match hits, cuckoo moves, the stateful ALU, flow-record correction and scrub, the bucket, eviction and hysteresis reasons and report drops have not run on a netlist. Two of those tests, run by hand on the netlist builds, failed on their refused bit flips while every frame and report matched the model (Implementation, section 5.3). |
 | OpenSTA start on wide ports (make synth) | The start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA (Implementation, section 1.2). |
 | Flow hash to record address of the full-size mi_fw (make pnr-place-full-mi_fw) | Missed after two attempts, -65.9 ps at WC after detailed placement on RTL commit 7d9253b, because starting the read in the cycle of the slot puts the flow hash, the record index and the group select in one cycle. Registering the record index before the group select, or loading the group address registers without an enable, are the changes left (Implementation, section 4.2). |
-| mi_fw and the whole top not synthesized from the RTL of main (make synth) | The synthesis tables are of RTL commit 2ecda74, and commit 7d9253b changed the container select of the mi_fw hash after that run. Its flow's synthesis and placement are those of the row above. |
 | Synthesis figures before placement (make synth) | Every figure of the synthesis tables is before placement and without wire load. Wire delay is seen only in the layouts and the full-size placements. |
 | Hold across unit boundaries not proven (make pnr) | Port delays are taken from one register's clock arrival, and the skew of the top-level clock tree is not known. With ideal port clocks instead, mi_csr missed hold at clock tree synthesis by 74.7 ps after 3,914 buffers (Implementation, section 2.1). |
 | Full-size walk tests run by name only (make tb, then `build/tb/Vtb`) | top_fw_ageing and top_fw_scrub_frames take about 19 CPU minutes each at full size, past the limit of a test in `make test`, so only their reduced versions run there and count for make coverage. They last passed on the tree of commit 518e725, and the RTL, testbench and model have changed since (Test Plan, section 7). |
