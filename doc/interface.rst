@@ -169,10 +169,11 @@ Any other pattern is a malformed keep. The received length of a frame is
 bits of the last beat, saturated to 16,383. This rule is applied to
 malformed frames as well, except that every beat of a frame ended by an
 abort counts 128 bytes, because each arrived as a beat before the last.
-Only the length saturates: a longer frame leaves with every byte it
-brought, and it is a giant only while GIANT_LIMIT is below 16,383. A
-frame whose received length is zero is discarded whole and counted in
-RX_RUNT only.
+Only the length saturates, and a longer frame leaves with every byte it
+brought. A frame whose received length saturates is a giant at every
+setting of GIANT_LIMIT, because it is longer than the largest good frame
+that the register can name. A frame whose received length is zero is
+discarded whole and counted in RX_RUNT only.
 
 ``o_s_tready`` is low while ``i_rst_n`` is low, during the reset sweep
 (section 12), and while the delay line or the header-result FIFO is full
@@ -277,7 +278,10 @@ Other, no IP header                        0                                    
 ========================================  =====================================  ==========================
 
 The outer IP header is the first header of class IPv4 or IPv6 found by the
-parser.
+parser. A length from the IP header that exceeds 16,383 is saturated to
+16,383, the largest value of MD_LENGTH, and len_from_ip is set as for any
+other length from the IP header. A frame whose length is unknown cannot
+be checked against the MTU and never has words inserted (section 6.4).
 
 3.5 Input hold-off
 ------------------
@@ -411,25 +415,19 @@ counted, takes no part in lookups, state updates, averages or reports, and
 leaves unmodified. Its last beat carries ``o_m_err`` only when the frame
 also has a late receive error (section 3.2).
 
-The frame has a telemetry block when the parse recorded a header of class
-shim and, as the next recorded header, one of class telemetry directly
-behind it. When there is more than one header of class shim, the first one
-counts. This decides whether the frame is processed for telemetry (section
-6.4), and the shim and telemetry header words are read from these two
-headers.
-
-The deparser finds the block again in the header instances as they stand
-when parsing ends. It takes the shim with the lowest offset among the valid
-instances of class shim, writes the new shim word there and the new
-telemetry header word 0 four bytes behind it, inserts the metadata 12 bytes
-behind it, and adds to the lengths of the headers in front of it (section
-7). The telemetry header instance is not used. A program must therefore
-parse the shim as a 4-byte header and must not record a later header in
-the instance of the shim. When a later header has replaced the instance of
-the shim, and no other instance holds a shim, the frame is still processed
-and counted as section 6.4 gives, but leaves with no telemetry field
-changed and no words inserted. A later header in the instance of the
-telemetry header has no effect on the edits.
+The frame has a telemetry block when the parse records a header of class
+shim and, as the next recorded header, a header of class telemetry that
+starts exactly 4 bytes behind the shim. The first such pair counts. A shim
+that is not followed in this way does not start a block, and a later pair
+can still count. The parser keeps the offset of the block's shim as it
+parses, so headers recorded later in the instances of the shim or the
+telemetry header do not move or remove the block. This decides whether the
+frame is processed for telemetry (section 6.4). The shim and telemetry
+header words are read at the block's offset, and the deparser writes the
+new shim word there and the new telemetry header word 0 four bytes behind
+it, inserts the metadata 12 bytes behind it, and adds to the lengths of the
+headers in front of it (section 7). A program that parses the shim as a
+header of another length than 4 bytes gives its frames no telemetry block.
 
 The header classes are listed in the following table.
 
@@ -720,13 +718,14 @@ Condition                                             Action                    
 ====================================================  ===================================  ==============
 hop_ml is not *n*                                     No edit                              TEL_MISMATCH
 rhc is 0                                              Set E, no insertion                  HOP_EXCEEDED
-length + 4\ *n* > MTU of the local port, or shim       Set M, no insertion                  MTU_EXCEEDED
-length + *n* > 255
+length unknown, length + 4\ *n* > MTU of the local     Set M, no insertion                  MTU_EXCEEDED
+port, or shim length + *n* > 255
 otherwise                                             Insert *n* words, rhc - 1,           INSERTED
                                                       shim length + *n*
 ====================================================  ===================================  ==============
 
-The length is the header-path length (section 3.4). A bitmap that gives no
+The length is the header-path length (section 3.4), and a frame flagged
+len_unknown takes the MTU case whatever its MTU. A bitmap that gives no
 word is valid, so the hop then decrements rhc and inserts nothing. A frame
 that is not processed for telemetry leaves with its telemetry fields
 unchanged.

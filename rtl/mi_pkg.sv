@@ -56,6 +56,22 @@ package mi_pkg;
   localparam int RUNT_RESET  = 60;
   localparam int GIANT_RESET = 9216;
   localparam int MTU_RESET   = 9216;
+  localparam int KEEP_CNT_W  = $clog2(KEEP_W + 1);
+  localparam int TAG_W       = 16;
+
+  // Bytes kept by a keep vector, summed as a balanced tree
+  function automatic logic [KEEP_CNT_W-1:0] keep_count(input logic [KEEP_W-1:0] keep);
+    logic [KEEP_W-1:0][KEEP_CNT_W-1:0] level;
+    for (int i = 0; i < KEEP_W; i++) begin
+      level[i] = KEEP_CNT_W'(keep[i]);
+    end
+    for (int width = KEEP_W; width > 1; width = width / 2) begin
+      for (int i = 0; i < width / 2; i++) begin
+        level[i] = level[2*i] + level[2*i+1];
+      end
+    end
+    return level[0];
+  endfunction
 
   // ===========================================================================
   // Sideband and time
@@ -88,6 +104,11 @@ package mi_pkg;
   localparam int SRC_W      = 7;
   localparam int MD_BASE    = 64;
   localparam int INST_W     = $clog2(NUM_INST);
+
+  // Report collectors and the reason bit field of a report request
+  localparam int NUM_COLLECTORS = 4;
+  localparam int COLL_W         = $clog2(NUM_COLLECTORS);
+  localparam int RSN_W          = 8;
 
   // Source space above the containers, one 32-bit word each
   typedef enum logic [SRC_W-1:0] {
@@ -157,19 +178,20 @@ package mi_pkg;
     rx_flags_t                  rx;
     prs_status_t                prs;
     hdr_inst_t [NUM_INST-1:0]   hdr;
+    logic [WIN_OFF_W-1:0]       shim_off;
     logic [31:0]                shim;
     logic [31:0]                tel0;
     logic [31:0]                tel1;
     logic                       bank;
-    logic [15:0]                tag;
+    logic [TAG_W-1:0]           tag;
   } meta_t;
 
   // Writable control word (MD_CTRL bits 11:0)
   typedef struct packed {
-    logic       fw_enable;
-    logic       ins_disable;
-    logic [1:0] collector;
-    logic [7:0] pred;
+    logic              fw_enable;
+    logic              ins_disable;
+    logic [COLL_W-1:0] collector;
+    logic [7:0]        pred;
   } ctrl_t;
 
   localparam int CTRL_W = $bits(ctrl_t);
@@ -250,7 +272,6 @@ package mi_pkg;
   localparam int RSN_HYST_UP      = 5;
   localparam int RSN_HYST_DOWN    = 6;
 
-  localparam int NUM_COLLECTORS   = 4;
   localparam int RPT_CLONE_BYTES  = 128;
   localparam int RPT_HDR_BYTES    = 16;
   localparam int RPT_TMPL_BYTES   = 42;
@@ -431,8 +452,7 @@ package mi_pkg;
     logic [LEN_W-1:0]            rx_len;
     logic                        len_final;
     rx_flags_t                   rx;
-    logic                        bank;
-    logic [15:0]                 tag;
+    logic [TAG_W-1:0]            tag;
   } rx_slot_t;
 
   // A slot body holds the header vector of a frame or the request of a
@@ -466,7 +486,7 @@ package mi_pkg;
   // checks the pairing.
   typedef struct packed {
     cont_loc_t [NUM_CONT-1:0]              loc;
-    logic [15:0]                           tag;
+    logic [TAG_W-1:0]                      tag;
   } hp_side_t;
 
   // mi_tmd and mi_fw result for one frame
@@ -479,8 +499,8 @@ package mi_pkg;
     logic [31:0]                           shim_new;
     logic [31:0]                           tel0_new;
     logic                                  report;
-    logic [7:0]                            reasons;
-    logic [1:0]                            collector;
+    logic [RSN_W-1:0]                      reasons;
+    logic [COLL_W-1:0]                     collector;
   } tel_result_t;
 
   // Header-result FIFO entry
@@ -506,8 +526,8 @@ package mi_pkg;
     logic [7:0]                            clone_bytes;
     logic [MD_CNT_W-1:0]                   md_words;
     logic [MD_MAX_WORDS-1:0][31:0]         md;
-    logic [7:0]                            reasons;
-    logic [1:0]                            collector;
+    logic [RSN_W-1:0]                      reasons;
+    logic [COLL_W-1:0]                     collector;
     sideband_t                             sb;
     logic [LEN_W-1:0]                      frame_len;
   } rpt_req_t;
@@ -608,7 +628,11 @@ package mi_pkg;
   localparam int TIME_SAMPLE_LAT = RX_LAT + PRS_LAT + NUM_STAGES * STAGE_LAT;
   localparam int HP_LAT    = TIME_SAMPLE_LAT + TMD_LAT;
 
+  // Registered reset copies between i_rst_n and every unit
+  localparam int RST_LAT = 2;
+
   // Sweep
-  localparam int SWEEP_WORDS = 16384;
+  localparam int SWEEP_WORDS  = 16384;
+  localparam int SWEEP_ADDR_W = $clog2(SWEEP_WORDS);
 
 endpackage

@@ -128,17 +128,16 @@ module mi_fifo_dw #(
   // ===========================================================================
   // RAM
   // ===========================================================================
-  // The port is idle in reset, so pointers that are still random on the first
-  // reset cycle never reach it.
   logic ram_enable;
 
-  assign ram_enable = i_rst_n & (ram_write | ram_read);
+  assign ram_enable = ram_write | ram_read;
 
   mi_ram_1p #(
       .WORDS(RAM_WORDS),
       .WIDTH(2 * WIDTH)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (ram_enable),
       .i_we   (ram_write),
       .i_addr (ram_write ? wr_ptr_r : rd_ptr_r),

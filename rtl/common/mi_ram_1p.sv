@@ -8,6 +8,7 @@ module mi_ram_1p #(
     localparam int ADDR_W = $clog2(WORDS)
 ) (
     input  logic              i_clk,
+    input  logic              i_rst_n,
     input  logic              i_en,
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_addr,
@@ -26,11 +27,12 @@ module mi_ram_1p #(
     // =========================================================================
     // Behavioural array
     // =========================================================================
+    // No access reaches the array in reset
     logic [WIDTH-1:0] mem[WORDS];
     logic [WIDTH-1:0] rdata_r;
 
     always_ff @(posedge i_clk) begin
-      if (i_en) begin
+      if (i_rst_n && i_en) begin
         if (i_we) begin
           mem[i_addr] <= i_wdata;
         end else begin
@@ -49,6 +51,7 @@ module mi_ram_1p #(
         .TWO_PORT(1'b0)
     ) u_tiles (
         .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_rd_en  (i_en & ~i_we),
         .i_rd_addr(i_addr),
         .o_rd_data(o_rdata),

@@ -10,6 +10,7 @@ module mi_ram_2p #(
     localparam int ADDR_W       = $clog2(WORDS)
 ) (
     input  logic              i_clk,
+    input  logic              i_rst_n,
     input  logic              i_rd_en,
     input  logic [ADDR_W-1:0] i_rd_addr,
     output logic [ WIDTH-1:0] o_rd_data,
@@ -42,15 +43,14 @@ module mi_ram_2p #(
     logic [ADDR_W-1:0] wr_addr;
     logic [ WIDTH-1:0] wr_data;
 
+    // No access reaches the array in reset
     if (!INPUT_STAGE) begin : g_direct
-      assign rd_en   = i_rd_en;
+      assign rd_en   = i_rst_n & i_rd_en;
       assign rd_addr = i_rd_addr;
-      assign wr_en   = i_wr_en;
+      assign wr_en   = i_rst_n & i_wr_en;
       assign wr_addr = i_wr_addr;
       assign wr_data = i_wr_data;
     end else begin : g_staged
-      // Enables are cleared through the ports, which the caller holds low in
-      // reset
       logic              rd_en_r;
       logic [ADDR_W-1:0] rd_addr_r;
       logic              wr_en_r;
@@ -58,9 +58,17 @@ module mi_ram_2p #(
       logic [ WIDTH-1:0] wr_data_r;
 
       always_ff @(posedge i_clk) begin
-        rd_en_r   <= i_rd_en;
+        if (!i_rst_n) begin
+          rd_en_r <= 1'b0;
+          wr_en_r <= 1'b0;
+        end else begin
+          rd_en_r <= i_rd_en;
+          wr_en_r <= i_wr_en;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
         rd_addr_r <= i_rd_addr;
-        wr_en_r   <= i_wr_en;
         wr_addr_r <= i_wr_addr;
         wr_data_r <= i_wr_data;
       end
@@ -103,6 +111,7 @@ module mi_ram_2p #(
         .OUTPUT_STAGE(OUTPUT_STAGE)
     ) u_tiles (
         .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_rd_en  (i_rd_en),
         .i_rd_addr(i_rd_addr),
         .o_rd_data(o_rd_data),

@@ -13,6 +13,7 @@ module mi_ram_tiles
     localparam int ADDR_W       = $clog2(WORDS)
 ) (
     input  logic              i_clk,
+    input  logic              i_rst_n,
     input  logic              i_rd_en,
     input  logic [ADDR_W-1:0] i_rd_addr,
     output logic [ WIDTH-1:0] o_rd_data,
@@ -53,8 +54,15 @@ module mi_ram_tiles
   logic [ ROWS-1:0][   PADDED_W-1:0] row_wr_data;
   logic [ ROWS-1:0][   PADDED_W-1:0] row_rd_data;
 
+  logic rd_en;
+  logic wr_en;
+
   assign rd_row = (ROWS > 1) ? ROW_W'(i_rd_addr >> TILE_ADDR_W) : '0;
   assign wr_row = (ROWS > 1) ? ROW_W'(i_wr_addr >> TILE_ADDR_W) : '0;
+
+  // No access reaches a macro in reset
+  assign rd_en = i_rst_n & i_rd_en;
+  assign wr_en = i_rst_n & i_wr_en;
 
   if (!INPUT_STAGE) begin : g_direct
     // =========================================================================
@@ -62,13 +70,13 @@ module mi_ram_tiles
     // =========================================================================
     logic [PADDED_W-1:0] wr_data_padded;
 
-    assign port_rd_en     = i_rd_en;
+    assign port_rd_en     = rd_en;
     assign port_rd_row    = rd_row;
     assign wr_data_padded = PADDED_W'(i_wr_data);
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
-      assign row_rd_en[r]   = i_rd_en & (rd_row == ROW_W'(r));
-      assign row_wr_en[r]   = i_wr_en & (wr_row == ROW_W'(r));
+      assign row_rd_en[r]   = rd_en & (rd_row == ROW_W'(r));
+      assign row_wr_en[r]   = wr_en & (wr_row == ROW_W'(r));
       assign row_rd_addr[r] = TILE_ADDR_W'(i_rd_addr);
       assign row_wr_addr[r] = TILE_ADDR_W'(i_wr_addr);
       assign row_wr_data[r] = wr_data_padded;
@@ -80,15 +88,21 @@ module mi_ram_tiles
     // The ports carry next cycle's access. Each group of rows keeps its own
     // copy of it, so no net has to reach every tile. A group loads only for
     // an access to its own rows, which keeps the copies apart in synthesis and
-    // leaves idle groups quiet. The enables are cleared through the ports,
-    // which the caller holds low in reset.
+    // leaves idle groups quiet.
     logic              stage_rd_en_r;
     logic [ ROW_W-1:0] stage_rd_row_r;
     logic [GROUPS-1:0] group_rd_en_r;
     logic [GROUPS-1:0] group_wr_en_r;
 
     always_ff @(posedge i_clk) begin
-      stage_rd_en_r <= i_rd_en;
+      if (!i_rst_n) begin
+        stage_rd_en_r <= 1'b0;
+      end else begin
+        stage_rd_en_r <= i_rd_en;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
       if (i_rd_en) begin
         stage_rd_row_r <= rd_row;
       end
@@ -114,8 +128,16 @@ module mi_ram_tiles
       assign wr_select = i_wr_en && ((32'(wr_row) >> GROUP_SHIFT) == g);
 
       always_ff @(posedge i_clk) begin
-        group_rd_en_r[g] <= rd_select;
-        group_wr_en_r[g] <= wr_select;
+        if (!i_rst_n) begin
+          group_rd_en_r[g] <= 1'b0;
+          group_wr_en_r[g] <= 1'b0;
+        end else begin
+          group_rd_en_r[g] <= rd_select;
+          group_wr_en_r[g] <= wr_select;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
         if (rd_select) begin
           rd_addr_r <= i_rd_addr;
         end
@@ -154,13 +176,13 @@ module mi_ram_tiles
         logic [TILE_ADDR_W-1:0] addr;
 
         assign ce   = row_rd_en[r] | row_wr_en[r];
-        assign addr = i_wr_en ? row_wr_addr[r] : row_rd_addr[r];
+        assign addr = wr_en ? row_wr_addr[r] : row_rd_addr[r];
 
         if (SHAPE == SHAPE_256X256) begin : g_256x256
           fakeram7_256x256 u_macro (
               .clk    (i_clk),
               .ce_in  (ce),
-              .we_in  (i_wr_en),
+              .we_in  (wr_en),
               .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
@@ -169,7 +191,7 @@ module mi_ram_tiles
           fakeram7_64x256 u_macro (
               .clk    (i_clk),
               .ce_in  (ce),
-              .we_in  (i_wr_en),
+              .we_in  (wr_en),
               .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
@@ -178,7 +200,7 @@ module mi_ram_tiles
           fakeram7_2048x39 u_macro (
               .clk    (i_clk),
               .ce_in  (ce),
-              .we_in  (i_wr_en),
+              .we_in  (wr_en),
               .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
@@ -187,7 +209,7 @@ module mi_ram_tiles
           fakeram7_128x64 u_macro (
               .clk    (i_clk),
               .ce_in  (ce),
-              .we_in  (i_wr_en),
+              .we_in  (wr_en),
               .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
@@ -196,7 +218,7 @@ module mi_ram_tiles
           fakeram7_256x32 u_macro (
               .clk    (i_clk),
               .ce_in  (ce),
-              .we_in  (i_wr_en),
+              .we_in  (wr_en),
               .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
@@ -256,7 +278,14 @@ module mi_ram_tiles
   logic [   WIDTH-1:0] hold_r;
 
   always_ff @(posedge i_clk) begin
-    read_r <= port_rd_en;
+    if (!i_rst_n) begin
+      read_r <= 1'b0;
+    end else begin
+      read_r <= port_rd_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (read_r) begin
       hold_r <= rd_data_selected[WIDTH-1:0];
     end

@@ -134,7 +134,6 @@ package mi_csr_pkg;
   // ===========================================================================
   // Reset sweep, scrubber and maintenance requests
   // ===========================================================================
-  localparam int SWEEP_ADDR_W = $clog2(SWEEP_WORDS);
 
   // Sources of maintenance slots, served in request order
   typedef enum logic [1:0] {

@@ -139,20 +139,6 @@ package mi_dep_pkg;
     return sum[HALF_W-1:0] + HALF_W'(sum[HALF_W]);
   endfunction
 
-  // Bytes kept by a keep vector, counted as the received-length rule does
-  function automatic logic [COUNT_W-1:0] keep_count(input logic [KEEP_W-1:0] keep);
-    logic [KEEP_W-1:0][COUNT_W-1:0] level;
-    for (int i = 0; i < KEEP_W; i++) begin
-      level[i] = COUNT_W'(keep[i]);
-    end
-    for (int width = KEEP_W; width > 1; width = width / 2) begin
-      for (int i = 0; i < width / 2; i++) begin
-        level[i] = level[2*i] + level[2*i+1];
-      end
-    end
-    return level[0];
-  endfunction
-
   // Low byte lanes below a count
   function automatic logic [KEEP_W-1:0] lanes_below(input logic [COUNT_W-1:0] count);
     return (KEEP_W'(1) << count) - 1'b1;

@@ -171,6 +171,7 @@ module mi_fw_rec
       .OUTPUT_STAGE(1'b1)
   ) u_ram (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (ram_rd_en),
       .i_rd_addr(i_index[IDX_W-1:FW_SLOT_W]),
       .o_rd_data(ram_rd_code),

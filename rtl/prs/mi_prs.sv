@@ -43,10 +43,9 @@ module mi_prs
 
   assign o_active_bank = active_bank;
 
-  // The window end comes from len_final and rx_len, and the bank from the
-  // parser's own register.
+  // The window end comes from len_final and rx_len
   logic unused_slot;
-  assign unused_slot = ^{i_slot.win_bytes, i_slot.bank};
+  assign unused_slot = ^i_slot.win_bytes;
 
   // ===========================================================================
   // Entry

@@ -50,35 +50,6 @@ module mi_rx_frame
   // ===========================================================================
   // Keep helpers
   // ===========================================================================
-  // Balanced adder tree, so synthesis never sees a 128-long chain
-  function automatic logic [COUNT_W-1:0] keep_count(input logic [KEEP_W-1:0] keep);
-    logic [63:0][1:0] sum2;
-    logic [31:0][2:0] sum4;
-    logic [15:0][3:0] sum8;
-    logic [ 7:0][4:0] sum16;
-    logic [ 3:0][5:0] sum32;
-    logic [ 1:0][6:0] sum64;
-    for (int i = 0; i < 64; i++) begin
-      sum2[i] = {1'b0, keep[2*i]} + {1'b0, keep[2*i+1]};
-    end
-    for (int i = 0; i < 32; i++) begin
-      sum4[i] = {1'b0, sum2[2*i]} + {1'b0, sum2[2*i+1]};
-    end
-    for (int i = 0; i < 16; i++) begin
-      sum8[i] = {1'b0, sum4[2*i]} + {1'b0, sum4[2*i+1]};
-    end
-    for (int i = 0; i < 8; i++) begin
-      sum16[i] = {1'b0, sum8[2*i]} + {1'b0, sum8[2*i+1]};
-    end
-    for (int i = 0; i < 4; i++) begin
-      sum32[i] = {1'b0, sum16[2*i]} + {1'b0, sum16[2*i+1]};
-    end
-    for (int i = 0; i < 2; i++) begin
-      sum64[i] = {1'b0, sum32[2*i]} + {1'b0, sum32[2*i+1]};
-    end
-    return {1'b0, sum64[0]} + {1'b0, sum64[1]};
-  endfunction
-
   // Byte i is kept when i is below the count
   function automatic logic [KEEP_W-1:0] count_mask(input logic [COUNT_W-1:0] count);
     logic [KEEP_W-1:0] mask;
@@ -408,7 +379,6 @@ module mi_rx_frame
       slot_r.rx_len    <= LEN_W'(slot_bytes);
       slot_r.len_final <= slot_final;
       slot_r.rx        <= slot_flags;
-      slot_r.bank      <= 1'b0;
       slot_r.tag       <= tag_r;
     end
   end

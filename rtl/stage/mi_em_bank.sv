@@ -169,6 +169,7 @@ module mi_em_bank
         .WIDTH(CODE_W)
     ) u_ram (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (ram_en[w]),
         .i_we   (ram_we[w]),
         .i_addr (way_addr_r[w]),

@@ -133,6 +133,7 @@ module mi_sal
       .INPUT_STAGE(STAGED)
   ) u_ram (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (ram_rd_en),
       .i_rd_addr(i_rd_index),
       .o_rd_data(ram_rd_code),

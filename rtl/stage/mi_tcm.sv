@@ -248,6 +248,7 @@ module mi_tcm
       .WIDTH(CODE_W)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (ram_en),
       .i_we   (ram_we),
       .i_addr (ram_addr),

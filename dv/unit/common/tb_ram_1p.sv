@@ -132,6 +132,7 @@ module tb_ram_1p_case #(
       .WIDTH(WIDTH)
   ) u_dut (
       .i_clk  (clk),
+      .i_rst_n(1'b1),
       .i_en   (en),
       .i_we   (we),
       .i_addr (addr),

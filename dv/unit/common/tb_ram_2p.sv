@@ -159,6 +159,7 @@ module tb_ram_2p_case #(
       .OUTPUT_STAGE(OUTPUT_STAGE)
   ) u_dut (
       .i_clk    (clk),
+      .i_rst_n  (1'b1),
       .i_rd_en  (rd_en),
       .i_rd_addr(rd_addr),
       .o_rd_data(rd_data),
