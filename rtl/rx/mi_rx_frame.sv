@@ -96,7 +96,7 @@ module mi_rx_frame
   logic                    held_bad_r;
   logic                    held_bad_late_r;
   logic      [INDEX_W-1:0] held_index_r;
-  logic      [  LEN_W-1:0] held_base_r;
+  logic      [    LEN_W:0] held_base_r;
   logic      [COUNT_W-1:0] held_count_r;
   logic      [ DATA_W-1:0] held_data_r;
   sideband_t               held_sb_r;
@@ -147,6 +147,7 @@ module mi_rx_frame
   logic             close;
   logic             push;
   logic [  LEN_W:0] total_sum;
+  logic             total_over;
   logic [LEN_W-1:0] total_len;
   logic             total_runt;
   logic             total_giant;
@@ -158,10 +159,12 @@ module mi_rx_frame
   assign close = held_exit & exit_end;
   assign push = held_exit & ~(exit_end & held_void);
 
-  assign total_sum = {1'b0, held_base_r} + (LEN_W + 1)'(held_count);
-  assign total_len = total_sum[LEN_W] ? LEN_MAX : total_sum[LEN_W-1:0];
+  // A frame past the largest length is a giant at every limit
+  assign total_sum = held_base_r + (LEN_W + 1)'(held_count);
+  assign total_over = total_sum[LEN_W];
+  assign total_len = total_over ? LEN_MAX : total_sum[LEN_W-1:0];
   assign total_runt = total_len < i_runt_limit;
-  assign total_giant = total_len > i_giant_limit;
+  assign total_giant = total_over | (total_len > i_giant_limit);
 
   // The slot carried the final length only for frames that ended by their
   // deciding beat
@@ -178,14 +181,16 @@ module mi_rx_frame
   logic load_first;
   logic load_cont;
 
-  logic [LEN_W-1:0] held_base_next;
+  logic [LEN_W:0] held_base_next;
 
   assign load_first = in_first;
   assign load_cont = in_cont & ~in_zero_end;
 
-  // Bytes before the next beat, saturating
-  assign held_base_next = (held_base_r > LEN_MAX - LEN_W'(BEAT_BYTES)) ? LEN_MAX :
-      held_base_r + LEN_W'(BEAT_BYTES);
+  // Bytes before the next beat, held at 2^LEN_W. Every base below it is
+  // exact, so the frame total passes LEN_MAX exactly when the frame does,
+  // even when its last beat counts no byte.
+  assign held_base_next = held_base_r[LEN_W] ? held_base_r :
+      held_base_r + (LEN_W + 1)'(BEAT_BYTES);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -200,6 +200,7 @@ module mi_tmd
       .i_shim           (slot_r[ST_READ].meta.shim),
       .i_tel0           (slot_r[ST_READ].meta.tel0),
       .i_frame_len      (slot_r[ST_READ].meta.frame_len),
+      .i_len_unknown    (slot_r[ST_READ].meta.len_unknown),
       .i_lport          (slot_r[ST_READ].meta.sb.eg_port[LPORT_W-1:0]),
       .i_mtu            (mtu),
       .o_insert         (insert),

@@ -12,6 +12,7 @@ module mi_tmd_decide
     input  logic [          31:0]            i_shim,
     input  logic [          31:0]            i_tel0,
     input  logic [     LEN_W-1:0]            i_frame_len,
+    input  logic                             i_len_unknown,
     input  logic [   LPORT_W-1:0]            i_lport,
     input  logic [NUM_LPORTS-1:0][LEN_W-1:0] i_mtu,
     output logic                             o_insert,
@@ -62,7 +63,7 @@ module mi_tmd_decide
   assign rhc          = i_tel0[RHC_W-1:0];
   assign shim_len_sum = {1'b0, i_shim[SHIM_LEN_LSB+:SHIM_LEN_W]} + (SHIM_LEN_W + 1)'(i_words);
   assign grown_len    = SUM_W'(i_frame_len) + SUM_W'({i_words, 2'b00});
-  assign over_mtu     = grown_len > SUM_W'(i_mtu[i_lport]);
+  assign over_mtu     = i_len_unknown || (grown_len > SUM_W'(i_mtu[i_lport]));
   assign over_shim    = shim_len_sum[SHIM_LEN_W];
 
   always_comb begin

@@ -104,6 +104,7 @@ package mi_rx_ref_pkg;
     int unsigned count_bad_early;
     int unsigned count_bad_late;
     int unsigned count_giant;
+    int unsigned count_oversize;
     int unsigned count_runt;
     int unsigned count_sb_err;
     int unsigned count_frames;
@@ -135,11 +136,21 @@ package mi_rx_ref_pkg;
       events[kind].push_back(cycle);
     endfunction
 
-    // Frame bytes as the received-length rule counts them
+    // Frame bytes as the received-length rule counts them, before and after
+    // the saturation
+    function longint true_length();
+      return (longint'(beats.size()) - 1) * BEAT_BYTES + longint'(keep_bytes(beats[$].keep));
+    endfunction
+
     function int frame_length();
       longint length;
-      length = (longint'(beats.size()) - 1) * BEAT_BYTES + longint'(keep_bytes(beats[$].keep));
+      length = true_length();
       return (length > (1 << LEN_W) - 1) ? (1 << LEN_W) - 1 : int'(length);
+    endfunction
+
+    // A saturated length is a giant at every limit
+    function bit is_giant(input int length);
+      return length > giant_limit || true_length() > (1 << LEN_W) - 1;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -168,7 +179,7 @@ package mi_rx_ref_pkg;
       slot.len_final   = final_length;
       slot.rx.sb_err   = sb.err;
       slot.rx.runt     = final_length && (length < runt_limit);
-      slot.rx.giant    = final_length && (length > giant_limit);
+      slot.rx.giant    = final_length && is_giant(length);
       slot.rx.bad_keep = aborted || empty_last;
       for (int i = 0; i < beats.size() && i < WIN_BEATS; i++) begin
         if (keep_malformed(beats[i].keep, beats[i].last)) begin
@@ -232,7 +243,7 @@ package mi_rx_ref_pkg;
       end
 
       runt = length < runt_limit;
-      giant = length > giant_limit;
+      giant = is_giant(length);
       late  = late_bad || (slot_before_end && (runt || giant || how == END_ABORT)) ||
           (how == END_EMPTY && beats.size() >= WIN_BEATS);
       emit_word(beats.size() - 1, 1'b1, late);
@@ -250,6 +261,9 @@ package mi_rx_ref_pkg;
       if (giant) begin
         note_event(EV_GIANT, cycle);
         count_giant++;
+      end
+      if (true_length() > (1 << LEN_W) - 1) begin
+        count_oversize++;
       end
       if (any_bad || how == END_EMPTY) begin
         note_event(EV_BAD_KEEP, cycle);

@@ -372,6 +372,29 @@ module tb_rx;
     push_idle(spacing);
   endfunction
 
+  // Frames past the largest received length, with GIANT_LIMIT at its largest
+  // value, ended by tlast, by an empty last beat and by an abort. The last
+  // one ends on a beat with no kept byte after 129 full beats.
+  function automatic void push_oversize();
+    sideband_t sb;
+    int        lengths[5] = '{16383, 16384, 16385, 16511, 20000};
+    foreach (lengths[i]) begin
+      push_frame(lengths[i], 1'b0, 1'b0, 1'b0, 1'b0, 0);
+      push_idle(2);
+    end
+    push_frame(16383, 1'b0, 1'b0, 1'b0, 1'b1, 0);
+    push_frame(16384, 1'b0, 1'b0, 1'b0, 1'b1, 0);
+    push_frame(20000, 1'b0, 1'b0, 1'b0, 1'b0, 129);
+    push_frame(20000, 1'b0, 1'b0, 1'b0, 1'b0, 140);
+    push_idle(4);
+    sb = random_sideband(1'b0);
+    push_beat('1, 1'b0, 1'b1, sb);
+    repeat (128) push_beat('1, 1'b0, 1'b0, sb);
+    push_beat('0, 1'b0, 1'b0, sb);
+    push_beat('0, 1'b1, 1'b0, sb);
+    push_frame(64, 1'b0, 1'b0, 1'b0, 1'b0, 0);
+  endfunction
+
   // ===========================================================================
   // Stimulus state
   // ===========================================================================
@@ -888,6 +911,25 @@ module tb_rx;
     hold_traffic = 1'b0;
   endtask
 
+  // Limits written while the input is idle
+  task automatic write_limits(input int runt, input int giant);
+    rb_req_t request;
+    request       = '0;
+    request.valid = 1'b1;
+    request.write = 1'b1;
+    request.addr  = ADDR_RUNT;
+    request.wdata = 32'(runt);
+    rb_writes.push_back(request);
+    request.addr  = ADDR_GIANT;
+    request.wdata = 32'(giant);
+    rb_writes.push_back(request);
+    while (rb_writes.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    ref_model.runt_limit  = model_runt;
+    ref_model.giant_limit = model_giant;
+    limit_writes++;
+  endtask
+
   // ===========================================================================
   // Run
   // ===========================================================================
@@ -992,6 +1034,10 @@ module tb_rx;
     disable fork;
     if (mode == MODE_DIRECTED) begin
       while (tx_queue.size() != 0 || beat_shown) @(posedge clk);
+      repeat (8) @(posedge clk);
+      write_limits(RUNT_RESET, (1 << LEN_W) - 1);
+      push_oversize();
+      while (tx_queue.size() != 0 || beat_shown) @(posedge clk);
     end
 
     // Drain: no new traffic, all results popped
@@ -1045,6 +1091,9 @@ module tb_rx;
         require(ref_model.count_zero_end > 0, "empty last beat");
         require(ref_model.count_bad_late > 0, "late error");
         require(ref_model.count_giant > 0, "giant frame");
+        if (mode == MODE_DIRECTED) begin
+          require(ref_model.count_oversize >= 8, "frames past the largest length");
+        end
         require(ref_model.count_runt > 0, "runt frame");
         require(ref_model.count_sb_err > 0, "sideband error");
         require(ref_model.count_discard > 0, "discarded beat");

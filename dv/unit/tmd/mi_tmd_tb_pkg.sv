@@ -188,6 +188,7 @@ package mi_tmd_tb_pkg;
     int            n_reg_reads;
     int            n_mtu_exact;
     int            n_mtu_plus_one;
+    int            n_len_unknown;
     int            n_shim_overflow;
     int            n_no_words;
     int            n_twelve_words;
@@ -307,11 +308,13 @@ package mi_tmd_tb_pkg;
           tel.tel_edit = 1'b1;
           ev.hop_exceeded = 1'b1;
           n_hop++;
-        end else if (grown > cfg_eff.mtu[port] || shim_len + n > 255) begin
+        end else if (slot.meta.len_unknown || grown > cfg_eff.mtu[port] ||
+                     shim_len + n > 255) begin
           tel.tel0_new[TEL_M_BIT] = 1'b1;
           tel.tel_edit = 1'b1;
           ev.mtu_exceeded = 1'b1;
           n_mtu++;
+          n_len_unknown += int'(slot.meta.len_unknown);
           n_mtu_plus_one += int'(grown == cfg_eff.mtu[port] + 1);
           n_shim_overflow += int'(shim_len + n == 256);
         end else begin
@@ -503,8 +506,8 @@ package mi_tmd_tb_pkg;
                n_no_words, n_twelve_words, n_hop);
       $display("tb_tmd: MTU or length %0d, mismatch %0d, skipped %0d", n_mtu, n_mismatch,
                n_skipped);
-      $display("tb_tmd: MTU met %0d, passed by one %0d, shim overflow %0d", n_mtu_exact,
-               n_mtu_plus_one, n_shim_overflow);
+      $display("tb_tmd: MTU met %0d, passed by one %0d, shim overflow %0d, length unknown %0d",
+               n_mtu_exact, n_mtu_plus_one, n_shim_overflow, n_len_unknown);
       $display("tb_tmd: saturated latency %0d, wrapped timestamp %0d, back-to-back queue %0d",
                n_latency_sat, n_wrap, n_same_queue_b2b);
       $display("tb_tmd: interval ends %0d, nonzero port averages %0d, util words read %0d",
@@ -622,7 +625,8 @@ package mi_tmd_tb_pkg;
         default: slot.meta.shim[23:16] = 8'(3 + rng.below(200));
       endcase
 
-      // Lengths around the MTU of the port
+      // Lengths around the MTU of the port, and now and then a length the
+      // parser could not find, with length 0 or any other
       port = int'(slot.meta.sb.eg_port[2:0]);
       case (rng.below(
           6
@@ -632,6 +636,11 @@ package mi_tmd_tb_pkg;
         2: slot.meta.frame_len = LEN_W'(rng.next());
         default: slot.meta.frame_len = LEN_W'(60 + rng.below(9157));
       endcase
+      slot.meta.len_unknown = rng.chance(8);
+      slot.meta.len_from_ip = !slot.meta.len_unknown && rng.chance(50);
+      if (slot.meta.len_unknown && rng.chance(75)) begin
+        slot.meta.frame_len = '0;
+      end
       return slot;
     endfunction
 
@@ -657,6 +666,7 @@ package mi_tmd_tb_pkg;
       slot.meta.tel0[7:0] = 8'(1 + rng.below(255));
       slot.meta.shim[23:16] = 8'(3 + rng.below(100));
       slot.meta.frame_len = LEN_W'(60 + rng.below(1400));
+      slot.meta.len_unknown = 1'b0;
       return slot;
     endfunction
   endclass

@@ -265,6 +265,25 @@ module tb_tmd;
       step(slot);
     end
 
+    // Unknown length takes the MTU case on every port, even at the largest
+    // MTU and with a bitmap that gives no word, after a hop count of 0 or a
+    // mismatch
+    for (int p = 0; p < NUM_LPORTS; p++) begin
+      quiet_write(A_MTU0 + 16'(4 * p), (p % 2 == 0) ? 32'h3FFF : 32'(ref_model.cfg_po.mtu[p]));
+      for (int kind = 0; kind < 5; kind++) begin
+        slot = gen.clean_frame((kind == 1) ? 16'h0000 : gen.random_bitmap());
+        n = bitmap_words(slot.meta.tel1[31:16]);
+        slot.meta.sb.eg_port[2:0] = 3'(p);
+        slot.meta.len_unknown = 1'b1;
+        slot.meta.len_from_ip = 1'b0;
+        slot.meta.frame_len = (kind == 2) ? LEN_W'(60) : '0;
+        if (kind == 3) slot.meta.tel0[7:0] = 8'd0;
+        if (kind == 4) slot.meta.tel0[12:8] = 5'(n + 1);
+        step(slot);
+      end
+    end
+    default_config();
+
     // Shim length that just fits and one that overflows
     for (int extra = 0; extra <= 1; extra++) begin
       repeat (4) begin
@@ -520,7 +539,8 @@ module tb_tmd;
         ref_model.n_wrap == 0 || ref_model.n_same_queue_b2b == 0 ||
         ref_model.n_util_nonzero == 0 || ref_model.n_util_read == 0 ||
         ref_model.n_mtu_exact == 0 || ref_model.n_mtu_plus_one == 0 ||
-        ref_model.n_shim_overflow == 0 || ref_model.n_twelve_words == 0) begin
+        ref_model.n_shim_overflow == 0 || ref_model.n_twelve_words == 0 ||
+        ref_model.n_len_unknown == 0) begin
       ref_model.error("a planned case was never reached");
     end
     if (directed && (ref_model.n_reg_reads == 0 || ref_model.n_no_words == 0)) begin
