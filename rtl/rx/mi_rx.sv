@@ -4,32 +4,33 @@
 
 module mi_rx
   import mi_pkg::*;
-(
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_s_tvalid,
-    output logic                       o_s_tready,
-    input  logic          [DATA_W-1:0] i_s_tdata,
-    input  logic          [KEEP_W-1:0] i_s_tkeep,
-    input  logic                       i_s_tlast,
-    input  logic                       i_s_sof,
-    input  sideband_t                  i_s_sb,
-    input  rb_req_t                    i_rb_req,
-    output rb_rsp_t                    o_rb_rsp,
-    input  logic                       i_sweep_active,
-    input  logic                       i_maint_valid,
-    input  maint_t                     i_maint,
-    input  logic                       i_maint_long,
-    output logic                       o_maint_ready,
-    output rx_slot_t                   o_slot,
-    output logic                       o_dl_push,
-    output dl_beat_t                   o_dl_beat,
-    input  logic          [       8:0] i_dl_used,
-    input  logic                       i_hrf_pop,
-    output frame_events_t              o_events
+#(
+    localparam int DL_USED_W = 9
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_s_tvalid,
+    output logic                          o_s_tready,
+    input  logic          [   DATA_W-1:0] i_s_tdata,
+    input  logic          [   KEEP_W-1:0] i_s_tkeep,
+    input  logic                          i_s_tlast,
+    input  logic                          i_s_sof,
+    input  sideband_t                     i_s_sb,
+    input  rb_req_t                       i_rb_req,
+    output rb_rsp_t                       o_rb_rsp,
+    input  logic                          i_sweep_active,
+    input  logic                          i_maint_valid,
+    input  maint_t                        i_maint,
+    input  logic                          i_maint_long,
+    output logic                          o_maint_ready,
+    output rx_slot_t                      o_slot,
+    output logic                          o_dl_push,
+    output dl_beat_t                      o_dl_beat,
+    input  logic          [DL_USED_W-1:0] i_dl_used,
+    input  logic                          i_hrf_pop,
+    output frame_events_t                 o_events
 );
 
-  localparam int DL_USED_W = 9;
   localparam int DL_SUM_W = DL_USED_W + 1;
   localparam int CREDIT_W = $clog2(HRF_DEPTH + 1);
   localparam int MAINT_WAIT = 16;

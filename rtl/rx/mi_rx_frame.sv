@@ -32,7 +32,6 @@ module mi_rx_frame
     output logic                       o_defer
 );
 
-  localparam int COUNT_W = $clog2(KEEP_W + 1);
   localparam int WIN_COUNT_W = $clog2(WIN_BYTES + 1);
   localparam int INDEX_W = 2;
   localparam logic [INDEX_W-1:0] INDEX_FIRST = INDEX_W'(1);
@@ -43,18 +42,20 @@ module mi_rx_frame
   localparam int LONG_GAP = 2;
   localparam int GAP_W = $clog2(LONG_GAP + 1);
 
-  if (KEEP_W != 128 || WIN_BEATS != 2) begin : g_size_check
-    $error("mi_rx_frame: the keep count tree and the window assume 128-byte beats");
+  // The slot takes the window from two beats, and the byte count before a
+  // beat stops at 2^LEN_W exactly
+  if (WIN_BEATS != 2 || (1 << LEN_W) % BEAT_BYTES != 0) begin : g_size_check
+    $error("mi_rx_frame: the window must be two beats, and 2^LEN_W whole beats");
   end
 
   // ===========================================================================
   // Keep helpers
   // ===========================================================================
   // Byte i is kept when i is below the count
-  function automatic logic [KEEP_W-1:0] count_mask(input logic [COUNT_W-1:0] count);
+  function automatic logic [KEEP_W-1:0] count_mask(input logic [KEEP_CNT_W-1:0] count);
     logic [KEEP_W-1:0] mask;
     for (int i = 0; i < KEEP_W; i++) begin
-      mask[i] = COUNT_W'(i) < count;
+      mask[i] = KEEP_CNT_W'(i) < count;
     end
     return mask;
   endfunction
@@ -71,12 +72,12 @@ module mi_rx_frame
   // ===========================================================================
   // Input beat decode
   // ===========================================================================
-  logic [COUNT_W-1:0] in_count;
-  logic [ KEEP_W-1:0] in_mask;
-  logic               in_zero;
-  logic               in_full;
-  logic               in_packed;
-  logic               in_bad;
+  logic [KEEP_CNT_W-1:0] in_count;
+  logic [    KEEP_W-1:0] in_mask;
+  logic                  in_zero;
+  logic                  in_full;
+  logic                  in_packed;
+  logic                  in_bad;
 
   assign in_count  = keep_count(i_in_keep);
   assign in_mask   = count_mask(in_count);
@@ -90,31 +91,31 @@ module mi_rx_frame
   // ===========================================================================
   // Each beat of a frame waits here for its successor, so an abort or an
   // empty last beat can still turn it into the last beat of its frame.
-  logic                    held_valid_r;
-  logic                    held_last_r;
-  logic                    held_defer_r;
-  logic                    held_bad_r;
-  logic                    held_bad_late_r;
-  logic      [INDEX_W-1:0] held_index_r;
-  logic      [    LEN_W:0] held_base_r;
-  logic      [COUNT_W-1:0] held_count_r;
-  logic      [ DATA_W-1:0] held_data_r;
-  sideband_t               held_sb_r;
-  logic      [ KEEP_W-1:0] held_mask;
-  logic                    held_open;
-  logic                    held_void;
+  logic                       held_valid_r;
+  logic                       held_last_r;
+  logic                       held_defer_r;
+  logic                       held_bad_r;
+  logic                       held_bad_late_r;
+  logic      [   INDEX_W-1:0] held_index_r;
+  logic      [       LEN_W:0] held_base_r;
+  logic      [KEEP_CNT_W-1:0] held_count_r;
+  logic      [    DATA_W-1:0] held_data_r;
+  sideband_t                  held_sb_r;
+  logic      [    KEEP_W-1:0] held_mask;
+  logic                       held_open;
+  logic                       held_void;
 
-  logic      [COUNT_W-1:0] held_count;
+  logic      [KEEP_CNT_W-1:0] held_count;
 
-  assign held_open = held_valid_r & ~held_last_r;
+  assign held_open  = held_valid_r & ~held_last_r;
 
   // Every beat of an aborted frame arrived as a beat before the last, so it
   // counts whole even when its keep was malformed.
-  assign held_count = (i_in_valid & i_in_sof & held_open) ? COUNT_W'(BEAT_BYTES) : held_count_r;
-  assign held_mask = count_mask(held_count);
+  assign held_count = (i_in_valid & i_in_sof & held_open) ? KEEP_CNT_W'(BEAT_BYTES) : held_count_r;
+  assign held_mask  = count_mask(held_count);
 
   // A first beat with no kept byte that ends its frame leaves nothing behind
-  assign held_void = (held_index_r == INDEX_FIRST) && (held_count == '0);
+  assign held_void  = (held_index_r == INDEX_FIRST) && (held_count == '0);
 
   // ===========================================================================
   // Beat classification
@@ -189,8 +190,7 @@ module mi_rx_frame
   // Bytes before the next beat, held at 2^LEN_W. Every base below it is
   // exact, so the frame total passes LEN_MAX exactly when the frame does,
   // even when its last beat counts no byte.
-  assign held_base_next = held_base_r[LEN_W] ? held_base_r :
-      held_base_r + (LEN_W + 1)'(BEAT_BYTES);
+  assign held_base_next = held_base_r[LEN_W] ? held_base_r : held_base_r + (LEN_W + 1)'(BEAT_BYTES);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -350,9 +350,9 @@ module mi_rx_frame
   // ===========================================================================
   // Slot register
   // ===========================================================================
-  rx_slot_t        slot_r;
-  logic            slot_long_r;
-  logic     [15:0] tag_r;
+  rx_slot_t             slot_r;
+  logic                 slot_long_r;
+  logic     [TAG_W-1:0] tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -455,8 +455,8 @@ module mi_rx_frame
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  logic [15:0] last_tag_r;
-  logic        tag_seen_r;
+  logic [TAG_W-1:0] last_tag_r;
+  logic             tag_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -27,9 +27,11 @@ module mi_hop_latency
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  // The block has no state, so the check holds in reset as well
   always_comb begin
+    a_wide_agrees :
     assert (o_latency_wide[LAT_W-1:0] == (above_32 ? '0 : o_latency))
-    else $error("wide latency disagrees with the 32-bit latency");
+    else $error("mi_hop_latency: wide latency disagrees with the 32-bit latency");
   end
 
 endmodule

@@ -4,32 +4,25 @@
 
 module mi_tmd
   import mi_pkg::*;
-#(
-    localparam int BYTES_W = $clog2(BEAT_BYTES + 1)
-) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+  import mi_tmd_pkg::*;
+(
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
     // Egress time words carry bits 47:0 only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic          [ TIME_W-1:0] i_time_ns,
+    input  logic          [    TIME_W-1:0] i_time_ns,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  hp_slot_t                    i_slot,
-    output hp_slot_t                    o_slot,
-    output tel_result_t                 o_tel,
-    input  rb_req_t                     i_rb_req,
-    output rb_rsp_t                     o_rb_rsp,
-    output logic          [       31:0] o_node_id,
-    input  logic                        i_tx_beat,
-    input  logic          [LPORT_W-1:0] i_tx_lport,
-    input  logic          [BYTES_W-1:0] i_tx_bytes,
-    output frame_events_t               o_events
+    input  hp_slot_t                       i_slot,
+    output hp_slot_t                       o_slot,
+    output tel_result_t                    o_tel,
+    input  rb_req_t                        i_rb_req,
+    output rb_rsp_t                        o_rb_rsp,
+    output logic          [    WORD_W-1:0] o_node_id,
+    input  logic                           i_tx_beat,
+    input  logic          [   LPORT_W-1:0] i_tx_lport,
+    input  logic          [KEEP_CNT_W-1:0] i_tx_bytes,
+    output frame_events_t                  o_events
 );
-
-  localparam int K_W = 4;
-  localparam int INTERVAL_W = 24;
-  localparam logic [INTERVAL_W-1:0] UTIL_INTERVAL_RESET = 24'h01_0000;
-  localparam int BITMAP_W = 16;
-  localparam int AVG_W = DEPTH_W + 8;
 
   // Pipeline stages after the input edge
   localparam int ST_READ = 0;
@@ -41,7 +34,7 @@ module mi_tmd
   // ===========================================================================
   // Registers
   // ===========================================================================
-  logic [          31:0]            node_id;
+  logic [    WORD_W-1:0]            node_id;
   logic [       K_W-1:0]            qavg_k;
   logic [       K_W-1:0]            util_k;
   logic [INTERVAL_W-1:0]            util_interval;
@@ -49,9 +42,7 @@ module mi_tmd
   logic [  BITMAP_W-1:0]            report_bitmap;
   logic [NUM_LPORTS-1:0][LEN_W-1:0] mtu;
 
-  mi_tmd_regs #(
-      .UTIL_INTERVAL_RESET(UTIL_INTERVAL_RESET)
-  ) u_regs (
+  mi_tmd_regs u_regs (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_rb_req       (i_rb_req),
@@ -80,9 +71,10 @@ module mi_tmd
   assign frame_in = (i_slot.kind == SLOT_FRAME);
   assign skip_in = (i_slot.meta.rx != '0) || i_slot.meta.prs.truncated || i_slot.meta.prs.parse_err;
   assign eligible_in = frame_in && !skip_in && i_slot.meta.prs.shim_found &&
-      (i_slot.meta.shim[31:28] == 4'(SHIM_TYPE_MD)) &&
-      (i_slot.meta.tel0[31:28] == 4'(TEL_VERSION)) && !i_slot.ctrl.ins_disable;
-  assign frame_bitmap = i_slot.meta.tel1[31:16];
+      (i_slot.meta.shim[SHIM_TYPE_LSB+:SHIM_TYPE_W] == SHIM_TYPE_W'(SHIM_TYPE_MD)) &&
+      (i_slot.meta.tel0[TEL_VER_LSB+:TEL_VER_W] == TEL_VER_W'(TEL_VERSION)) &&
+      !i_slot.ctrl.ins_disable;
+  assign frame_bitmap = i_slot.meta.tel1[BITMAP_LSB+:BITMAP_W];
 
   // Bits 11 and 10 give two words each
   always_comb begin
@@ -98,17 +90,24 @@ module mi_tmd
   // Slot delay line
   // ===========================================================================
   // Only the slot kind is reset. The other fields are carried as data.
-  hp_slot_t [TMD_LAT-1:0] slot_r;
+  slot_kind_e [TMD_LAT-1:0] kind_r;
+  hp_slot_t   [TMD_LAT-1:0] slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kind_r <= {TMD_LAT{SLOT_EMPTY}};
+    end else begin
+      kind_r[0] <= i_slot.kind;
+      for (int s = 1; s < TMD_LAT; s++) begin
+        kind_r[s] <= kind_r[s-1];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     slot_r[0] <= i_slot;
     for (int s = 1; s < TMD_LAT; s++) begin
       slot_r[s] <= slot_r[s-1];
-    end
-    if (!i_rst_n) begin
-      for (int s = 0; s < TMD_LAT; s++) begin
-        slot_r[s].kind <= SLOT_EMPTY;
-      end
     end
   end
 
@@ -140,7 +139,7 @@ module mi_tmd
     md_bitmap_read_r <= md_bitmap_in;
   end
 
-  logic [31:0] latency;
+  logic [LAT_W-1:0] latency;
 
   // The wide output is for the 33-bit thresholds of the flow watch
   /* verilator lint_off PINCONNECTEMPTY */
@@ -165,12 +164,9 @@ module mi_tmd
   );
 
   // Port averages are read one stage later than the others
-  logic [31:0] util_word;
+  logic [WORD_W-1:0] util_word;
 
-  mi_tmd_util #(
-      .INTERVAL_W         (INTERVAL_W),
-      .UTIL_INTERVAL_RESET(UTIL_INTERVAL_RESET)
-  ) u_util (
+  mi_tmd_util u_util (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_tx_beat  (i_tx_beat),
@@ -185,8 +181,8 @@ module mi_tmd
   logic                insert;
   logic [MD_CNT_W-1:0] insert_words;
   logic                tel_edit;
-  logic [        31:0] shim_new;
-  logic [        31:0] tel0_new;
+  logic [  WORD_W-1:0] shim_new;
+  logic [  WORD_W-1:0] tel0_new;
   logic                ev_inserted;
   logic                ev_hop_exceeded;
   logic                ev_mtu_exceeded;
@@ -218,7 +214,7 @@ module mi_tmd
   localparam int CONT_SEL_W = (NUM_CONT > 1) ? $clog2(NUM_CONT) : 1;
 
   logic [  TS_W-1:0] egress_time_update_r;
-  logic [      31:0] latency_update_r;
+  logic [ LAT_W-1:0] latency_update_r;
   logic [CONT_W-1:0] user_update_r;
   logic [CONT_W-1:0] user_word;
 
@@ -235,7 +231,7 @@ module mi_tmd
   // Metadata words
   // ===========================================================================
   logic [  TS_W-1:0] egress_time_pack_r;
-  logic [      31:0] latency_pack_r;
+  logic [ LAT_W-1:0] latency_pack_r;
   logic [CONT_W-1:0] user_pack_r;
 
   always_ff @(posedge i_clk) begin
@@ -244,8 +240,8 @@ module mi_tmd
     user_pack_r        <= user_update_r;
   end
 
-  logic [MD_MAX_WORDS-1:0][31:0] md;
-  logic [    MD_CNT_W-1:0]       md_words;
+  logic [MD_MAX_WORDS-1:0][WORD_W-1:0] md;
+  logic [    MD_CNT_W-1:0]             md_words;
 
   mi_tmd_pack u_pack (
       .i_clk      (i_clk),
@@ -273,8 +269,8 @@ module mi_tmd
   logic                         insert_result_r;
   logic          [MD_CNT_W-1:0] insert_words_result_r;
   logic                         tel_edit_result_r;
-  logic          [        31:0] shim_new_result_r;
-  logic          [        31:0] tel0_new_result_r;
+  logic          [  WORD_W-1:0] shim_new_result_r;
+  logic          [  WORD_W-1:0] tel0_new_result_r;
   frame_events_t                events_pack;
   frame_events_t                events_result_r;
   frame_events_t                events_nxt;
@@ -284,7 +280,7 @@ module mi_tmd
   logic                         frame_pack;
   logic                         frame_result;
 
-  assign frame_pack = (slot_r[ST_PACK].kind == SLOT_FRAME);
+  assign frame_pack = (kind_r[ST_PACK] == SLOT_FRAME);
 
   always_comb begin
     events_pack              = '0;
@@ -315,7 +311,7 @@ module mi_tmd
     tel0_new_result_r <= tel0_new;
   end
 
-  assign frame_result = (slot_r[ST_RESULT].kind == SLOT_FRAME);
+  assign frame_result = (kind_r[ST_RESULT] == SLOT_FRAME);
 
   always_comb begin
     tel_nxt = '0;
@@ -341,7 +337,11 @@ module mi_tmd
     end
   end
 
-  assign o_slot   = slot_r[ST_OUT];
+  always_comb begin
+    o_slot      = slot_r[ST_OUT];
+    o_slot.kind = kind_r[ST_OUT];
+  end
+
   assign o_tel    = tel_r;
   assign o_events = events_r;
 
@@ -356,33 +356,45 @@ module mi_tmd
     run_history_r <= {run_history_r[TMD_LAT-2:0], i_rst_n};
   end
 
+  a_kind_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &run_history_r |-> o_slot.kind == $past(
       i_slot.kind, TMD_LAT
   ))
-  else $error("slot kind changed across the unit");
+  else $error("mi_tmd: slot kind changed across the unit");
 
+  a_quiet_other :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_slot.kind != SLOT_FRAME |-> o_tel == '0 && o_events == '0)
-  else $error("telemetry result on a slot without a frame");
+      o_slot.kind != SLOT_FRAME |-> o_tel == '0 && o_events == '0)
+  else $error("mi_tmd: telemetry result on a slot without a frame");
 
+  a_insert_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_tel.insert |-> o_tel.words == o_tel.md_words)
-  else $error("inserted word count differs from the bitmap word count");
+      o_tel.insert |-> o_tel.words == o_tel.md_words)
+  else $error("mi_tmd: inserted word count differs from the bitmap word count");
 
+  a_insert_processed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_tel.insert |-> o_slot.meta.rx == '0 && !o_slot.meta.prs.truncated &&
-                   !o_slot.meta.prs.parse_err && !o_slot.ctrl.ins_disable)
-  else $error("insertion into a skipped or disabled frame");
+      o_tel.insert |-> o_slot.meta.rx == '0 && !o_slot.meta.prs.truncated &&
+      !o_slot.meta.prs.parse_err && !o_slot.ctrl.ins_disable)
+  else $error("mi_tmd: insertion into a skipped or disabled frame");
 
+  a_insert_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !o_tel.tel_edit |-> !o_tel.insert && o_tel.words == '0)
-  else $error("insertion without a telemetry edit");
+      o_tel.insert |-> !o_slot.meta.len_unknown)
+  else $error("mi_tmd: insertion into a frame of unknown length");
 
+  a_insert_edit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_tel.report == 1'b0 && o_tel.reasons == '0 && o_tel.collector == '0)
-  else $error("report fields belong to the flow watch");
+      !o_tel.tel_edit |-> !o_tel.insert && o_tel.words == '0)
+  else $error("mi_tmd: insertion without a telemetry edit");
 
+  a_no_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tel.report == 1'b0 && o_tel.reasons == '0 && o_tel.collector == '0)
+  else $error("mi_tmd: report fields belong to the flow watch");
+
+  a_md_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(o_tel.md_words) <= MD_MAX_WORDS)
-  else $error("more metadata words than the bitmap allows");
+  else $error("mi_tmd: more metadata words than the bitmap allows");
 
 endmodule

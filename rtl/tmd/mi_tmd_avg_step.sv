@@ -2,9 +2,10 @@
 // mi_tmd_avg_step.sv : one step of an exponential moving average
 // =============================================================================
 
-module mi_tmd_avg_step #(
-    parameter  int WIDTH = 32,
-    localparam int K_W   = 4
+module mi_tmd_avg_step
+  import mi_tmd_pkg::*;
+#(
+    parameter int WIDTH = 32
 ) (
     input  logic [WIDTH-1:0] i_average,
     input  logic [WIDTH-1:0] i_sample,
@@ -49,14 +50,17 @@ module mi_tmd_avg_step #(
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  // The new average lies between the old average and the sample
+  // The new average lies between the old average and the sample. The step
+  // has no state, so the check holds in reset as well.
   always_comb begin
     if (i_sample >= i_average) begin
+      a_step_up :
       assert (o_average >= i_average && o_average <= i_sample)
-      else $error("average step left [average, sample]");
+      else $error("mi_tmd_avg_step: average step left [average, sample]");
     end else begin
+      a_step_down :
       assert (o_average >= i_sample && o_average <= i_average)
-      else $error("average step left [sample, average]");
+      else $error("mi_tmd_avg_step: average step left [sample, average]");
     end
   end
 

@@ -4,13 +4,14 @@
 
 module mi_tmd_decide
   import mi_pkg::*;
+  import mi_tmd_pkg::*;
 (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
     input  logic                             i_eligible,
     input  logic [  MD_CNT_W-1:0]            i_words,
-    input  logic [          31:0]            i_shim,
-    input  logic [          31:0]            i_tel0,
+    input  logic [    WORD_W-1:0]            i_shim,
+    input  logic [    WORD_W-1:0]            i_tel0,
     input  logic [     LEN_W-1:0]            i_frame_len,
     input  logic                             i_len_unknown,
     input  logic [   LPORT_W-1:0]            i_lport,
@@ -18,8 +19,8 @@ module mi_tmd_decide
     output logic                             o_insert,
     output logic [  MD_CNT_W-1:0]            o_words,
     output logic                             o_tel_edit,
-    output logic [          31:0]            o_shim_new,
-    output logic [          31:0]            o_tel0_new,
+    output logic [    WORD_W-1:0]            o_shim_new,
+    output logic [    WORD_W-1:0]            o_tel0_new,
     output logic                             o_ev_inserted,
     output logic                             o_ev_hop_exceeded,
     output logic                             o_ev_mtu_exceeded,
@@ -28,17 +29,8 @@ module mi_tmd_decide
 
   // The outputs follow the inputs by two cycles.
 
-  // ===========================================================================
-  // Field positions
-  // ===========================================================================
-  localparam int SHIM_LEN_LSB = 16;
-  localparam int SHIM_LEN_W = 8;
-  localparam int TEL_E_BIT = 25;
-  localparam int TEL_M_BIT = 24;
-  localparam int HOP_ML_LSB = 8;
-  localparam int HOP_ML_W = 5;
-  localparam int RHC_W = 8;
   localparam int SUM_W = LEN_W + 1;
+  localparam int WORD_BYTES_W = $clog2(WORD_W / 8);
 
   typedef enum logic [2:0] {
     DEC_NONE     = 3'd0,
@@ -62,7 +54,7 @@ module mi_tmd_decide
   assign hop_ml       = i_tel0[HOP_ML_LSB+:HOP_ML_W];
   assign rhc          = i_tel0[RHC_W-1:0];
   assign shim_len_sum = {1'b0, i_shim[SHIM_LEN_LSB+:SHIM_LEN_W]} + (SHIM_LEN_W + 1)'(i_words);
-  assign grown_len    = SUM_W'(i_frame_len) + SUM_W'({i_words, 2'b00});
+  assign grown_len    = SUM_W'(i_frame_len) + (SUM_W'(i_words) << WORD_BYTES_W);
   assign over_mtu     = i_len_unknown || (grown_len > SUM_W'(i_mtu[i_lport]));
   assign over_shim    = shim_len_sum[SHIM_LEN_W];
 
@@ -85,11 +77,11 @@ module mi_tmd_decide
   // ===========================================================================
   decision_e                  decision_r;
   logic      [  MD_CNT_W-1:0] words_r;
-  logic      [          31:0] shim_r;
-  logic      [          31:0] tel0_r;
+  logic      [    WORD_W-1:0] shim_r;
+  logic      [    WORD_W-1:0] tel0_r;
   logic      [SHIM_LEN_W-1:0] shim_len_sum_r;
-  logic      [          31:0] shim_new;
-  logic      [          31:0] tel0_new;
+  logic      [    WORD_W-1:0] shim_new;
+  logic      [    WORD_W-1:0] tel0_new;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -126,8 +118,8 @@ module mi_tmd_decide
   logic                insert_r;
   logic [MD_CNT_W-1:0] insert_words_r;
   logic                tel_edit_r;
-  logic [        31:0] shim_new_r;
-  logic [        31:0] tel0_new_r;
+  logic [  WORD_W-1:0] shim_new_r;
+  logic [  WORD_W-1:0] tel0_new_r;
   logic                ev_inserted_r;
   logic                ev_hop_exceeded_r;
   logic                ev_mtu_exceeded_r;
@@ -171,15 +163,18 @@ module mi_tmd_decide
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {o_ev_inserted, o_ev_hop_exceeded, o_ev_mtu_exceeded, o_ev_tel_mismatch}
   ))
-  else $error("more than one insertion outcome for a frame");
+  else $error("mi_tmd_decide: more than one insertion outcome for a frame");
 
+  a_insert_edit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_insert |-> o_tel_edit && 32'(o_words) <= MD_MAX_WORDS)
-  else $error("insertion without an edit or with too many words");
+      o_insert |-> o_tel_edit && 32'(o_words) <= MD_MAX_WORDS)
+  else $error("mi_tmd_decide: insertion without an edit or with too many words");
 
+  a_fields_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_tel_edit && $past(
       i_rst_n
   ) && $past(
@@ -189,9 +184,14 @@ module mi_tmd_decide
   ) && o_tel0_new == $past(
       i_tel0, 2
   ))
-  else $error("telemetry fields changed without an edit");
+  else $error("mi_tmd_decide: telemetry fields changed without an edit");
 
+  a_decide_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decision != DEC_NONE |-> i_eligible)
-  else $error("decision for a frame not processed for telemetry");
+  else $error("mi_tmd_decide: decision for a frame not processed for telemetry");
+
+  a_unknown_no_insert :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_len_unknown |-> decision != DEC_INSERT)
+  else $error("mi_tmd_decide: insertion into a frame of unknown length");
 
 endmodule

@@ -4,27 +4,25 @@
 
 module mi_tmd_pack
   import mi_pkg::*;
-#(
-    localparam int BITMAP_W = 16,
-    localparam int AVG_W    = DEPTH_W + 8
-) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic [    BITMAP_W-1:0]       i_bitmap,
-    input  logic [            31:0]       i_node_id,
-    input  logic [      PORT_W-1:0]       i_ig_port,
-    input  logic [      PORT_W-1:0]       i_eg_port,
-    input  logic [            31:0]       i_latency,
-    input  logic [       QID_W-1:0]       i_qid,
-    input  logic [     DEPTH_W-1:0]       i_deq_depth,
-    input  logic [        TS_W-1:0]       i_ig_ts,
-    input  logic [        TS_W-1:0]       i_eg_time,
-    input  logic [       AVG_W-1:0]       i_qavg,
-    input  logic [            31:0]       i_util,
-    input  logic [     DEPTH_W-1:0]       i_enq_depth,
-    input  logic [      CONT_W-1:0]       i_user,
-    output logic [MD_MAX_WORDS-1:0][31:0] o_md,
-    output logic [    MD_CNT_W-1:0]       o_md_words
+  import mi_tmd_pkg::*;
+(
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic [    BITMAP_W-1:0]             i_bitmap,
+    input  logic [      WORD_W-1:0]             i_node_id,
+    input  logic [      PORT_W-1:0]             i_ig_port,
+    input  logic [      PORT_W-1:0]             i_eg_port,
+    input  logic [       LAT_W-1:0]             i_latency,
+    input  logic [       QID_W-1:0]             i_qid,
+    input  logic [     DEPTH_W-1:0]             i_deq_depth,
+    input  logic [        TS_W-1:0]             i_ig_ts,
+    input  logic [        TS_W-1:0]             i_eg_time,
+    input  logic [       AVG_W-1:0]             i_qavg,
+    input  logic [      WORD_W-1:0]             i_util,
+    input  logic [     DEPTH_W-1:0]             i_enq_depth,
+    input  logic [      CONT_W-1:0]             i_user,
+    output logic [MD_MAX_WORDS-1:0][WORD_W-1:0] o_md,
+    output logic [    MD_CNT_W-1:0]             o_md_words
 );
 
   // i_bitmap is taken two cycles before the word fields, and o_md follows
@@ -48,8 +46,8 @@ module mi_tmd_pack
   localparam int CAND_USER = 11;
   localparam int POS_W = $clog2(NUM_CAND + 1);
 
-  logic [NUM_CAND-1:0]       enable;
-  logic [NUM_CAND-1:0][31:0] candidate;
+  logic [NUM_CAND-1:0]             enable;
+  logic [NUM_CAND-1:0][WORD_W-1:0] candidate;
 
   assign enable[CAND_NODE]       = i_bitmap[BM_NODE_ID];
   assign enable[CAND_PORTS]      = i_bitmap[BM_PORTS];
@@ -67,14 +65,14 @@ module mi_tmd_pack
   assign candidate[CAND_NODE]    = i_node_id;
   assign candidate[CAND_PORTS]   = {i_ig_port, i_eg_port};
   assign candidate[CAND_LATENCY] = i_latency;
-  assign candidate[CAND_QUEUE]   = {2'b0, i_qid, 24'(i_deq_depth)};
-  assign candidate[CAND_IG_HI]   = 32'(i_ig_ts[TS_W-1:32]);
-  assign candidate[CAND_IG_LO]   = i_ig_ts[31:0];
-  assign candidate[CAND_EG_HI]   = 32'(i_eg_time[TS_W-1:32]);
-  assign candidate[CAND_EG_LO]   = i_eg_time[31:0];
-  assign candidate[CAND_QAVG]    = 32'(i_qavg);
+  assign candidate[CAND_QUEUE]   = {QUEUE_PAD_W'(0), i_qid, QUEUE_DEPTH_W'(i_deq_depth)};
+  assign candidate[CAND_IG_HI]   = WORD_W'(i_ig_ts[TS_W-1:WORD_W]);
+  assign candidate[CAND_IG_LO]   = i_ig_ts[WORD_W-1:0];
+  assign candidate[CAND_EG_HI]   = WORD_W'(i_eg_time[TS_W-1:WORD_W]);
+  assign candidate[CAND_EG_LO]   = i_eg_time[WORD_W-1:0];
+  assign candidate[CAND_QAVG]    = WORD_W'(i_qavg);
   assign candidate[CAND_UTIL]    = i_util;
-  assign candidate[CAND_ENQ]     = 32'(i_enq_depth);
+  assign candidate[CAND_ENQ]     = WORD_W'(i_enq_depth);
   assign candidate[CAND_USER]    = i_user;
 
   // ===========================================================================
@@ -125,15 +123,15 @@ module mi_tmd_pack
   // ===========================================================================
   // Word multiplexers
   // ===========================================================================
-  logic [MD_MAX_WORDS-1:0][31:0] md;
-  logic [MD_MAX_WORDS-1:0][31:0] md_r;
-  logic [    MD_CNT_W-1:0]       md_words_r;
+  logic [MD_MAX_WORDS-1:0][WORD_W-1:0] md;
+  logic [MD_MAX_WORDS-1:0][WORD_W-1:0] md_r;
+  logic [    MD_CNT_W-1:0]             md_words_r;
 
   always_comb begin
     md = '0;
     for (int j = 0; j < NUM_CAND; j++) begin
       for (int i = j; i < NUM_CAND; i++) begin
-        md[j] = md[j] | ({32{select_r[j][i]}} & candidate[i]);
+        md[j] = md[j] | ({WORD_W{select_r[j][i]}} & candidate[i]);
       end
     end
   end
@@ -160,15 +158,18 @@ module mi_tmd_pack
   end
 
   for (genvar j = 0; j < NUM_CAND; j++) begin : g_onehot
+    a_select_one :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(select_r[j]))
-    else $error("word %0d selects more than one candidate", j);
+    else $error("mi_tmd_pack: word %0d selects more than one candidate", j);
 
+    a_word_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     (|select_r[j]) == (MD_CNT_W'(j) < count_select_r))
-    else $error("word %0d filled against the word count", j);
+        (|select_r[j]) == (MD_CNT_W'(j) < count_select_r))
+    else $error("mi_tmd_pack: word %0d filled against the word count", j);
 
+    a_placed_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(placed[j]))
-    else $error("candidate %0d placed twice", j);
+    else $error("mi_tmd_pack: candidate %0d placed twice", j);
   end
 
 endmodule

@@ -4,10 +4,8 @@
 
 module mi_tmd_qavg
   import mi_pkg::*;
-#(
-    localparam int K_W   = 4,
-    localparam int AVG_W = DEPTH_W + 8
-) (
+  import mi_tmd_pkg::*;
+(
     input  logic               i_clk,
     input  logic               i_rst_n,
     input  logic               i_update,
@@ -56,7 +54,7 @@ module mi_tmd_qavg
 
   assign forward = result_update_r && (result_qid_r == read_qid_r);
   assign operand = forward ? result_r : read_average_r;
-  assign sample  = {read_depth_r, 8'b0};
+  assign sample  = {read_depth_r, FRAC_W'(0)};
 
   mi_tmd_avg_step #(
       .WIDTH(AVG_W)
@@ -91,16 +89,18 @@ module mi_tmd_qavg
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  localparam logic [AVG_W-1:0] AVG_MAX = {{DEPTH_W{1'b1}}, 8'b0};
+  localparam logic [AVG_W-1:0] AVG_MAX = {{DEPTH_W{1'b1}}, FRAC_W'(0)};
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_bound
+    a_average_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) average_r[q] <= AVG_MAX)
-    else $error("queue %0d average above the largest sample", q);
+    else $error("mi_tmd_qavg: queue %0d average above the largest sample", q);
   end
 
   // The forwarded value is the one the array now holds
+  a_forward :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   result_update_r |-> average_r[result_qid_r] == result_r)
-  else $error("forwarded average differs from the stored one");
+      result_update_r |-> average_r[result_qid_r] == result_r)
+  else $error("mi_tmd_qavg: forwarded average differs from the stored one");
 
 endmodule

@@ -4,18 +4,13 @@
 
 module mi_tmd_regs
   import mi_pkg::*;
-#(
-    localparam int                    INTERVAL_W          = 24,
-    parameter  logic [INTERVAL_W-1:0] UTIL_INTERVAL_RESET = 24'h01_0000,
-    localparam int                    K_W                 = 4,
-    localparam int                    USER_W              = CONT_IDX_W,
-    localparam int                    BITMAP_W            = 16
-) (
+  import mi_tmd_pkg::*;
+(
     input  logic                                i_clk,
     input  logic                                i_rst_n,
     input  rb_req_t                             i_rb_req,
     output rb_rsp_t                             o_rb_rsp,
-    output logic    [          31:0]            o_node_id,
+    output logic    [    WORD_W-1:0]            o_node_id,
     output logic    [       K_W-1:0]            o_qavg_k,
     output logic    [       K_W-1:0]            o_util_k,
     output logic    [INTERVAL_W-1:0]            o_util_interval,
@@ -27,26 +22,7 @@ module mi_tmd_regs
   // ===========================================================================
   // Address map
   // ===========================================================================
-  // Registers 0 to 5 from RB_TMD, and the MTU of port p as register
-  // MTU_FIRST + p, so the port is the low bits of the register number
-  localparam int NUM_SINGLE = 6;
-  localparam int MTU_FIRST = 1 << LPORT_W;
-  localparam int NUM_REGS = 2 * MTU_FIRST;
-  localparam int INDEX_W = $clog2(NUM_REGS);
-  localparam logic [RB_ADDR_W-1:0] ADDR_MTU_BASE = RB_TMD + 16'h0020;
-  localparam int REG_STRIDE = 4;
-
-  localparam logic [USER_W-1:0] USER_CONT_RESET = 6'h3F;
-  localparam logic [LEN_W-1:0] MTU_RESET_VALUE = LEN_W'(MTU_RESET);
-
-  typedef enum logic [INDEX_W-1:0] {
-    REG_NODE_ID       = INDEX_W'(0),
-    REG_QAVG_K        = INDEX_W'(1),
-    REG_UTIL_K        = INDEX_W'(2),
-    REG_UTIL_INTERVAL = INDEX_W'(3),
-    REG_USER_CONT     = INDEX_W'(4),
-    REG_REPORT_BITMAP = INDEX_W'(5)
-  } reg_e;
+  localparam logic [RB_ADDR_W-1:0] ADDR_MTU_BASE = RB_TMD + RB_ADDR_W'(MTU_ADDR_OFF);
 
   if (NUM_SINGLE > MTU_FIRST || NUM_LPORTS > MTU_FIRST) begin : g_map_check
     $error("mi_tmd_regs: the MTU registers overlap the others");
@@ -77,7 +53,7 @@ module mi_tmd_regs
   endfunction
 
   typedef struct packed {
-    logic [31:0]                      node_id;
+    logic [WORD_W-1:0]                node_id;
     logic [K_W-1:0]                   qavg_k;
     logic [K_W-1:0]                   util_k;
     logic [INTERVAL_W-1:0]            util_interval;
@@ -89,11 +65,11 @@ module mi_tmd_regs
   // ===========================================================================
   // Register bus
   // ===========================================================================
-  logic [INDEX_W-1:0] request_reg;
-  logic [INDEX_W-1:0] write_reg;
-  logic               write;
-  logic [       31:0] write_data;
-  logic [       31:0] read_data;
+  logic [REG_INDEX_W-1:0] request_reg;
+  logic [REG_INDEX_W-1:0] write_reg;
+  logic                   write;
+  logic [     WORD_W-1:0] write_data;
+  logic [     WORD_W-1:0] read_data;
 
   mi_rb_slave #(
       .ADDR_W  (RB_ADDR_W),
@@ -148,15 +124,15 @@ module mi_tmd_regs
   always_comb begin
     read_data = '0;
     if (request_reg[LPORT_W]) begin
-      read_data = 32'(regs_nxt.mtu[request_reg[LPORT_W-1:0]]);
+      read_data = WORD_W'(regs_nxt.mtu[request_reg[LPORT_W-1:0]]);
     end else begin
       case (request_reg)
         REG_NODE_ID:       read_data = regs_nxt.node_id;
-        REG_QAVG_K:        read_data = 32'(regs_nxt.qavg_k);
-        REG_UTIL_K:        read_data = 32'(regs_nxt.util_k);
-        REG_UTIL_INTERVAL: read_data = 32'(regs_nxt.util_interval);
-        REG_USER_CONT:     read_data = 32'(regs_nxt.user_cont);
-        REG_REPORT_BITMAP: read_data = 32'(regs_nxt.report_bitmap);
+        REG_QAVG_K:        read_data = WORD_W'(regs_nxt.qavg_k);
+        REG_UTIL_K:        read_data = WORD_W'(regs_nxt.util_k);
+        REG_UTIL_INTERVAL: read_data = WORD_W'(regs_nxt.util_interval);
+        REG_USER_CONT:     read_data = WORD_W'(regs_nxt.user_cont);
+        REG_REPORT_BITMAP: read_data = WORD_W'(regs_nxt.report_bitmap);
         default:           read_data = '0;
       endcase
     end

@@ -4,23 +4,17 @@
 
 module mi_tmd_util
   import mi_pkg::*;
-#(
-    parameter  int                    INTERVAL_W          = 24,
-    parameter  logic [INTERVAL_W-1:0] UTIL_INTERVAL_RESET = 24'h01_0000,
-    localparam int                    K_W                 = 4,
-    localparam int                    BYTES_W             = $clog2(BEAT_BYTES + 1),
-    localparam int                    COUNT_W             = INTERVAL_W + $clog2(BEAT_BYTES),
-    localparam int                    UTIL_W              = COUNT_W + 8
-) (
+  import mi_tmd_pkg::*;
+(
     input  logic                  i_clk,
     input  logic                  i_rst_n,
     input  logic                  i_tx_beat,
     input  logic [   LPORT_W-1:0] i_tx_lport,
-    input  logic [   BYTES_W-1:0] i_tx_bytes,
+    input  logic [KEEP_CNT_W-1:0] i_tx_bytes,
     input  logic [INTERVAL_W-1:0] i_interval,
     input  logic [       K_W-1:0] i_k,
     input  logic [   LPORT_W-1:0] i_lport,
-    output logic [          31:0] o_util_word
+    output logic [    WORD_W-1:0] o_util_word
 );
 
   // ===========================================================================
@@ -49,11 +43,11 @@ module mi_tmd_util
   // The beat inputs come from the output handshake and a popcount of its
   // keep, so they are registered first. The interval end and its weight are
   // delayed with them and the counts run one cycle behind the counter.
-  logic               beat_r;
-  logic [LPORT_W-1:0] beat_lport_r;
-  logic [BYTES_W-1:0] beat_bytes_r;
-  logic               end_r;
-  logic [    K_W-1:0] end_k_r;
+  logic                  beat_r;
+  logic [   LPORT_W-1:0] beat_lport_r;
+  logic [KEEP_CNT_W-1:0] beat_bytes_r;
+  logic                  end_r;
+  logic [       K_W-1:0] end_k_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -77,15 +71,15 @@ module mi_tmd_util
   // ===========================================================================
   // A beat in the last cycle of an interval still counts towards it, so the
   // closing count is the running count plus that beat.
-  logic [NUM_LPORTS-1:0][COUNT_W-1:0] count_r;
-  logic [NUM_LPORTS-1:0][COUNT_W-1:0] closing_r;
-  logic [NUM_LPORTS-1:0][COUNT_W-1:0] count_plus_beat;
-  logic                               close_pending_r;
-  logic [       K_W-1:0]              close_k_r;
+  logic [NUM_LPORTS-1:0][UTIL_COUNT_W-1:0] count_r;
+  logic [NUM_LPORTS-1:0][UTIL_COUNT_W-1:0] closing_r;
+  logic [NUM_LPORTS-1:0][UTIL_COUNT_W-1:0] count_plus_beat;
+  logic                                    close_pending_r;
+  logic [       K_W-1:0]                   close_k_r;
 
   for (genvar p = 0; p < NUM_LPORTS; p++) begin : g_count
     assign count_plus_beat[p] = count_r[p] +
-        ((beat_r && beat_lport_r == LPORT_W'(p)) ? COUNT_W'(beat_bytes_r) : '0);
+        ((beat_r && beat_lport_r == LPORT_W'(p)) ? UTIL_COUNT_W'(beat_bytes_r) : '0);
   end
 
   always_ff @(posedge i_clk) begin
@@ -120,7 +114,7 @@ module mi_tmd_util
         .WIDTH(UTIL_W)
     ) u_step (
         .i_average(util_r[p]),
-        .i_sample ({closing_r[p], 8'b0}),
+        .i_sample ({closing_r[p], FRAC_W'(0)}),
         .i_k      (close_k_r),
         .o_average(util_stepped[p])
     );
@@ -137,14 +131,12 @@ module mi_tmd_util
   // ===========================================================================
   // Read port
   // ===========================================================================
-  // Bits 39:8, saturated
-  logic [63:0] util_scaled;
-  logic [31:0] util_word_r;
-
-  assign util_scaled = 64'(util_r[i_lport] >> 8);
+  // Bits 39:8 of the average. An average never passes its largest sample,
+  // one interval of full beats, so these bits need no saturation.
+  logic [WORD_W-1:0] util_word_r;
 
   always_ff @(posedge i_clk) begin
-    util_word_r <= (|util_scaled[63:32]) ? '1 : util_scaled[31:0];
+    util_word_r <= WORD_W'(util_r[i_lport][UTIL_W-1:FRAC_W]);
   end
 
   assign o_util_word = util_word_r;
@@ -152,18 +144,25 @@ module mi_tmd_util
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_tx_beat |-> 32'(i_tx_bytes) <= BEAT_BYTES)
-  else $error("output beat with more bytes than a beat holds");
-
-  for (genvar p = 0; p < NUM_LPORTS; p++) begin : g_bound
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_plus_beat[p] >= count_r[p])
-    else $error("port %0d byte count wrapped", p);
+  if (UTIL_W - FRAC_W > WORD_W) begin : g_word_check
+    $error("mi_tmd_util: the port average does not fit the Util word");
   end
 
+  a_beat_bytes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tx_beat |-> 32'(i_tx_bytes) <= BEAT_BYTES)
+  else $error("mi_tmd_util: output beat with more bytes than a beat holds");
+
+  for (genvar p = 0; p < NUM_LPORTS; p++) begin : g_bound
+    a_count_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_plus_beat[p] >= count_r[p])
+    else $error("mi_tmd_util: port %0d byte count wrapped", p);
+  end
+
+  a_update_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) close_pending_r |-> $past(
       interval_end, 2
   ))
-  else $error("average update without an interval end");
+  else $error("mi_tmd_util: average update without an interval end");
 
 endmodule

@@ -1,3 +1,7 @@
+// =============================================================================
+// tmd.f : telemetry metadata unit
+// =============================================================================
+rtl/tmd/mi_tmd_pkg.sv
 rtl/tmd/mi_hop_latency.sv
 rtl/tmd/mi_tmd_avg_step.sv
 rtl/tmd/mi_tmd_regs.sv
