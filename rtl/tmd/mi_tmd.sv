@@ -34,29 +34,17 @@ module mi_tmd
   // ===========================================================================
   // Registers
   // ===========================================================================
-  logic [    WORD_W-1:0]            node_id;
-  logic [       K_W-1:0]            qavg_k;
-  logic [       K_W-1:0]            util_k;
-  logic [INTERVAL_W-1:0]            util_interval;
-  logic [CONT_IDX_W-1:0]            user_cont;
-  logic [  BITMAP_W-1:0]            report_bitmap;
-  logic [NUM_LPORTS-1:0][LEN_W-1:0] mtu;
+  tmd_regs_t regs;
 
   mi_tmd_regs u_regs (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_rb_req       (i_rb_req),
-      .o_rb_rsp       (o_rb_rsp),
-      .o_node_id      (node_id),
-      .o_qavg_k       (qavg_k),
-      .o_util_k       (util_k),
-      .o_util_interval(util_interval),
-      .o_user_cont    (user_cont),
-      .o_report_bitmap(report_bitmap),
-      .o_mtu          (mtu)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_rb_req(i_rb_req),
+      .o_rb_rsp(o_rb_rsp),
+      .o_regs  (regs)
   );
 
-  assign o_node_id = node_id;
+  assign o_node_id = regs.node_id;
 
   // ===========================================================================
   // Input classification
@@ -84,7 +72,7 @@ module mi_tmd
     end
   end
 
-  assign md_bitmap_in = eligible_in ? frame_bitmap : report_bitmap;
+  assign md_bitmap_in = eligible_in ? frame_bitmap : regs.report_bitmap;
 
   // ===========================================================================
   // Slot delay line
@@ -159,7 +147,7 @@ module mi_tmd
       .i_update (frame_read_r && !skip_read_r),
       .i_qid    (slot_r[ST_READ].meta.sb.qid),
       .i_depth  (slot_r[ST_READ].meta.sb.deq_depth),
-      .i_k      (qavg_k),
+      .i_k      (regs.qavg_k),
       .o_average(qavg)
   );
 
@@ -172,42 +160,26 @@ module mi_tmd
       .i_tx_beat  (i_tx_beat),
       .i_tx_lport (i_tx_lport),
       .i_tx_bytes (i_tx_bytes),
-      .i_interval (util_interval),
-      .i_k        (util_k),
+      .i_interval (regs.util_interval),
+      .i_k        (regs.util_k),
       .i_lport    (slot_r[ST_UPDATE].meta.sb.eg_port[LPORT_W-1:0]),
       .o_util_word(util_word)
   );
 
-  logic                insert;
-  logic [MD_CNT_W-1:0] insert_words;
-  logic                tel_edit;
-  logic [  WORD_W-1:0] shim_new;
-  logic [  WORD_W-1:0] tel0_new;
-  logic                ev_inserted;
-  logic                ev_hop_exceeded;
-  logic                ev_mtu_exceeded;
-  logic                ev_tel_mismatch;
+  tel_decision_t decision;
 
   mi_tmd_decide u_decide (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_eligible       (eligible_read_r),
-      .i_words          (words_read_r),
-      .i_shim           (slot_r[ST_READ].meta.shim),
-      .i_tel0           (slot_r[ST_READ].meta.tel0),
-      .i_frame_len      (slot_r[ST_READ].meta.frame_len),
-      .i_len_unknown    (slot_r[ST_READ].meta.len_unknown),
-      .i_lport          (slot_r[ST_READ].meta.sb.eg_port[LPORT_W-1:0]),
-      .i_mtu            (mtu),
-      .o_insert         (insert),
-      .o_words          (insert_words),
-      .o_tel_edit       (tel_edit),
-      .o_shim_new       (shim_new),
-      .o_tel0_new       (tel0_new),
-      .o_ev_inserted    (ev_inserted),
-      .o_ev_hop_exceeded(ev_hop_exceeded),
-      .o_ev_mtu_exceeded(ev_mtu_exceeded),
-      .o_ev_tel_mismatch(ev_tel_mismatch)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_eligible   (eligible_read_r),
+      .i_words      (words_read_r),
+      .i_shim       (slot_r[ST_READ].meta.shim),
+      .i_tel0       (slot_r[ST_READ].meta.tel0),
+      .i_frame_len  (slot_r[ST_READ].meta.frame_len),
+      .i_len_unknown(slot_r[ST_READ].meta.len_unknown),
+      .i_lport      (slot_r[ST_READ].meta.sb.eg_port[LPORT_W-1:0]),
+      .i_mtu        (regs.mtu),
+      .o_decision   (decision)
   );
 
   // User word, zero for a container the configuration does not have
@@ -218,8 +190,8 @@ module mi_tmd
   logic [CONT_W-1:0] user_update_r;
   logic [CONT_W-1:0] user_word;
 
-  assign user_word = (32'(user_cont) < NUM_CONT) ?
-      slot_r[ST_READ].body.hv[user_cont[CONT_SEL_W-1:0]] : '0;
+  assign user_word = (32'(regs.user_cont) < NUM_CONT) ?
+      slot_r[ST_READ].body.hv[regs.user_cont[CONT_SEL_W-1:0]] : '0;
 
   always_ff @(posedge i_clk) begin
     egress_time_update_r <= egress_time_r;
@@ -247,7 +219,7 @@ module mi_tmd
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_bitmap   (md_bitmap_read_r),
-      .i_node_id  (node_id),
+      .i_node_id  (regs.node_id),
       .i_ig_port  (slot_r[ST_PACK].meta.sb.ig_port),
       .i_eg_port  (slot_r[ST_PACK].meta.sb.eg_port),
       .i_latency  (latency_pack_r),
@@ -266,65 +238,68 @@ module mi_tmd
   // ===========================================================================
   // Result
   // ===========================================================================
-  logic                         insert_result_r;
-  logic          [MD_CNT_W-1:0] insert_words_result_r;
-  logic                         tel_edit_result_r;
-  logic          [  WORD_W-1:0] shim_new_result_r;
-  logic          [  WORD_W-1:0] tel0_new_result_r;
-  frame_events_t                events_pack;
-  frame_events_t                events_result_r;
-  frame_events_t                events_nxt;
-  tel_result_t                  tel_nxt;
-  tel_result_t                  tel_r;
-  frame_events_t                events_r;
-  logic                         frame_pack;
-  logic                         frame_result;
+  tel_decision_t decision_result_r;
+  frame_events_t events_pack;
+  frame_events_t events_result_r;
+  frame_events_t events_nxt;
+  tel_result_t   tel_nxt;
+  tel_result_t   tel_r;
+  frame_events_t events_r;
+  logic          frame_pack;
+  logic          frame_result;
 
   assign frame_pack = (kind_r[ST_PACK] == SLOT_FRAME);
 
   always_comb begin
-    events_pack              = '0;
-    events_pack.inserted     = ev_inserted;
-    events_pack.hop_exceeded = ev_hop_exceeded;
-    events_pack.mtu_exceeded = ev_mtu_exceeded;
-    events_pack.tel_mismatch = ev_tel_mismatch;
-    events_pack.truncated    = frame_pack && slot_r[ST_PACK].meta.prs.truncated;
-    events_pack.parse_err    = frame_pack && slot_r[ST_PACK].meta.prs.parse_err;
+    events_pack           = '0;
+    events_pack.truncated = frame_pack && slot_r[ST_PACK].meta.prs.truncated;
+    events_pack.parse_err = frame_pack && slot_r[ST_PACK].meta.prs.parse_err;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      insert_result_r       <= 1'b0;
-      insert_words_result_r <= '0;
-      tel_edit_result_r     <= 1'b0;
-      events_result_r       <= '0;
+      decision_result_r.insert       <= 1'b0;
+      decision_result_r.words        <= '0;
+      decision_result_r.tel_edit     <= 1'b0;
+      decision_result_r.hop_exceeded <= 1'b0;
+      decision_result_r.mtu_exceeded <= 1'b0;
+      decision_result_r.tel_mismatch <= 1'b0;
+      events_result_r                <= '0;
     end else begin
-      insert_result_r       <= insert;
-      insert_words_result_r <= insert_words;
-      tel_edit_result_r     <= tel_edit;
-      events_result_r       <= events_pack;
+      decision_result_r.insert       <= decision.insert;
+      decision_result_r.words        <= decision.words;
+      decision_result_r.tel_edit     <= decision.tel_edit;
+      decision_result_r.hop_exceeded <= decision.hop_exceeded;
+      decision_result_r.mtu_exceeded <= decision.mtu_exceeded;
+      decision_result_r.tel_mismatch <= decision.tel_mismatch;
+      events_result_r                <= events_pack;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    shim_new_result_r <= shim_new;
-    tel0_new_result_r <= tel0_new;
+    decision_result_r.shim_new <= decision.shim_new;
+    decision_result_r.tel0_new <= decision.tel0_new;
   end
 
   assign frame_result = (kind_r[ST_RESULT] == SLOT_FRAME);
 
   always_comb begin
-    tel_nxt = '0;
+    tel_nxt    = '0;
+    events_nxt = '0;
     if (frame_result) begin
-      tel_nxt.insert   = insert_result_r;
-      tel_nxt.words    = insert_words_result_r;
-      tel_nxt.md       = md;
-      tel_nxt.md_words = md_words;
-      tel_nxt.tel_edit = tel_edit_result_r;
-      tel_nxt.shim_new = shim_new_result_r;
-      tel_nxt.tel0_new = tel0_new_result_r;
+      tel_nxt.insert          = decision_result_r.insert;
+      tel_nxt.words           = decision_result_r.words;
+      tel_nxt.md              = md;
+      tel_nxt.md_words        = md_words;
+      tel_nxt.tel_edit        = decision_result_r.tel_edit;
+      tel_nxt.shim_new        = decision_result_r.shim_new;
+      tel_nxt.tel0_new        = decision_result_r.tel0_new;
+      events_nxt              = events_result_r;
+      events_nxt.inserted     = decision_result_r.insert;
+      events_nxt.hop_exceeded = decision_result_r.hop_exceeded;
+      events_nxt.mtu_exceeded = decision_result_r.mtu_exceeded;
+      events_nxt.tel_mismatch = decision_result_r.tel_mismatch;
     end
-    events_nxt = frame_result ? events_result_r : '0;
   end
 
   always_ff @(posedge i_clk) begin

@@ -6,25 +6,17 @@ module mi_tmd_decide
   import mi_pkg::*;
   import mi_tmd_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_eligible,
-    input  logic [  MD_CNT_W-1:0]            i_words,
-    input  logic [    WORD_W-1:0]            i_shim,
-    input  logic [    WORD_W-1:0]            i_tel0,
-    input  logic [     LEN_W-1:0]            i_frame_len,
-    input  logic                             i_len_unknown,
-    input  logic [   LPORT_W-1:0]            i_lport,
-    input  logic [NUM_LPORTS-1:0][LEN_W-1:0] i_mtu,
-    output logic                             o_insert,
-    output logic [  MD_CNT_W-1:0]            o_words,
-    output logic                             o_tel_edit,
-    output logic [    WORD_W-1:0]            o_shim_new,
-    output logic [    WORD_W-1:0]            o_tel0_new,
-    output logic                             o_ev_inserted,
-    output logic                             o_ev_hop_exceeded,
-    output logic                             o_ev_mtu_exceeded,
-    output logic                             o_ev_tel_mismatch
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_eligible,
+    input  logic          [  MD_CNT_W-1:0]            i_words,
+    input  logic          [    WORD_W-1:0]            i_shim,
+    input  logic          [    WORD_W-1:0]            i_tel0,
+    input  logic          [     LEN_W-1:0]            i_frame_len,
+    input  logic                                      i_len_unknown,
+    input  logic          [   LPORT_W-1:0]            i_lport,
+    input  logic          [NUM_LPORTS-1:0][LEN_W-1:0] i_mtu,
+    output tel_decision_t                             o_decision
 );
 
   // The outputs follow the inputs by two cycles.
@@ -115,73 +107,55 @@ module mi_tmd_decide
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  logic                insert_r;
-  logic [MD_CNT_W-1:0] insert_words_r;
-  logic                tel_edit_r;
-  logic [  WORD_W-1:0] shim_new_r;
-  logic [  WORD_W-1:0] tel0_new_r;
-  logic                ev_inserted_r;
-  logic                ev_hop_exceeded_r;
-  logic                ev_mtu_exceeded_r;
-  logic                ev_tel_mismatch_r;
+  tel_decision_t decision_out_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      insert_r          <= 1'b0;
-      insert_words_r    <= '0;
-      tel_edit_r        <= 1'b0;
-      ev_inserted_r     <= 1'b0;
-      ev_hop_exceeded_r <= 1'b0;
-      ev_mtu_exceeded_r <= 1'b0;
-      ev_tel_mismatch_r <= 1'b0;
+      decision_out_r.insert       <= 1'b0;
+      decision_out_r.words        <= '0;
+      decision_out_r.tel_edit     <= 1'b0;
+      decision_out_r.hop_exceeded <= 1'b0;
+      decision_out_r.mtu_exceeded <= 1'b0;
+      decision_out_r.tel_mismatch <= 1'b0;
     end else begin
-      insert_r          <= (decision_r == DEC_INSERT);
-      insert_words_r    <= (decision_r == DEC_INSERT) ? words_r : '0;
-      tel_edit_r        <= (decision_r inside {DEC_HOP, DEC_MTU, DEC_INSERT});
-      ev_inserted_r     <= (decision_r == DEC_INSERT);
-      ev_hop_exceeded_r <= (decision_r == DEC_HOP);
-      ev_mtu_exceeded_r <= (decision_r == DEC_MTU);
-      ev_tel_mismatch_r <= (decision_r == DEC_MISMATCH);
+      decision_out_r.insert       <= (decision_r == DEC_INSERT);
+      decision_out_r.words        <= (decision_r == DEC_INSERT) ? words_r : '0;
+      decision_out_r.tel_edit     <= (decision_r inside {DEC_HOP, DEC_MTU, DEC_INSERT});
+      decision_out_r.hop_exceeded <= (decision_r == DEC_HOP);
+      decision_out_r.mtu_exceeded <= (decision_r == DEC_MTU);
+      decision_out_r.tel_mismatch <= (decision_r == DEC_MISMATCH);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    shim_new_r <= shim_new;
-    tel0_new_r <= tel0_new;
+    decision_out_r.shim_new <= shim_new;
+    decision_out_r.tel0_new <= tel0_new;
   end
 
-  assign o_insert          = insert_r;
-  assign o_words           = insert_words_r;
-  assign o_tel_edit        = tel_edit_r;
-  assign o_shim_new        = shim_new_r;
-  assign o_tel0_new        = tel0_new_r;
-  assign o_ev_inserted     = ev_inserted_r;
-  assign o_ev_hop_exceeded = ev_hop_exceeded_r;
-  assign o_ev_mtu_exceeded = ev_mtu_exceeded_r;
-  assign o_ev_tel_mismatch = ev_tel_mismatch_r;
+  assign o_decision = decision_out_r;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_ev_inserted, o_ev_hop_exceeded, o_ev_mtu_exceeded, o_ev_tel_mismatch}
+      {o_decision.insert, o_decision.hop_exceeded, o_decision.mtu_exceeded, o_decision.tel_mismatch}
   ))
   else $error("mi_tmd_decide: more than one insertion outcome for a frame");
 
   a_insert_edit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_insert |-> o_tel_edit && 32'(o_words) <= MD_MAX_WORDS)
+      o_decision.insert |-> o_decision.tel_edit && 32'(o_decision.words) <= MD_MAX_WORDS)
   else $error("mi_tmd_decide: insertion without an edit or with too many words");
 
   a_fields_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_tel_edit && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_decision.tel_edit && $past(
       i_rst_n
   ) && $past(
       i_rst_n, 2
-  ) |-> o_shim_new == $past(
+  ) |-> o_decision.shim_new == $past(
       i_shim, 2
-  ) && o_tel0_new == $past(
+  ) && o_decision.tel0_new == $past(
       i_tel0, 2
   ))
   else $error("mi_tmd_decide: telemetry fields changed without an edit");

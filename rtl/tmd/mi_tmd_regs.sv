@@ -6,17 +6,11 @@ module mi_tmd_regs
   import mi_pkg::*;
   import mi_tmd_pkg::*;
 (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  rb_req_t                             i_rb_req,
-    output rb_rsp_t                             o_rb_rsp,
-    output logic    [    WORD_W-1:0]            o_node_id,
-    output logic    [       K_W-1:0]            o_qavg_k,
-    output logic    [       K_W-1:0]            o_util_k,
-    output logic    [INTERVAL_W-1:0]            o_util_interval,
-    output logic    [    USER_W-1:0]            o_user_cont,
-    output logic    [  BITMAP_W-1:0]            o_report_bitmap,
-    output logic    [NUM_LPORTS-1:0][LEN_W-1:0] o_mtu
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    input  rb_req_t   i_rb_req,
+    output rb_rsp_t   o_rb_rsp,
+    output tmd_regs_t o_regs
 );
 
   // ===========================================================================
@@ -51,16 +45,6 @@ module mi_tmd_regs
     end
     return present;
   endfunction
-
-  typedef struct packed {
-    logic [WORD_W-1:0]                node_id;
-    logic [K_W-1:0]                   qavg_k;
-    logic [K_W-1:0]                   util_k;
-    logic [INTERVAL_W-1:0]            util_interval;
-    logic [USER_W-1:0]                user_cont;
-    logic [BITMAP_W-1:0]              report_bitmap;
-    logic [NUM_LPORTS-1:0][LEN_W-1:0] mtu;
-  } regs_t;
 
   // ===========================================================================
   // Register bus
@@ -98,8 +82,8 @@ module mi_tmd_regs
   // ===========================================================================
   // Reads see regs_nxt, so a read right behind a write returns the written
   // value.
-  regs_t regs_r;
-  regs_t regs_nxt;
+  tmd_regs_t regs_r;
+  tmd_regs_t regs_nxt;
 
   always_comb begin
     regs_nxt = regs_r;
@@ -155,13 +139,7 @@ module mi_tmd_regs
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign o_node_id       = regs_r.node_id;
-  assign o_qavg_k        = regs_r.qavg_k;
-  assign o_util_k        = regs_r.util_k;
-  assign o_util_interval = regs_r.util_interval;
-  assign o_user_cont     = regs_r.user_cont;
-  assign o_report_bitmap = regs_r.report_bitmap;
-  assign o_mtu           = regs_r.mtu;
+  assign o_regs = regs_r;
 
   // ===========================================================================
   // Assertions
