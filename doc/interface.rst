@@ -699,9 +699,11 @@ which then restarts from zero::
 
     util = util + (((count << 8) - util) >>> UTIL_K)
 
-The Util word is bits 39:8 of the average, saturated to 2^32 - 1. A frame
-uses the averages of every interval that ended before the cycle of its
-egress time sample. A change of UTIL_INTERVAL takes effect when the
+The Util word is bits 39:8 of the average. It stays below 2^31, because
+an interval of at most 2^24 - 1 cycles counts at most 128 bytes in each
+cycle and the average never exceeds the largest count. A frame uses the
+averages of every interval that ended before the cycle of its egress time
+sample. A change of UTIL_INTERVAL takes effect when the
 current interval ends.
 
 6.4 Insertion decision

@@ -249,6 +249,19 @@ At full size rpt_drops meets the first drop after 21 reports of 118 bytes
 (one beat), and after 20 reports of 129 and of 234 bytes (two beats). The
 top-level test ``fill_reduced`` meets only the two-beat case (section 7).
 
+The receive unit testbench (``tb_rx``) and the telemetry unit testbench
+(``tb_tmd``) check their units against references of their own. The
+directed run of ``tb_rx`` ends with GIANT_LIMIT at 16,383 and frames of
+16,383 to 20,000 bytes, ended by their last beat, by an empty last beat and
+by an abort, and one frame of 129 full beats ended by a beat with no kept
+byte. Every frame past 16,383 bytes must be counted as a giant with a late
+error (section 3.1 of the datasheet). ``tb_tmd`` sends frames of unknown
+header-path length, with length 0 and other lengths, on every port at an
+MTU of 16,383 and at smaller ones, with a bitmap that gives no word, and
+behind a hop count of 0 and a hop_ml mismatch. Each must take the first
+case of the datasheet's table that applies (section 6.4), which is the MTU
+case unless an earlier one does.
+
 5. Ports and Reset
 ==================
 
