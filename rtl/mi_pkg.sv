@@ -199,37 +199,49 @@ package mi_pkg;
   // ===========================================================================
   // Parse graph and container map
   // ===========================================================================
-  localparam int PG_STATE_W  = 8;
-  localparam int PG_KEY_W    = PG_STATE_W + 2 + 32;
-  localparam int PG_ACCEPT   = 0;
+  localparam int PG_STATE_W     = 8;
+  localparam int PG_LOOKAHEAD_W = 32;
+  localparam int PG_KEY_W       = PG_STATE_W + 2 + PG_LOOKAHEAD_W;
+  localparam int PG_OFF_W       = 8;
+  localparam int PG_LEN_BYTE_W  = 8;
+  localparam int PG_LEN_SHIFT_W = 3;
+  localparam int PG_LEN_SCALE_W = 3;
+  localparam int PG_ACCEPT      = 0;
+  localparam int CMAP_WORD_W    = 6;
+  localparam int CONT_BYTES     = CONT_W / 8;
 
   typedef struct packed {
-    logic [PG_STATE_W-1:0] state;
-    logic                  dscp_match;
-    logic                  port_match;
-    logic [31:0]           lookahead;
+    logic [PG_STATE_W-1:0]     state;
+    logic                      dscp_match;
+    logic                      port_match;
+    logic [PG_LOOKAHEAD_W-1:0] lookahead;
   } pg_key_t;
 
+  // What a matching entry does
   typedef struct packed {
-    logic                  valid;
-    pg_key_t               value;
-    pg_key_t               mask;
-    logic [PG_STATE_W-1:0] next_state;
-    logic [7:0]            next_key_off;
-    logic [7:0]            next_len_off;
-    logic [INST_W-1:0]     inst;
-    hdr_class_e            hclass;
-    logic [7:0]            len_base;
-    logic [7:0]            len_mask;
-    logic [2:0]            len_shift;
-    logic [2:0]            len_scale;
+    logic [PG_STATE_W-1:0]     next_state;
+    logic [PG_OFF_W-1:0]       next_key_off;
+    logic [PG_OFF_W-1:0]       next_len_off;
+    logic [INST_W-1:0]         inst;
+    hdr_class_e                hclass;
+    logic [PG_LEN_BYTE_W-1:0]  len_base;
+    logic [PG_LEN_BYTE_W-1:0]  len_mask;
+    logic [PG_LEN_SHIFT_W-1:0] len_shift;
+    logic [PG_LEN_SCALE_W-1:0] len_scale;
+  } pg_action_t;
+
+  typedef struct packed {
+    logic       valid;
+    pg_key_t    value;
+    pg_key_t    mask;
+    pg_action_t action;
   } pg_entry_t;
 
   typedef struct packed {
-    logic              valid;
-    logic [INST_W-1:0] inst;
-    logic [5:0]        word;
-    logic [3:0]        byte_mask;
+    logic                   valid;
+    logic [INST_W-1:0]      inst;
+    logic [CMAP_WORD_W-1:0] word;
+    logic [CONT_BYTES-1:0]  byte_mask;
   } cmap_entry_t;
 
   // ===========================================================================

@@ -26,7 +26,7 @@ module mi_dep
     output logic          [ PORT_W-1:0] o_m_eg_port,
     output logic          [  QID_W-1:0] o_m_qid,
     output logic                        o_m_err,
-    output logic          [COUNT_W-1:0] o_m_bytes,
+    output logic          [KEEP_CNT_W-1:0] o_m_bytes,
     // Report request
     output logic                        o_rpt_valid,
     output rpt_req_t                    o_rpt,
@@ -61,7 +61,7 @@ module mi_dep
   logic      [     DATA_W-1:0] first_beat_r;
   logic                        fetch_move;
   logic                        dl_pop;
-  logic      [    COUNT_W-1:0] fetch_bytes;
+  logic      [    KEEP_CNT_W-1:0] fetch_bytes;
   logic      [     DATA_W-1:0] fetch_data;
 
   logic                        win_push;
@@ -80,7 +80,7 @@ module mi_dep
   dep_beat_t                   body;
   logic      [BODY_USED_W-1:0] body_used;
 
-  assign fetch_bytes = fetch_beat_r.last ? keep_count(fetch_beat_r.keep) : COUNT_W'(BEAT_BYTES);
+  assign fetch_bytes = fetch_beat_r.last ? keep_count(fetch_beat_r.keep) : KEEP_CNT_W'(BEAT_BYTES);
   assign fetch_data  = fetch_beat_r.data & bytes_of(lanes_below(fetch_bytes));
 
   always_comb begin
@@ -133,10 +133,10 @@ module mi_dep
   always_comb begin
     win_push                 = fetch_move && fetch_pos_r != POS_BODY &&
         (fetch_pos_r == POS_SECOND || fetch_beat_r.last);
-    win_push_data.two_beats = fetch_pos_r == POS_SECOND;
-    win_push_data.ends = fetch_beat_r.last;
-    win_push_data.last_bytes = fetch_bytes;
-    win_push_data.late_err = fetch_beat_r.last && fetch_beat_r.late_err;
+    win_push_data.shape.two_beats = fetch_pos_r == POS_SECOND;
+    win_push_data.shape.ends = fetch_beat_r.last;
+    win_push_data.shape.last_bytes = fetch_bytes;
+    win_push_data.shape.late_err = fetch_beat_r.last && fetch_beat_r.late_err;
     if (fetch_pos_r == POS_SECOND) begin
       win_push_data.data = {fetch_data, first_beat_r};
     end else begin
@@ -248,7 +248,7 @@ module mi_dep
   logic                     ins_ready;
   logic                     ins_take;
   logic       [ DATA_W-1:0] ins_data;
-  logic       [COUNT_W-1:0] ins_bytes;
+  logic       [KEEP_CNT_W-1:0] ins_bytes;
   logic                     ins_last;
   logic                     ins_err;
   logic                     built_valid;
@@ -256,18 +256,22 @@ module mi_dep
   dep_out_t                 built;
   logic       [ KEEP_W-1:0] built_keep;
 
+  dep_shape_t res_shape;
+
+  assign res_shape = res.info.shape;
+
   always_comb begin
     ins_valid = res_valid;
     ins_data  = res.data[BEAT_BYTES-1:0];
-    ins_last  = res.ends && !res.two_beats;
-    ins_bytes = ins_last ? res.last_bytes : COUNT_W'(BEAT_BYTES);
-    ins_err   = res.early_err || (ins_last && res.late_err);
+    ins_last  = res_shape.ends && !res_shape.two_beats;
+    ins_bytes = ins_last ? res_shape.last_bytes : KEEP_CNT_W'(BEAT_BYTES);
+    ins_err   = res.info.early_err || (ins_last && res_shape.late_err);
     unique case (phase_r)
       OUT_SECOND: begin
         ins_data  = res.data[WIN_BYTES-1:BEAT_BYTES];
-        ins_last  = res.ends;
-        ins_bytes = res.ends ? res.last_bytes : COUNT_W'(BEAT_BYTES);
-        ins_err   = res.early_err || (res.ends && res.late_err);
+        ins_last  = res_shape.ends;
+        ins_bytes = res_shape.ends ? res_shape.last_bytes : KEEP_CNT_W'(BEAT_BYTES);
+        ins_err   = res.info.early_err || (res_shape.ends && res_shape.late_err);
       end
       OUT_BODY: begin
         ins_valid = body_valid;
@@ -281,7 +285,7 @@ module mi_dep
   end
 
   assign ins_take = ins_valid && ins_ready;
-  assign res_pop  = ins_take && (phase_r == OUT_SECOND || (phase_r == OUT_FIRST && !res.two_beats));
+  assign res_pop  = ins_take && (phase_r == OUT_SECOND || (phase_r == OUT_FIRST && !res_shape.two_beats));
   assign body_pop = ins_take && phase_r == OUT_BODY;
 
   always_ff @(posedge i_clk) begin
@@ -289,8 +293,8 @@ module mi_dep
       phase_r <= OUT_FIRST;
     end else if (ins_take) begin
       unique case (phase_r)
-        OUT_FIRST:  phase_r <= res.two_beats ? OUT_SECOND : OUT_FIRST;
-        OUT_SECOND: phase_r <= res.ends ? OUT_FIRST : OUT_BODY;
+        OUT_FIRST:  phase_r <= res_shape.two_beats ? OUT_SECOND : OUT_FIRST;
+        OUT_SECOND: phase_r <= res_shape.ends ? OUT_FIRST : OUT_BODY;
         default:    phase_r <= body.last ? OUT_FIRST : OUT_BODY;
       endcase
     end
@@ -298,7 +302,7 @@ module mi_dep
 
   always_ff @(posedge i_clk) begin
     if (ins_take && phase_r == OUT_FIRST) begin
-      early_err_r <= res.early_err;
+      early_err_r <= res.info.early_err;
     end
   end
 
@@ -317,10 +321,10 @@ module mi_dep
       .i_data (ins_data),
       .i_bytes(ins_bytes),
       .i_last (ins_last),
-      .i_off  (res.ins_off),
-      .i_words(res.ins_words),
-      .i_md   (res.md),
-      .i_head ({res.eg_port, res.qid}),
+      .i_off  (res.info.ins_off),
+      .i_words(res.info.ins_words),
+      .i_md   (res.info.md),
+      .i_head ({res.info.eg_port, res.info.qid}),
       .i_tail (ins_err),
       .o_valid(built_valid),
       .i_ready(built_ready),
@@ -381,8 +385,8 @@ module mi_dep
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  logic [15:0] last_tag_r;
-  logic        tag_seen_r;
+  logic [TAG_W-1:0] last_tag_r;
+  logic             tag_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -390,6 +394,9 @@ module mi_dep
     end else if (launch) begin
       tag_seen_r <= 1'b1;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (launch) begin
       last_tag_r <= i_hrf.meta.tag;
     end
@@ -397,7 +404,7 @@ module mi_dep
 
   a_tag_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(launch && tag_seen_r) || i_hrf.meta.tag == last_tag_r + 16'd1)
+      !(launch && tag_seen_r) || i_hrf.meta.tag == last_tag_r + 1'b1)
   else $error("mi_dep: entry tag %0h after %0h", i_hrf.meta.tag, last_tag_r);
 
   // An entry whose length was final at its slot must meet a frame that ends
@@ -405,12 +412,12 @@ module mi_dep
   // abort or an empty last beat after the second beat ends a frame early.
   logic [LEN_W-1:0] win_len;
 
-  assign win_len = LEN_W'(win.last_bytes) + (win.two_beats ? LEN_W'(BEAT_BYTES) : '0);
+  assign win_len = LEN_W'(win.shape.last_bytes) + (win.shape.two_beats ? LEN_W'(BEAT_BYTES) : '0);
 
   a_entry_pairing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !launch || i_hrf.meta.len_from_ip || i_hrf.meta.len_unknown ||
-      (win.ends && i_hrf.meta.frame_len == win_len))
+      (win.shape.ends && i_hrf.meta.frame_len == win_len))
   else $error("mi_dep: entry %0h does not match the frame at the delay line head", i_hrf.meta.tag);
 
   a_queue_counts :
@@ -450,7 +457,7 @@ module mi_dep
 
   a_body_pos :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(ins_take && phase_r == OUT_BODY) || body.bytes == COUNT_W'(BEAT_BYTES) || body.last)
+      !(ins_take && phase_r == OUT_BODY) || body.bytes == KEEP_CNT_W'(BEAT_BYTES) || body.last)
   else $error("mi_dep: short body beat before the last");
 
   a_beat_bytes :

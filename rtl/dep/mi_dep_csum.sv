@@ -54,6 +54,30 @@ module mi_dep_csum
     return (value == ONES) ? '0 : value;
   endfunction
 
+  function automatic pairs_t transpose(input pairs_t pairs);
+    pairs_t flipped;
+    for (int j = 0; j < NUM_INST; j++) begin
+      for (int k = 0; k < NUM_INST; k++) begin
+        flipped[k][j] = pairs[j][k];
+      end
+    end
+    return flipped;
+  endfunction
+
+  // Nearest marked header on one side of each header, where side[k][p] says
+  // that header p lies on that side of header k
+  function automatic pairs_t nearest(input logic [NUM_INST-1:0] marked, input pairs_t side);
+    pairs_t nearest_side;
+    pairs_t flipped;
+    flipped = transpose(side);
+    for (int k = 0; k < NUM_INST; k++) begin
+      for (int p = 0; p < NUM_INST; p++) begin
+        nearest_side[k][p] = marked[p] && side[k][p] && !(|(marked & side[k] & flipped[p]));
+      end
+    end
+    return nearest_side;
+  endfunction
+
   // ===========================================================================
   // Stage 1: inserted words
   // ===========================================================================
@@ -129,19 +153,7 @@ module mi_dep_csum
   end
 
   // Nearest IP header in front of each header
-  pairs_t ahead;
-
-  for (genvar j = 0; j < NUM_INST; j++) begin : g_ahead
-    for (genvar k = 0; k < NUM_INST; k++) begin : g_pair
-      assign ahead[k][j] = after[j][k];
-    end
-  end
-
-  for (genvar k = 0; k < NUM_INST; k++) begin : g_pseudo
-    for (genvar p = 0; p < NUM_INST; p++) begin : g_pair
-      assign pseudo[k][p] = ip_hdr[p] && after[k][p] && !(|(ip_hdr & after[k] & ahead[p]));
-    end
-  end
+  assign pseudo = nearest(ip_hdr, after);
 
   // ===========================================================================
   // Stage 1 to 2 registers
@@ -269,19 +281,7 @@ module mi_dep_csum
   end
 
   // Next updated L4 header behind each header
-  pairs_t ahead_upd;
-
-  for (genvar j = 0; j < NUM_INST; j++) begin : g_ahead_upd
-    for (genvar k = 0; k < NUM_INST; k++) begin : g_pair
-      assign ahead_upd[k][j] = s2_after_r[j][k];
-    end
-  end
-
-  for (genvar k = 0; k < NUM_INST; k++) begin : g_prev
-    for (genvar j = 0; j < NUM_INST; j++) begin : g_pair
-      assign prev[k][j] = upd_l4[j] && s2_after_r[j][k] && !(|(upd_l4 & ahead_upd[k] & s2_after_r[j]));
-    end
-  end
+  assign prev = nearest(upd_l4, transpose(s2_after_r));
 
   // ===========================================================================
   // Stage 2 to 3 registers

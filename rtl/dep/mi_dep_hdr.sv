@@ -20,20 +20,6 @@ module mi_dep_hdr
     output rpt_req_t   o_rpt
 );
 
-  // Result fields that only travel down the pipeline
-  typedef struct packed {
-    logic                  two_beats;
-    logic                  ends;
-    logic [COUNT_W-1:0]    last_bytes;
-    logic                  late_err;
-    logic                  early_err;
-    logic [INS_OFF_W-1:0]  ins_off;
-    logic [WORDS_W-1:0]    ins_words;
-    logic [MD_BYTES*8-1:0] md;
-    logic [PORT_W-1:0]     eg_port;
-    logic [QID_W-1:0]      qid;
-  } side_t;
-
   // ===========================================================================
   // Stage 0: skip, headers, telemetry block
   // ===========================================================================
@@ -41,8 +27,6 @@ module mi_dep_hdr
   logic                              skip;
   logic     [    NUM_CONT-1:0]       write;
   dep_hdr_t [    NUM_INST-1:0]       hdr;
-  logic     [    NUM_INST-1:0]       shim;
-  logic     [    NUM_INST-1:0]       first_shim;
   logic                              has_shim;
   logic     [  HALF_IDX_W-1:0]       shim_half;
   logic                              tel_edit;
@@ -50,7 +34,7 @@ module mi_dep_hdr
   logic     [  WIN_HALVES-1:0]       len_add;
   logic     [MD_MAX_WORDS-1:0][31:0] md_words;
   logic     [  MD_BYTES*8-1:0]       md_bytes;
-  side_t                             side;
+  dep_info_t                         info;
 
   assign skip = (i_entry.meta.rx != '0) || i_entry.meta.prs.truncated || i_entry.meta.prs.parse_err;
 
@@ -71,26 +55,14 @@ module mi_dep_hdr
       hdr[i].udp  = present && inst.hclass == HC_UDP;
       hdr[i].tcp  = present && inst.hclass == HC_TCP;
       hdr[i].half = inst.offset[WIN_OFF_W-1:1];
-      shim[i]     = present && inst.hclass == HC_SHIM;
     end
   end
 
-  // The first shim in the frame counts
-  always_comb begin
-    shim_half = '0;
-    for (int i = 0; i < NUM_INST; i++) begin
-      logic earlier;
-      earlier = 1'b0;
-      for (int j = 0; j < NUM_INST; j++) begin
-        earlier |= shim[j] && (hdr[j].half < hdr[i].half);
-      end
-      first_shim[i] = shim[i] && !earlier;
-      shim_half |= first_shim[i] ? hdr[i].half : '0;
-    end
-  end
-
-  assign has_shim = |shim;
-  assign tel_edit = has_shim && i_entry.tel.tel_edit;
+  // The parser found the telemetry block, and headers recorded behind it
+  // may reuse the instances of the shim and the telemetry header.
+  assign has_shim  = !skip && i_entry.meta.prs.shim_found;
+  assign shim_half = i_entry.meta.shim_off[WIN_OFF_W-1:1];
+  assign tel_edit  = has_shim && i_entry.tel.tel_edit;
 
   always_comb begin
     ins_words = '0;
@@ -126,16 +98,13 @@ module mi_dep_hdr
   end
 
   always_comb begin
-    side.two_beats  = i_win.two_beats;
-    side.ends       = i_win.ends;
-    side.last_bytes = i_win.last_bytes;
-    side.late_err   = i_win.late_err;
-    side.early_err  = i_entry.meta.rx != '0;
-    side.ins_off    = {1'b0, shim_half, 1'b0} + INS_OFF_W'(TEL_BLOCK_BYTES);
-    side.ins_words  = ins_words;
-    side.md         = md_bytes;
-    side.eg_port    = i_entry.meta.sb.eg_port;
-    side.qid        = i_entry.meta.sb.qid;
+    info.shape     = i_win.shape;
+    info.early_err = i_entry.meta.rx != '0;
+    info.ins_off   = {1'b0, shim_half, 1'b0} + INS_OFF_W'(TEL_BLOCK_BYTES);
+    info.ins_words = ins_words;
+    info.md        = md_bytes;
+    info.eg_port   = i_entry.meta.sb.eg_port;
+    info.qid       = i_entry.meta.sb.qid;
   end
 
   // ===========================================================================
@@ -171,6 +140,7 @@ module mi_dep_hdr
 
   mi_dep_wb u_wb (
       .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
       .i_hv       (i_entry.hv),
       .i_write    (write),
       .i_loc      (i_entry.loc),
@@ -196,10 +166,10 @@ module mi_dep_hdr
   );
 
   // ===========================================================================
-  // Valid and side fields
+  // Valid and frame fields
   // ===========================================================================
-  logic  [HDR_STAGES-1:0] valid_r;
-  side_t [HDR_STAGES-1:0] side_r;
+  logic      [HDR_STAGES-1:0] valid_r;
+  dep_info_t [HDR_STAGES-1:0] info_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -210,25 +180,12 @@ module mi_dep_hdr
   end
 
   always_ff @(posedge i_clk) begin
-    side_r <= {side_r[HDR_STAGES-2:0], side};
+    info_r <= {info_r[HDR_STAGES-2:0], info};
   end
 
-  always_comb begin
-    side_t last;
-    last             = side_r[HDR_STAGES-1];
-    o_valid          = valid_r[HDR_STAGES-1];
-    o_res.data       = final_window;
-    o_res.two_beats  = last.two_beats;
-    o_res.ends       = last.ends;
-    o_res.last_bytes = last.last_bytes;
-    o_res.late_err   = last.late_err;
-    o_res.early_err  = last.early_err;
-    o_res.ins_off    = last.ins_off;
-    o_res.ins_words  = last.ins_words;
-    o_res.md         = last.md;
-    o_res.eg_port    = last.eg_port;
-    o_res.qid        = last.qid;
-  end
+  assign o_valid    = valid_r[HDR_STAGES-1];
+  assign o_res.data = final_window;
+  assign o_res.info = info_r[HDR_STAGES-1];
 
   // ===========================================================================
   // Report request
@@ -244,7 +201,7 @@ module mi_dep_hdr
 
   always_ff @(posedge i_clk) begin
     o_rpt.clone       <= i_win.data[BEAT_BYTES-1:0];
-    o_rpt.clone_bytes <= i_win.two_beats ? 8'(BEAT_BYTES) : 8'(i_win.last_bytes);
+    o_rpt.clone_bytes <= i_win.shape.two_beats ? 8'(BEAT_BYTES) : 8'(i_win.shape.last_bytes);
     o_rpt.md_words    <= i_entry.tel.md_words;
     o_rpt.md          <= i_entry.tel.md;
     o_rpt.reasons     <= i_entry.tel.reasons;
@@ -259,12 +216,12 @@ module mi_dep_hdr
   // Insertion offsets stay inside the window the checksum logic sees
   a_tel_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_valid && ins_words != '0) || side.ins_off <= INS_OFF_W'(WIN_BYTES))
+      !(i_valid && ins_words != '0) || info.ins_off <= INS_OFF_W'(WIN_BYTES))
   else $error("mi_dep_hdr: telemetry block passes the window");
 
   a_window_paired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_valid || i_win.two_beats || i_win.ends)
+      !i_valid || i_win.shape.two_beats || i_win.shape.ends)
   else $error("mi_dep_hdr: one-beat window of a longer frame");
 
 endmodule

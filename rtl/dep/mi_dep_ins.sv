@@ -217,7 +217,14 @@ module mi_dep_ins #(
   logic [   FLAGS_W-1:0] held_flags_r;
 
   always_ff @(posedge i_clk) begin
-    held_r       <= i_rst_n && o_valid && !i_ready;
+    if (!i_rst_n) begin
+      held_r <= 1'b0;
+    end else begin
+      held_r <= o_valid && !i_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     held_data_r  <= o_data;
     held_keep_r  <= o_keep;
     held_flags_r <= {o_first, o_last, o_head, o_tail};
@@ -253,6 +260,9 @@ module mi_dep_ins #(
         sent_r <= o_last ? '0 : sent_r + TALLY_W'(out_count_r);
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (take && i_last) begin
       frame_in_r <= taken_r + TALLY_W'(i_bytes);
     end

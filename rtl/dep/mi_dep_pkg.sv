@@ -8,7 +8,6 @@ package mi_dep_pkg;
   // ===========================================================================
   // Sizes
   // ===========================================================================
-  localparam int COUNT_W = $clog2(BEAT_BYTES + 1);
   localparam int HALF_W = 16;
   localparam int WIN_HALVES = WIN_BYTES / 2;
   localparam int HALF_IDX_W = $clog2(WIN_HALVES);
@@ -59,19 +58,24 @@ package mi_dep_pkg;
 
   // Body beat after keep normalization
   typedef struct packed {
-    logic [DATA_W-1:0]  data;
-    logic [COUNT_W-1:0] bytes;
-    logic               last;
-    logic               late_err;
+    logic [DATA_W-1:0]     data;
+    logic [KEEP_CNT_W-1:0] bytes;
+    logic                  last;
+    logic                  late_err;
   } dep_beat_t;
+
+  // Extent of the first one or two beats of a frame
+  typedef struct packed {
+    logic                  two_beats;
+    logic                  ends;
+    logic [KEEP_CNT_W-1:0] last_bytes;
+    logic                  late_err;
+  } dep_shape_t;
 
   // First one or two beats of a frame as received
   typedef struct packed {
-    window_t            data;
-    logic               two_beats;
-    logic               ends;
-    logic [COUNT_W-1:0] last_bytes;
-    logic               late_err;
+    window_t    data;
+    dep_shape_t shape;
   } dep_win_t;
 
   // Header instance as the checksum logic sees it
@@ -83,31 +87,33 @@ package mi_dep_pkg;
     logic [HALF_IDX_W-1:0] half;
   } dep_hdr_t;
 
-  // Edited window with what the inserter needs for the rest of the frame
+  // What the inserter needs for the rest of the frame
   typedef struct packed {
-    window_t               data;
-    logic                  two_beats;
-    logic                  ends;
-    logic [COUNT_W-1:0]    last_bytes;
-    logic                  late_err;
+    dep_shape_t            shape;
     logic                  early_err;
     logic [INS_OFF_W-1:0]  ins_off;
     logic [WORDS_W-1:0]    ins_words;
     logic [MD_BYTES*8-1:0] md;
     logic [PORT_W-1:0]     eg_port;
     logic [QID_W-1:0]      qid;
+  } dep_info_t;
+
+  // Edited window
+  typedef struct packed {
+    window_t   data;
+    dep_info_t info;
   } dep_res_t;
 
   // Output beat with its first- and last-beat fields
   typedef struct packed {
-    logic [DATA_W-1:0]  data;
-    logic [KEEP_W-1:0]  keep;
-    logic [COUNT_W-1:0] bytes;
-    logic               last;
-    logic               sof;
-    logic [PORT_W-1:0]  eg_port;
-    logic [QID_W-1:0]   qid;
-    logic               err;
+    logic [DATA_W-1:0]     data;
+    logic [KEEP_W-1:0]     keep;
+    logic [KEEP_CNT_W-1:0] bytes;
+    logic                  last;
+    logic                  sof;
+    logic [PORT_W-1:0]     eg_port;
+    logic [QID_W-1:0]      qid;
+    logic                  err;
   } dep_out_t;
 
   // ===========================================================================
@@ -140,7 +146,7 @@ package mi_dep_pkg;
   endfunction
 
   // Low byte lanes below a count
-  function automatic logic [KEEP_W-1:0] lanes_below(input logic [COUNT_W-1:0] count);
+  function automatic logic [KEEP_W-1:0] lanes_below(input logic [KEEP_CNT_W-1:0] count);
     return (KEEP_W'(1) << count) - 1'b1;
   endfunction
 

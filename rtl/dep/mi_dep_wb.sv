@@ -7,6 +7,7 @@ module mi_dep_wb
   import mi_dep_pkg::*;
 (
     input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
     // Stage 0: entry
     input  logic      [  NUM_CONT-1:0][CONT_W-1:0] i_hv,
     input  logic      [  NUM_CONT-1:0]             i_write,
@@ -53,7 +54,7 @@ module mi_dep_wb
   // Container offsets are even, so a container covers the halfword at its
   // offset (bytes 0 and 1) and the next one (bytes 2 and 3).
   logic [WIN_HALVES-1:0][NUM_CONT-1:0] starts;
-  logic [           3:0][NUM_CONT-1:0] lane_on;
+  logic [CONT_BYTES-1:0][NUM_CONT-1:0] lane_on;
   logic [ WIN_BYTES-1:0]               sel_found;
   logic [ WIN_BYTES-1:0][WB_SEL_W-1:0] sel;
 
@@ -61,8 +62,8 @@ module mi_dep_wb
     for (genvar q = 0; q < WIN_HALVES; q++) begin : g_half
       assign starts[q][c] = i_write[c] && (i_loc[c].offset[WIN_OFF_W-1:1] == HALF_IDX_W'(q));
     end
-    for (genvar lane = 0; lane < 4; lane++) begin : g_lane
-      assign lane_on[lane][c] = i_loc[c].byte_mask[3-lane];
+    for (genvar lane = 0; lane < CONT_BYTES; lane++) begin : g_lane
+      assign lane_on[lane][c] = i_loc[c].byte_mask[CONT_BYTES-1-lane];
     end
   end
 
@@ -102,10 +103,10 @@ module mi_dep_wb
   always_comb begin
     for (int p = 0; p < WIN_BYTES; p++) begin
       logic [CONT_IDX-1:0] cont;
-      logic [         1:0] lane;
+      logic [$clog2(CONT_BYTES)-1:0] lane;
       cont = sel_r[p][WB_SEL_W-1:1];
       lane = {sel_r[p][0], 1'(p % 2)};
-      written[p] = sel_found_r[p] ? hv_r[cont][8*(3-32'(lane))+:8] : i_window[p];
+      written[p] = sel_found_r[p] ? hv_r[cont][8*(CONT_BYTES-1-32'(lane))+:8] : i_window[p];
     end
   end
 
@@ -144,7 +145,7 @@ module mi_dep_wb
   end
 
   a_even_offsets :
-  assert property (@(posedge i_clk) odd_write == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) odd_write == '0)
   else $error("mi_dep_wb: container written at an odd offset");
 
 endmodule

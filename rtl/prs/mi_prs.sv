@@ -50,10 +50,10 @@ module mi_prs
   // ===========================================================================
   // Entry
   // ===========================================================================
-  pg_entry_t   [1:0][PG_ENTRIES-1:0] graph;
-  cmap_entry_t [1:0][  NUM_CONT-1:0] cmap;
-  logic        [1:0][          15:0] shim_port;
-  prs_dscp_t   [1:0]                 dscp;
+  pg_entry_t   [1:0][ PG_ENTRIES-1:0] graph;
+  cmap_entry_t [1:0][   NUM_CONT-1:0] cmap;
+  logic        [1:0][SHIM_PORT_W-1:0] shim_port;
+  prs_dscp_t   [1:0]                  dscp;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
@@ -157,10 +157,22 @@ module mi_prs
   // Latency padding
   // ===========================================================================
   if (EXTRA_STAGES > 0) begin : g_pad
-    hp_slot_t [EXTRA_STAGES-1:0] pad_r;
-    hp_side_t [EXTRA_STAGES-1:0] pad_side_r;
+    slot_kind_e [EXTRA_STAGES-1:0] pad_kind_r;
+    hp_slot_t   [EXTRA_STAGES-1:0] pad_r;
+    hp_side_t   [EXTRA_STAGES-1:0] pad_side_r;
 
     // Only the kind is reset, the rest is data.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pad_kind_r <= {EXTRA_STAGES{SLOT_EMPTY}};
+      end else begin
+        pad_kind_r[0] <= extract_slot.kind;
+        for (int p = 1; p < EXTRA_STAGES; p++) begin
+          pad_kind_r[p] <= pad_kind_r[p-1];
+        end
+      end
+    end
+
     always_ff @(posedge i_clk) begin
       pad_r[0]      <= extract_slot;
       pad_side_r[0] <= extract_side;
@@ -168,15 +180,17 @@ module mi_prs
         pad_r[p]      <= pad_r[p-1];
         pad_side_r[p] <= pad_side_r[p-1];
       end
-      if (!i_rst_n) begin
-        for (int p = 0; p < EXTRA_STAGES; p++) begin
-          pad_r[p].kind <= SLOT_EMPTY;
-        end
-      end
     end
 
-    assign o_slot = pad_r[EXTRA_STAGES-1];
+    always_comb begin
+      o_slot      = pad_r[EXTRA_STAGES-1];
+      o_slot.kind = pad_kind_r[EXTRA_STAGES-1];
+    end
+
     assign o_side = pad_side_r[EXTRA_STAGES-1];
+
+    logic unused_kind;
+    assign unused_kind = ^pad_r[EXTRA_STAGES-1].kind;
   end else begin : g_no_pad
     assign o_slot = extract_slot;
     assign o_side = extract_side;

@@ -27,75 +27,58 @@ module mi_prs_extract
   // ===========================================================================
   // Cycle 1: end checks of the last header, thirteenth step
   // ===========================================================================
-  prs_ctx_t                 ctx_close;
-  logic                     active_close;
-  prs_result_t              result_close;
-
-  prs_walk_t                walk_in;
-  prs_walk_t                walk;
-
-  logic        [HEND_W-1:0] hdr_end;
-
-  assign hdr_end = prs_header_end(i_ctx.offset, i_ctx.len_base, i_ctx.len_field);
+  prs_walk_t   walk;
+  prs_result_t result_close;
 
   always_comb begin
-    walk_in.active = i_active;
-    walk_in.ctx    = i_ctx;
-    walk           = prs_resolve(i_info.len_final, i_info.rx_len, hdr_end, walk_in);
-    ctx_close      = walk.ctx;
-    active_close   = walk.active;
-    if (active_close) begin
-      ctx_close.final_state = ctx_close.state;
-      if (ctx_close.state != PG_STATE_W'(PG_ACCEPT)) begin
-        ctx_close.parse_err = 1'b1;
-      end
+    walk         = prs_close(i_info.len_final, i_info.rx_len, i_active, i_ctx);
+    result_close = walk.ctx.result;
+    if (walk.active && walk.ctx.state != PG_STATE_W'(PG_ACCEPT)) begin
+      result_close.parse_err = 1'b1;
     end
-  end
-
-  always_comb begin
-    result_close.truncated   = ctx_close.truncated;
-    result_close.parse_err   = ctx_close.parse_err;
-    result_close.final_state = ctx_close.final_state;
-    result_close.hdr         = ctx_close.hdr;
-    result_close.ip_found    = ctx_close.ip_found;
-    result_close.ip_v6       = ctx_close.ip_v6;
-    result_close.ip_offset   = ctx_close.ip_offset;
-    result_close.shim_found  = ctx_close.shim_found;
-    result_close.shim_offset = ctx_close.shim_offset;
-    result_close.tel_offset  = ctx_close.tel_offset;
   end
 
   // Walk fields that no later header needs
   logic unused_walk;
   assign unused_walk = ^{
-    ctx_close.offset,
-    ctx_close.len_base,
-    ctx_close.len_field,
-    ctx_close.key_off,
-    ctx_close.len_off,
-    ctx_close.rec_inst,
-    ctx_close.rec_class,
-    ctx_close.rec_dscp,
-    ctx_close.rec_valid,
-    ctx_close.dscp_valid,
-    ctx_close.dscp,
-    ctx_close.shim_seen,
-    ctx_close.tel_expect,
-    active_close
+    walk.ctx.state,
+    walk.ctx.offset,
+    walk.ctx.len_base,
+    walk.ctx.len_field,
+    walk.ctx.key_off,
+    walk.ctx.len_off,
+    walk.ctx.rec_inst,
+    walk.ctx.rec_class,
+    walk.ctx.rec_dscp,
+    walk.ctx.rec_valid,
+    walk.ctx.dscp_valid,
+    walk.ctx.dscp,
+    walk.ctx.tel_expect
   };
 
-  slot_kind_e              kind_close_r;
-  prs_result_t             result_close_r;
-  prs_info_t               info_close_r;
-  logic        [WIN_W-1:0] window_close_r;
+  // ===========================================================================
+  // Slot kind through the three cycles
+  // ===========================================================================
+  // Only the kind is reset, the rest is data.
+  slot_kind_e kind_close_r;
+  slot_kind_e kind_addr_r;
+  slot_kind_e kind_out_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       kind_close_r <= SLOT_EMPTY;
+      kind_addr_r  <= SLOT_EMPTY;
+      kind_out_r   <= SLOT_EMPTY;
     end else begin
       kind_close_r <= i_kind;
+      kind_addr_r  <= kind_close_r;
+      kind_out_r   <= kind_addr_r;
     end
   end
+
+  prs_result_t             result_close_r;
+  prs_info_t               info_close_r;
+  logic        [WIN_W-1:0] window_close_r;
 
   always_ff @(posedge i_clk) begin
     result_close_r <= result_close;
@@ -133,23 +116,14 @@ module mi_prs_extract
   assign ip_base = HOFF_W'(result_close_r.ip_offset) +
       (result_close_r.ip_v6 ? HOFF_W'(IPV6_HDR_BYTES) : HOFF_W'(0));
 
-  slot_kind_e                                kind_addr_r;
-  prs_result_t                               result_addr_r;
-  prs_info_t                                 info_addr_r;
-  logic        [   WIN_W-1:0]                window_addr_r;
-  logic        [NUM_CONT-1:0][WIN_OFF_W-1:0] cont_addr_r;
-  logic        [NUM_CONT-1:0]                cont_ok_r;
-  logic        [NUM_CONT-1:0][          3:0] cont_mask_r;
-  logic        [  HOFF_W-1:0]                ip_len_addr_r;
-  logic        [  HOFF_W-1:0]                ip_base_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      kind_addr_r <= SLOT_EMPTY;
-    end else begin
-      kind_addr_r <= kind_close_r;
-    end
-  end
+  prs_result_t                                result_addr_r;
+  prs_info_t                                  info_addr_r;
+  logic        [   WIN_W-1:0]                 window_addr_r;
+  logic        [NUM_CONT-1:0][ WIN_OFF_W-1:0] cont_addr_r;
+  logic        [NUM_CONT-1:0]                 cont_ok_r;
+  logic        [NUM_CONT-1:0][CONT_BYTES-1:0] cont_mask_r;
+  logic        [  HOFF_W-1:0]                 ip_len_addr_r;
+  logic        [  HOFF_W-1:0]                 ip_base_r;
 
   always_ff @(posedge i_clk) begin
     result_addr_r <= result_close_r;
@@ -196,26 +170,22 @@ module mi_prs_extract
     end
   end
 
-  // Telemetry block words
-  logic [31:0] shim_raw;
-  logic [63:0] tel_raw;
+  // Shim and telemetry header words, read together at the block's offset
+  typedef struct packed {
+    logic [31:0] shim;
+    logic [31:0] tel0;
+    logic [31:0] tel1;
+  } block_t;
+
+  block_t block_raw;
 
   mi_prs_pick #(
-      .BYTES(SHIM_BYTES),
+      .BYTES(SHIM_BYTES + TEL_BYTES),
       .ALIGN(2)
-  ) u_pick_shim (
+  ) u_pick_block (
       .i_window(window_addr_r),
       .i_offset(HOFF_W'(result_addr_r.shim_offset)),
-      .o_data  (shim_raw)
-  );
-
-  mi_prs_pick #(
-      .BYTES(TEL_BYTES),
-      .ALIGN(2)
-  ) u_pick_tel (
-      .i_window(window_addr_r),
-      .i_offset(HOFF_W'(result_addr_r.tel_offset)),
-      .o_data  (tel_raw)
+      .o_data  (block_raw)
   );
 
   // Header-path length
@@ -258,12 +228,14 @@ module mi_prs_extract
   hp_slot_t slot_nxt;
   hp_slot_t slot_r;
   hp_side_t side_r;
+  block_t   block;
+
+  assign block = result_addr_r.shim_found ? block_raw : '0;
 
   // Slots that are not frames carry their maintenance request in the window
   // and hand it on in the body.
   always_comb begin
     slot_nxt = '0;
-    slot_nxt.kind = kind_addr_r;
     if (kind_addr_r == SLOT_FRAME) begin
       slot_nxt.body.hv[NUM_CONT-1:0] = cont_value;
     end else begin
@@ -279,28 +251,29 @@ module mi_prs_extract
     slot_nxt.meta.prs.parse_err = result_addr_r.parse_err;
     slot_nxt.meta.prs.final_state = result_addr_r.final_state;
     slot_nxt.meta.hdr = result_addr_r.hdr;
-    slot_nxt.meta.shim = result_addr_r.shim_found ? shim_raw : '0;
-    slot_nxt.meta.tel0 = result_addr_r.shim_found ? tel_raw[63:32] : '0;
-    slot_nxt.meta.tel1 = result_addr_r.shim_found ? tel_raw[31:0] : '0;
+    slot_nxt.meta.shim_off = result_addr_r.shim_found ? result_addr_r.shim_offset : '0;
+    slot_nxt.meta.shim = block.shim;
+    slot_nxt.meta.tel0 = block.tel0;
+    slot_nxt.meta.tel1 = block.tel1;
     slot_nxt.meta.bank = info_addr_r.bank;
     slot_nxt.meta.tag = info_addr_r.tag;
   end
 
-  // Only the kind is reset, the rest is data.
   always_ff @(posedge i_clk) begin
-    slot_r <= slot_nxt;
-    if (!i_rst_n) begin
-      slot_r.kind <= SLOT_EMPTY;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
+    slot_r     <= slot_nxt;
     side_r.loc <= cont_loc;
     side_r.tag <= info_addr_r.tag;
   end
 
-  assign o_slot = slot_r;
+  always_comb begin
+    o_slot      = slot_r;
+    o_slot.kind = kind_out_r;
+  end
+
   assign o_side = side_r;
+
+  logic unused_kind;
+  assign unused_kind = ^slot_r.kind;
 
   // ===========================================================================
   // Assertions
@@ -317,10 +290,9 @@ module mi_prs_extract
       kind_close_r == SLOT_FRAME |-> !(result_close_r.truncated && result_close_r.parse_err))
   else $error("mi_prs_extract: frame both truncated and parse-errored");
 
-  a_block_order :
+  a_block_even :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      kind_addr_r == SLOT_FRAME && result_addr_r.shim_found |->
-      result_addr_r.tel_offset >= result_addr_r.shim_offset)
-  else $error("mi_prs_extract: telemetry header ahead of its shim");
+      kind_addr_r == SLOT_FRAME && result_addr_r.shim_found |-> !result_addr_r.shim_offset[0])
+  else $error("mi_prs_extract: telemetry block at odd offset %0d", result_addr_r.shim_offset);
 
 endmodule

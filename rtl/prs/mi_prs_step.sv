@@ -9,7 +9,7 @@ module mi_prs_step
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
     input  pg_entry_t  [      1:0][PG_ENTRIES-1:0] i_graph,
-    input  logic       [      1:0][          15:0] i_shim_port,
+    input  logic       [      1:0][SHIM_PORT_W-1:0] i_shim_port,
     input  prs_dscp_t  [      1:0]                 i_dscp,
     input  slot_kind_e                             i_kind,
     input  logic                                   i_active,
@@ -27,7 +27,6 @@ module mi_prs_step
   // Cycle 1: end checks of the previous header, byte selects
   // ===========================================================================
   logic      [HEND_W-1:0] hdr_end;
-  prs_walk_t              walk_in;
   prs_walk_t              walk;
   prs_ctx_t               ctx_sel;
   logic                   active_sel;
@@ -35,24 +34,21 @@ module mi_prs_step
   assign hdr_end = prs_header_end(i_ctx.offset, i_ctx.len_base, i_ctx.len_field);
 
   always_comb begin
-    walk_in.active = i_active;
-    walk_in.ctx    = i_ctx;
-    walk           = prs_resolve(i_info.len_final, i_info.rx_len, hdr_end, walk_in);
+    walk           = prs_close(i_info.len_final, i_info.rx_len, i_active, i_ctx);
     ctx_sel        = walk.ctx;
     active_sel     = walk.active;
     ctx_sel.offset = hdr_end[HOFF_W-1:0];
 
     // Accept, truncated, window end
     if (active_sel) begin
-      ctx_sel.final_state = ctx_sel.state;
       if (ctx_sel.state == PG_STATE_W'(PG_ACCEPT)) begin
         active_sel = 1'b0;
       end else if (i_info.len_final && hdr_end >= HEND_W'(i_info.rx_len)) begin
-        ctx_sel.truncated = 1'b1;
-        active_sel        = 1'b0;
+        ctx_sel.result.truncated = 1'b1;
+        active_sel               = 1'b0;
       end else if (hdr_end >= HEND_W'(WIN_BYTES)) begin
-        ctx_sel.parse_err = 1'b1;
-        active_sel        = 1'b0;
+        ctx_sel.result.parse_err = 1'b1;
+        active_sel               = 1'b0;
       end
     end
   end
@@ -60,12 +56,12 @@ module mi_prs_step
   // Addresses sum the previous offset and length again in nine bits, beside
   // the end checks. A header end of 256 or more has stopped the walk, so the
   // wrap does not matter.
-  logic [HOFF_W-1:0] hdr_addr;
-  logic [HOFF_W-1:0] key_addr;
-  logic [HOFF_W-1:0] len_addr;
-  logic [      31:0] lookahead;
-  logic [       7:0] len_byte;
-  logic [      15:0] lead_bytes;
+  logic [        HOFF_W-1:0] hdr_addr;
+  logic [        HOFF_W-1:0] key_addr;
+  logic [        HOFF_W-1:0] len_addr;
+  logic [PG_LOOKAHEAD_W-1:0] lookahead;
+  logic [ PG_LEN_BYTE_W-1:0] len_byte;
+  logic [              15:0] lead_bytes;
 
   assign hdr_addr = i_ctx.offset + HOFF_W'(i_ctx.len_base) + i_ctx.len_field[HOFF_W-1:0];
   assign key_addr = i_ctx.offset + HOFF_W'(i_ctx.len_base) + i_ctx.len_field[HOFF_W-1:0] +
@@ -74,7 +70,7 @@ module mi_prs_step
       HOFF_W'(i_ctx.len_off);
 
   mi_prs_pick #(
-      .BYTES(4),
+      .BYTES(PG_LOOKAHEAD_W / 8),
       .ALIGN(1)
   ) u_pick_key (
       .i_window(i_window),
@@ -109,22 +105,22 @@ module mi_prs_step
   logic      dscp_flag;
 
   assign dscp_cfg = i_dscp[i_info.bank];
-  assign port_flag = (lookahead[15:0] == i_shim_port[i_info.bank]);
+  assign port_flag = (lookahead[SHIM_PORT_W-1:0] == i_shim_port[i_info.bank]);
   assign dscp_flag = ctx_sel.dscp_valid && (((ctx_sel.dscp ^ dscp_cfg.value) & dscp_cfg.mask) == '0);
 
   // ===========================================================================
   // Cycle 1 registers
   // ===========================================================================
-  slot_kind_e                  kind_sel_r;
-  logic                        active_sel_r;
-  prs_ctx_t                    ctx_sel_r;
-  prs_info_t                   info_sel_r;
-  logic       [     WIN_W-1:0] window_sel_r;
-  logic       [          31:0] lookahead_r;
-  logic       [           7:0] len_byte_r;
-  logic       [DSCP_RAW_W-1:0] dscp_raw_r;
-  logic                        port_flag_r;
-  logic                        dscp_flag_r;
+  slot_kind_e                      kind_sel_r;
+  logic                            active_sel_r;
+  prs_ctx_t                        ctx_sel_r;
+  prs_info_t                       info_sel_r;
+  logic       [         WIN_W-1:0] window_sel_r;
+  logic       [PG_LOOKAHEAD_W-1:0] lookahead_r;
+  logic       [ PG_LEN_BYTE_W-1:0] len_byte_r;
+  logic       [    DSCP_RAW_W-1:0] dscp_raw_r;
+  logic                            port_flag_r;
+  logic                            dscp_flag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -163,7 +159,7 @@ module mi_prs_step
   prs_action_t [       1:0][     NODES-1:1] node_action;
   logic                                     any_hit;
   prs_action_t                              winner;
-  logic        [       7:0]                 field_bits;
+  logic        [PG_LEN_BYTE_W-1:0]          field_bits;
   logic        [HLEN_W-1:0]                 field;
 
   assign key.state      = ctx_sel_r.state;
@@ -184,17 +180,9 @@ module mi_prs_step
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       for (int e = 0; e < PG_ENTRIES; e++) begin
-        node_any[b][PG_ENTRIES+e]                 = hit[b][e];
-        node_action[b][PG_ENTRIES+e].index        = PG_IDX_W'(e);
-        node_action[b][PG_ENTRIES+e].next_state   = i_graph[b][e].next_state;
-        node_action[b][PG_ENTRIES+e].next_key_off = i_graph[b][e].next_key_off;
-        node_action[b][PG_ENTRIES+e].next_len_off = i_graph[b][e].next_len_off;
-        node_action[b][PG_ENTRIES+e].inst         = i_graph[b][e].inst;
-        node_action[b][PG_ENTRIES+e].hclass       = i_graph[b][e].hclass;
-        node_action[b][PG_ENTRIES+e].len_base     = i_graph[b][e].len_base;
-        node_action[b][PG_ENTRIES+e].len_mask     = i_graph[b][e].len_mask;
-        node_action[b][PG_ENTRIES+e].len_shift    = i_graph[b][e].len_shift;
-        node_action[b][PG_ENTRIES+e].len_scale    = i_graph[b][e].len_scale;
+        node_any[b][PG_ENTRIES+e]           = hit[b][e];
+        node_action[b][PG_ENTRIES+e].index  = PG_IDX_W'(e);
+        node_action[b][PG_ENTRIES+e].action = i_graph[b][e].action;
       end
       for (int n = PG_ENTRIES - 1; n >= 1; n--) begin
         node_any[b][n]    = node_any[b][2*n] | node_any[b][2*n+1];
@@ -206,8 +194,8 @@ module mi_prs_step
   assign any_hit    = node_any[info_sel_r.bank][1];
   assign winner     = node_action[info_sel_r.bank][1];
 
-  assign field_bits = (len_byte_r & winner.len_mask) >> winner.len_shift;
-  assign field      = HLEN_W'(field_bits) << winner.len_scale;
+  assign field_bits = (len_byte_r & winner.action.len_mask) >> winner.action.len_shift;
+  assign field      = HLEN_W'(field_bits) << winner.action.len_scale;
 
   // ===========================================================================
   // No match, or the header waits for its end checks in the next step
@@ -222,14 +210,14 @@ module mi_prs_step
       active_match = 1'b0;
     end else if (active_sel_r) begin
       ctx_match.rec_valid = 1'b1;
-      ctx_match.rec_inst  = winner.inst;
-      ctx_match.rec_class = winner.hclass;
+      ctx_match.rec_inst  = winner.action.inst;
+      ctx_match.rec_class = winner.action.hclass;
       ctx_match.rec_dscp  = dscp_raw_r;
-      ctx_match.len_base  = winner.len_base;
+      ctx_match.len_base  = winner.action.len_base;
       ctx_match.len_field = field;
-      ctx_match.state     = winner.next_state;
-      ctx_match.key_off   = winner.next_key_off;
-      ctx_match.len_off   = winner.next_len_off;
+      ctx_match.state     = winner.action.next_state;
+      ctx_match.key_off   = winner.action.next_key_off;
+      ctx_match.len_off   = winner.action.next_len_off;
     end
   end
 

@@ -55,6 +55,8 @@ package mi_dep_tb_pkg;
     int max_dirty;
     bit no_growth;
     int pct_csum_write;
+    int pct_decoy;
+    int pct_reuse;
   } tb_mix_t;
 
   function automatic tb_mix_t default_mix();
@@ -81,6 +83,8 @@ package mi_dep_tb_pkg;
     mix.max_dirty      = 10;
     mix.no_growth      = 1'b0;
     mix.pct_csum_write = 0;
+    mix.pct_decoy      = 0;
+    mix.pct_reuse      = 0;
     return mix;
   endfunction
 
@@ -271,6 +275,12 @@ package mi_dep_tb_pkg;
     tunnel = rng.chance(mix.pct_tunnel);
     tel    = rng.chance(mix.pct_tel);
     layers = tunnel ? 2 : 1;
+
+    // A shim that no telemetry header follows starts no block
+    if (tel && rng.chance(mix.pct_decoy)) begin
+      add_hdr(hdrs, HC_SHIM, offset, SHIM_BYTES, 1'b1);
+      offset += SHIM_BYTES;
+    end
     for (int layer = 0; layer < layers; layer++) begin
       bit outer_udp;
       outer_udp = layer + 1 < layers;
@@ -482,8 +492,25 @@ package mi_dep_tb_pkg;
         recorded.push_back(h);
       end
     end
+    // A header behind the block may be recorded in the instance of the shim
+    // or of the telemetry header, and the block stays.
+    if (frame.shim_off >= 0 && frame.shim_off + TEL_BLOCK < window_len &&
+        rng.chance(mix.pct_reuse)) begin
+      int reused;
+      reused = frame.shim_off + (rng.chance(50) ? 0 : SHIM_BYTES);
+      foreach (frame.hdrs[h]) begin
+        if (frame.hdrs[h].offset == reused && frame.hdrs[h].recorded &&
+            (frame.hdrs[h].hclass == HC_SHIM || frame.hdrs[h].hclass == HC_TEL)) begin
+          entry.meta.hdr[frame.hdrs[h].inst].hclass = HC_OTHER;
+          entry.meta.hdr[frame.hdrs[h].inst].offset = WIN_OFF_W'(frame.shim_off + TEL_BLOCK);
+          break;
+        end
+      end
+    end
+
     entry.meta.prs.shim_found = frame.shim_off >= 0;
     if (frame.shim_off >= 0) begin
+      entry.meta.shim_off = WIN_OFF_W'(frame.shim_off);
       entry.meta.shim = {
         frame.data[frame.shim_off],
         frame.data[frame.shim_off+1],

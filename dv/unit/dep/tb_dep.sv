@@ -64,7 +64,7 @@ module tb_dep;
   logic          [              PORT_W-1:0] m_eg_port;
   logic          [               QID_W-1:0] m_qid;
   logic                                     m_err;
-  logic          [$clog2(BEAT_BYTES+1)-1:0] m_bytes;
+  logic          [          KEEP_CNT_W-1:0] m_bytes;
   logic                                     rpt_valid;
   rpt_req_t                                 rpt;
   frame_events_t                            events;
@@ -907,6 +907,16 @@ module tb_dep;
       end
       "reset": begin
         phase_reset(12, mix);
+      end
+      "block": begin
+        // A lone shim in front of the block, and headers behind the block
+        // recorded in the instance of its shim or telemetry header
+        mix.pct_tel    = 100;
+        mix.pct_insert = 90;
+        mix.pct_decoy  = 50;
+        mix.pct_reuse  = 50;
+        mix.pct_tunnel = 40;
+        phase_random("block", 1500, mix, 90, 100, 10);
       end
       default: begin
         phase_random("smooth", 1000, mix, 100, 100, 40);

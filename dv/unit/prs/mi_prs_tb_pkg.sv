@@ -136,10 +136,8 @@ package mi_prs_tb_pkg;
     bit                ip_found;
     bit                ip_v6;
     int unsigned       ip_offset;
-    bit                shim_seen;
-    bit                tel_expect;
-    int unsigned       shim_offset;
-    int unsigned       tel_offset;
+    int unsigned       rec_class [$];
+    int unsigned       rec_offset[$];
 
     out           = '0;
     side          = '0;
@@ -160,10 +158,6 @@ package mi_prs_tb_pkg;
     ip_found    = 0;
     ip_v6       = 0;
     ip_offset   = 0;
-    shim_seen   = 0;
-    tel_expect  = 0;
-    shim_offset = 0;
-    tel_offset  = 0;
 
     // -------------------------------------------------------------------------
     // Walk
@@ -256,15 +250,8 @@ package mi_prs_tb_pkg;
             ip_offset = offset;
           end
         end
-        if (hclass == 32'(HC_SHIM) && !shim_seen) begin
-          shim_seen   = 1;
-          tel_expect  = 1;
-          shim_offset = offset;
-        end else if (tel_expect) begin
-          tel_expect = 0;
-          out.meta.prs.shim_found = (hclass == 32'(HC_TEL));
-          tel_offset = offset;
-        end
+        rec_class.push_back(hclass);
+        rec_offset.push_back(offset);
 
         state   = 32'(next_word[7:0]);
         key_off = 32'(next_word[15:8]);
@@ -298,10 +285,18 @@ package mi_prs_tb_pkg;
     // -------------------------------------------------------------------------
     // Telemetry block and header-path length
     // -------------------------------------------------------------------------
-    if (out.meta.prs.shim_found) begin
-      out.meta.shim = view_word(view, shim_offset);
-      out.meta.tel0 = view_word(view, tel_offset);
-      out.meta.tel1 = view_word(view, tel_offset + 4);
+    // The first recorded shim whose next recorded header is a telemetry
+    // header 4 bytes behind it, whatever was recorded later
+    for (int r = 0; r + 1 < rec_class.size(); r++) begin
+      if (rec_class[r] == 32'(HC_SHIM) && rec_class[r+1] == 32'(HC_TEL) &&
+          rec_offset[r+1] == rec_offset[r] + SHIM_BYTES) begin
+        out.meta.prs.shim_found = 1;
+        out.meta.shim_off       = WIN_OFF_W'(rec_offset[r]);
+        out.meta.shim           = view_word(view, rec_offset[r]);
+        out.meta.tel0           = view_word(view, rec_offset[r] + SHIM_BYTES);
+        out.meta.tel1           = view_word(view, rec_offset[r] + SHIM_BYTES + 4);
+        break;
+      end
     end
 
     if (slot.len_final) begin
@@ -493,7 +488,6 @@ package mi_prs_tb_pkg;
     slot.win_bytes = (total < WINDOW) ? 9'(total) : 9'(WINDOW);
     slot.rx        = rx;
     slot.tag       = tag;
-    slot.bank      = frame.rng.chance(50);
     slot.sb        = $bits(sideband_t)'(frame.rng.bits($bits(sideband_t)));
     for (int i = 0; i < WINDOW; i++) begin
       slot.window[i*8+:8] = (i < frame.data.size()) ? frame.data[i] : 8'(frame.rng.below(256));

@@ -15,7 +15,35 @@ module tb_prs;
   localparam int ALT_DSCP_VALUE = 'h10;
   localparam int ALT_DSCP_MASK = 'h30;
   localparam int ETHERTYPE_EXP = 'h88B5;
+  localparam int BLOCK_STEPS = 300;
   localparam logic [15:0] BANK_BASE[2] = '{16'h2000, 16'h3000};
+
+  // Coded headers of the telemetry block tests
+  typedef struct packed {
+    logic [7:0] code;
+    hdr_class_e hclass;
+    logic [7:0] length;
+    logic [3:0] inst;
+  } block_code_t;
+
+  localparam int BI_SHIM = 1;
+  localparam int BI_SHIM2 = 2;
+  localparam int BI_TEL = 3;
+  localparam int BI_OTHER = 4;
+  localparam int BI_END = 5;
+
+  localparam block_code_t BLOCK_CODES[10] = '{
+      '{8'h00, HC_OTHER, 8'd2, 4'(BI_END)},
+      '{8'h51, HC_SHIM, 8'd4, 4'(BI_SHIM)},
+      '{8'h52, HC_SHIM, 8'd8, 4'(BI_SHIM)},
+      '{8'h53, HC_SHIM, 8'd4, 4'(BI_SHIM2)},
+      '{8'h61, HC_TEL, 8'd8, 4'(BI_TEL)},
+      '{8'h62, HC_TEL, 8'd4, 4'(BI_TEL)},
+      '{8'h11, HC_OTHER, 8'd4, 4'(BI_OTHER)},
+      '{8'h12, HC_OTHER, 8'd4, 4'(BI_SHIM)},
+      '{8'h13, HC_OTHER, 8'd4, 4'(BI_TEL)},
+      '{8'h14, HC_UDP, 8'd4, 4'(BI_OTHER)}
+  };
 
   // ===========================================================================
   // Clock, watchdog and DUT
@@ -187,14 +215,16 @@ module tb_prs;
              want.meta.len_unknown
              ));
       end
-      if (got.meta.shim !== want.meta.shim || got.meta.tel0 !== want.meta.tel0 ||
-          got.meta.tel1 !== want.meta.tel1) begin
+      if (got.meta.shim_off !== want.meta.shim_off || got.meta.shim !== want.meta.shim ||
+          got.meta.tel0 !== want.meta.tel0 || got.meta.tel1 !== want.meta.tel1) begin
         fail($sformatf(
-             "%s block words: got %08h %08h %08h, want %08h %08h %08h",
+             "%s block at %0d words %08h %08h %08h, want at %0d words %08h %08h %08h",
              tag,
+             got.meta.shim_off,
              got.meta.shim,
              got.meta.tel0,
              got.meta.tel1,
+             want.meta.shim_off,
              want.meta.shim,
              want.meta.tel0,
              want.meta.tel1
@@ -529,6 +559,51 @@ module tb_prs;
       writes.push_back('{PRS_REG_INIT, (12 << 8) | PS_ETH});
       writes.push_back('{PRS_REG_SHIM_PORT, ALT_SHIM_PORT});
       writes.push_back('{PRS_REG_SHIM_DSCP, (ALT_DSCP_MASK << 8) | ALT_DSCP_VALUE});
+    endfunction
+
+    // Behind an Ethernet header of the test ethertype, every header starts
+    // with a code byte that gives its class, length and instance (the table
+    // BLOCK_CODES). Code 0 accepts.
+    function void block_program(output prs_reg_write_t writes[$]);
+      prs_cmap_row_t  cmap [$];
+      prs_reg_write_t tail [$];
+      writes = {};
+      entry_writes(writes, 0, PS_ETH, ETHERTYPE_EXP << 16, 32'hFFFF_0000, PS_EXP, 0, 1, 0,
+                   32'(HC_OTHER), 14);
+      foreach (BLOCK_CODES[i]) begin
+        entry_writes(writes, 1 + i, PS_EXP, 32'(BLOCK_CODES[i].code) << 24, 32'hFF00_0000,
+                     (BLOCK_CODES[i].code == 0) ? PS_ACCEPT : PS_EXP, 0, 1,
+                     32'(BLOCK_CODES[i].inst), 32'(BLOCK_CODES[i].hclass),
+                     32'(BLOCK_CODES[i].length));
+      end
+      for (int e = 1 + $size(BLOCK_CODES); e < PG_ENTRIES; e++) begin
+        for (int r = 0; r < 6; r++) writes.push_back('{e * PRS_ENTRY_BYTES + 4 * r, 0});
+      end
+      prs_default_cmap(cmap);
+      prs_cmap_writes(cmap, tail);
+      writes = {writes, tail};
+      writes.push_back('{PRS_REG_INIT, (12 << 8) | PS_ETH});
+      writes.push_back('{PRS_REG_SHIM_PORT, 0});
+      writes.push_back('{PRS_REG_SHIM_DSCP, 0});
+    endfunction
+
+    // Frame of coded headers, with code 0 closing it
+    function tb_frame block_frame(input int unsigned codes[$]);
+      tb_frame frame;
+      frame = new(rng);
+      frame.eth(ETHERTYPE_EXP);
+      foreach (codes[i]) begin
+        foreach (BLOCK_CODES[k]) begin
+          if (32'(BLOCK_CODES[k].code) == codes[i]) begin
+            frame.mark();
+            frame.put8(codes[i]);
+            frame.fill(32'(BLOCK_CODES[k].length) - 1);
+          end
+        end
+      end
+      frame.put8(0);
+      frame.fill(1);
+      return frame;
     endfunction
 
     function bit [31:0] sparse_mask();
@@ -875,6 +950,28 @@ module tb_prs;
       tick(slot);
     endtask
 
+    // Sends a frame of coded headers and checks the reference block against
+    // the intent: its offset, -1 for no block or -2 for no check
+    task send_block(input int unsigned codes[$], input int want_off, input string what);
+      tb_frame       frame;
+      rx_slot_t      slot;
+      hp_slot_t      want;
+      hp_side_t      want_side;
+      tb_walk_info_t info;
+      int unsigned   total;
+      frame = block_frame(codes);
+      total = rng.chance(50) ? frame.header_bytes() + rng.below(100) : 1000;
+      frame.finish(total);
+      slot = frame_slot(frame, total, '0, 16'(n_frames));
+      want = ref_parse(shadow[model_bank], slot, model_bank, info, want_side);
+      if (want_off >= -1 && (want.meta.prs.shim_found != (want_off >= 0) ||
+          (want_off >= 0 && 32'(want.meta.shim_off) != want_off))) begin
+        fail($sformatf("reference block for %s: found %0b at %0d, want %0d", what,
+                       want.meta.prs.shim_found, want.meta.shim_off, want_off));
+      end
+      tick(slot);
+    endtask
+
     // ===========================================================================
     // Tests
     // ===========================================================================
@@ -976,6 +1073,7 @@ module tb_prs;
     task test_directed();
       prs_reg_write_t default_writes[$];
       prs_reg_write_t alt_writes    [$];
+      prs_reg_write_t block_writes  [$];
       tb_frame        frame;
       tb_frame        stacks        [$];
       bit             default_bank;
@@ -1103,6 +1201,30 @@ module tb_prs;
       end
       if (model_bank != default_bank) begin
         switch_bank(50);
+      end
+
+      // Telemetry block rule: pairs, lone shims, other lengths, and headers
+      // recorded later in the instance of the shim or the telemetry header
+      block_program(block_writes);
+      load_program(!model_bank, block_writes);
+      switch_bank(0);
+      repeat (2) begin
+        send_block('{'h51, 'h61}, 14, "shim and telemetry header");
+        send_block('{'h52, 'h61}, -1, "8-byte shim");
+        send_block('{'h51, 'h11, 'h51, 'h61}, 22, "lone shim, then a pair");
+        send_block('{'h51, 'h53, 'h61}, 18, "two shims, then the telemetry header");
+        send_block('{'h51, 'h61, 'h12}, 14, "later header in the shim's instance");
+        send_block('{'h51, 'h61, 'h13}, 14, "later header in the telemetry instance");
+        send_block('{'h51, 'h61, 'h53, 'h61}, 14, "two pairs");
+        send_block('{'h61, 'h51}, -1, "telemetry header ahead of the shim");
+        send_block('{'h51, 'h62}, 14, "4-byte telemetry header");
+        send_block('{'h51, 'h14, 'h61}, -1, "header between shim and telemetry header");
+        send_block('{'h53, 'h12, 'h51, 'h61}, 22, "shim instance reused before the pair");
+      end
+      for (int i = 0; i < BLOCK_STEPS; i++) begin
+        int unsigned codes[$];
+        repeat (1 + rng.below(PRS_STEPS)) codes.push_back(32'(BLOCK_CODES[1+rng.below(9)].code));
+        send_block(codes, -2, "random codes");
       end
     endtask
 
