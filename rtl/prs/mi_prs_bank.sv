@@ -117,7 +117,17 @@ module mi_prs_bank
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bank_r <= '0;
+      for (int b = 0; b < 2; b++) begin
+        for (int e = 0; e < PG_ENTRIES; e++) begin
+          bank_r[b].graph[e] <= '0;
+        end
+        for (int c = 0; c < NUM_CONT; c++) begin
+          bank_r[b].cmap[c] <= '0;
+        end
+        bank_r[b].init      <= '0;
+        bank_r[b].shim_port <= '0;
+        bank_r[b].dscp      <= '0;
+      end
     end else begin
       for (int b = 0; b < 2; b++) begin
         for (int e = 0; e < PG_ENTRIES; e++) begin
