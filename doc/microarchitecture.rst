@@ -95,11 +95,11 @@ Field      Type            Bits   Contents
 kind       slot_kind_e     2      Empty, frame or maintenance slot
 body       slot_body_t     2048   Header vector of a frame, or the maintenance request
 dirty      [NUM_CONT-1:0]  64     Containers written by a stage
-meta       meta_t          465    Read-only frame metadata
+meta       meta_t          473    Read-only frame metadata
 ctrl       ctrl_t          12     Writable control word
 =========  ==============  =====  ==========================================================
 
-The slot is 2,591 bits wide, and a mi_stage holds eight copies (20,728
+The slot is 2,599 bits wide, and a mi_stage holds eight copies (20,792
 bits). Fields of their own for the maintenance request (573 bits) and the
 container locations (832 bits) would add 1,405 bits to every copy, or
 11,240 bits to every stage.
@@ -191,7 +191,9 @@ mi_rb_slave. It matches the request against a list of register addresses,
 holds a write for one cycle with its register number, and registers the
 answer. The unit gives it the read value of the addressed register as it
 will be after the held write, so a read right behind a write returns the
-written value.
+written value. mi_prs_bank holds a write to a parse bank in the same way
+and answers a read of the entry or register that the held write changes
+with the value after it.
 
 5.2 Reset sweep
 ---------------
@@ -301,6 +303,16 @@ flags and tag copied from the receive slot), ``ctrl`` zero and ``dirty``
 zero. ``o_side`` carries the container locations and the tag of a frame
 slot and means nothing for other slots.
 
+The telemetry block is decided during the walk (Datasheet, section 4.3).
+Each recorded header of class shim that is not behind a block already
+found leaves its offset in the walk state with a flag, and the next
+recorded header sets ``meta.prs.shim_found`` when it is of class
+telemetry and starts 4 bytes behind that offset. Once set, the flag and
+``meta.shim_off`` keep the block, so later headers in the instances of the
+shim or the telemetry header do not move it. Extraction reads the shim and
+telemetry header words in one 12-byte select at ``meta.shim_off``.
+``meta.shim_off`` and the three words are zero without a block.
+
 The walk takes two cycles for each of the PRS_STEPS steps and extraction
 takes three. The rest of PRS_LAT is a register pipeline behind extraction,
 none at full size and twelve cycles in the reduced configuration, which
@@ -338,6 +350,11 @@ mi_dep has the header-result FIFO pop side (``i_hrf_valid``, ``i_hrf``,
 by its output slice, ``o_m_bytes`` (the byte count of the beat on
 ``o_m_tdata``, for the utilization of mi_tmd), ``o_rpt_valid`` and
 ``o_rpt`` (``rpt_req_t``), and ``o_events``.
+
+mi_dep takes the telemetry block of a frame from ``meta.prs.shim_found``
+and ``meta.shim_off`` and does not search the header instances for it.
+The shim and telemetry header edits, the lengths in front of the shim and
+the insertion point at ``meta.shim_off`` + 12 follow from that offset.
 
 6.6 mi_rpt
 ----------

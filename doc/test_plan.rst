@@ -127,6 +127,21 @@ map to default-graph positions. The shim and telemetry header take
 instances 4 and 5, and the 16 containers hold Ethernet words 0 to 3, words 0
 and 1 of UDP or TCP, and IP words 0 to 9.
 
+The parser and deparser unit testbenches, which sample none of these
+points, check the telemetry block rule of the Datasheet, section 4.3. The
+parser's own SystemVerilog reference takes the block from the list of
+recorded headers after the walk. The directed tests load a program of coded
+headers and send a shim with the telemetry header 4 bytes behind it, a shim
+parsed at 8 bytes, a lone shim ahead of a pair, two shims ahead of a
+telemetry header, two pairs, a telemetry header ahead of the shim, another
+header between the two, and headers recorded after the block in the
+instance of the shim or of the telemetry header, then 300 frames of random
+header codes. The deparser tests ``dep_block`` and ``dep_block_reduced``
+place a lone shim in front of the block in half of the frames and record a
+header behind the block in the instance of its shim or telemetry header in
+half of them, and check each frame against the model's edit, which takes
+the block from the metadata.
+
 3.2 Lookups and actions
 -----------------------
 
