@@ -6,31 +6,31 @@ module mi_dep
   import mi_pkg::*;
   import mi_dep_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
     // Header-result FIFO
-    input  logic                        i_hrf_valid,
-    input  hrf_entry_t                  i_hrf,
-    output logic                        o_hrf_ready,
+    input  logic                           i_hrf_valid,
+    input  hrf_entry_t                     i_hrf,
+    output logic                           o_hrf_ready,
     // Delay line
-    input  logic                        i_dl_valid,
-    input  dl_beat_t                    i_dl_beat,
-    output logic                        o_dl_ready,
+    input  logic                           i_dl_valid,
+    input  dl_beat_t                       i_dl_beat,
+    output logic                           o_dl_ready,
     // Frame out
-    output logic                        o_m_tvalid,
-    input  logic                        i_m_tready,
-    output logic          [ DATA_W-1:0] o_m_tdata,
-    output logic          [ KEEP_W-1:0] o_m_tkeep,
-    output logic                        o_m_tlast,
-    output logic                        o_m_sof,
-    output logic          [ PORT_W-1:0] o_m_eg_port,
-    output logic          [  QID_W-1:0] o_m_qid,
-    output logic                        o_m_err,
+    output logic                           o_m_tvalid,
+    input  logic                           i_m_tready,
+    output logic          [    DATA_W-1:0] o_m_tdata,
+    output logic          [    KEEP_W-1:0] o_m_tkeep,
+    output logic                           o_m_tlast,
+    output logic                           o_m_sof,
+    output logic          [    PORT_W-1:0] o_m_eg_port,
+    output logic          [     QID_W-1:0] o_m_qid,
+    output logic                           o_m_err,
     output logic          [KEEP_CNT_W-1:0] o_m_bytes,
     // Report request
-    output logic                        o_rpt_valid,
-    output rpt_req_t                    o_rpt,
-    output frame_events_t               o_events
+    output logic                           o_rpt_valid,
+    output rpt_req_t                       o_rpt,
+    output frame_events_t                  o_events
 );
 
   localparam int WIN_USED_W = $clog2(WIN_DEPTH + 1);
@@ -61,7 +61,7 @@ module mi_dep
   logic      [     DATA_W-1:0] first_beat_r;
   logic                        fetch_move;
   logic                        dl_pop;
-  logic      [    KEEP_CNT_W-1:0] fetch_bytes;
+  logic      [ KEEP_CNT_W-1:0] fetch_bytes;
   logic      [     DATA_W-1:0] fetch_data;
 
   logic                        win_push;
@@ -242,21 +242,21 @@ module mi_dep
   // ===========================================================================
   // Output sequencing
   // ===========================================================================
-  out_phase_e               phase_r;
-  logic                     early_err_r;
-  logic                     ins_valid;
-  logic                     ins_ready;
-  logic                     ins_take;
-  logic       [ DATA_W-1:0] ins_data;
+  out_phase_e                  phase_r;
+  logic                        early_err_r;
+  logic                        ins_valid;
+  logic                        ins_ready;
+  logic                        ins_take;
+  logic       [    DATA_W-1:0] ins_data;
   logic       [KEEP_CNT_W-1:0] ins_bytes;
-  logic                     ins_last;
-  logic                     ins_err;
-  logic                     built_valid;
-  logic                     built_ready;
-  dep_out_t                 built;
-  logic       [ KEEP_W-1:0] built_keep;
+  logic                        ins_last;
+  logic                        ins_err;
+  logic                        built_valid;
+  logic                        built_ready;
+  dep_out_t                    built;
+  logic       [    KEEP_W-1:0] built_keep;
 
-  dep_shape_t res_shape;
+  dep_shape_t                  res_shape;
 
   assign res_shape = res.info.shape;
 

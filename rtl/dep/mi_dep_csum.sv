@@ -128,7 +128,7 @@ module mi_dep_csum
       logic [           3:0] ihl;
       start       = {1'b0, i_hdr[i].half};
       ihl         = i_window[{i_hdr[i].half, 1'b0}][3:0];
-      hdr_end[i]  = start + {3'b000, ihl, 1'b0};
+      hdr_end[i]  = start + HALF_POS_W'({ihl, 1'b0});
       ip_hdr[i]   = i_hdr[i].ipv4 || i_hdr[i].ipv6;
       csum_pos[i] = start;
       if (i_hdr[i].ipv4) begin

@@ -24,17 +24,17 @@ module mi_dep_hdr
   // Stage 0: skip, headers, telemetry block
   // ===========================================================================
   // A skipped frame leaves as received, so every edit below is gated by it
-  logic                              skip;
-  logic     [    NUM_CONT-1:0]       write;
-  dep_hdr_t [    NUM_INST-1:0]       hdr;
-  logic                              has_shim;
-  logic     [  HALF_IDX_W-1:0]       shim_half;
-  logic                              tel_edit;
-  logic     [     WORDS_W-1:0]       ins_words;
-  logic     [  WIN_HALVES-1:0]       len_add;
-  logic     [MD_MAX_WORDS-1:0][31:0] md_words;
-  logic     [  MD_BYTES*8-1:0]       md_bytes;
-  dep_info_t                         info;
+  logic                               skip;
+  logic      [    NUM_CONT-1:0]       write;
+  dep_hdr_t  [    NUM_INST-1:0]       hdr;
+  logic                               has_shim;
+  logic      [  HALF_IDX_W-1:0]       shim_half;
+  logic                               tel_edit;
+  logic      [     WORDS_W-1:0]       ins_words;
+  logic      [  WIN_HALVES-1:0]       len_add;
+  logic      [MD_MAX_WORDS-1:0][31:0] md_words;
+  logic      [  MD_BYTES*8-1:0]       md_bytes;
+  dep_info_t                          info;
 
   assign skip = (i_entry.meta.rx != '0) || i_entry.meta.prs.truncated || i_entry.meta.prs.parse_err;
 
@@ -218,6 +218,11 @@ module mi_dep_hdr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_valid && ins_words != '0) || info.ins_off <= INS_OFF_W'(WIN_BYTES))
   else $error("mi_dep_hdr: telemetry block passes the window");
+
+  a_block_even :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_valid && has_shim) || !i_entry.meta.shim_off[0])
+  else $error("mi_dep_hdr: telemetry block at odd offset %0d", i_entry.meta.shim_off);
 
   a_window_paired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

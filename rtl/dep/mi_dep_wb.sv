@@ -25,7 +25,9 @@ module mi_dep_wb
 );
 
   localparam int CONT_IDX = $clog2(NUM_CONT);
-  localparam int TEL_HALVES = 4;
+  // Shim word and telemetry header word 0
+  localparam int TEL_HALVES = 2 * 32 / HALF_W;
+  localparam int TEL_HALF_W = $clog2(TEL_HALVES);
 
   // Highest set bit, as a balanced tree
   function automatic logic [CONT_IDX-1:0] highest(input logic [NUM_CONT-1:0] vector);
@@ -119,7 +121,7 @@ module mi_dep_wb
       distance  = HALF_IDX_W'(q) - i_shim_half;
       edited[q] = halves[q];
       if (i_tel_edit && HALF_IDX_W'(q) >= i_shim_half && distance < HALF_IDX_W'(TEL_HALVES)) begin
-        edited[q] = tel_halves[2'(TEL_HALVES-1)-distance[1:0]];
+        edited[q] = tel_halves[TEL_HALF_W'(TEL_HALVES-1)-distance[TEL_HALF_W-1:0]];
       end
       if (i_len_add[q]) begin
         edited[q] = edited[q] + i_len_delta;

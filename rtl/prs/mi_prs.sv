@@ -1,5 +1,5 @@
 // =============================================================================
-// mi_prs.sv : parser, twelve steps and container extraction
+// mi_prs.sv : parser, parse steps and container extraction
 // =============================================================================
 
 module mi_prs
@@ -241,6 +241,13 @@ module mi_prs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_slot.kind == SLOT_FRAME |-> o_side.tag == o_slot.meta.tag)
   else $error("mi_prs: side fields out of step with the slot");
+
+  a_block_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_slot.kind == SLOT_FRAME && !o_slot.meta.prs.shim_found |->
+      o_slot.meta.shim_off == '0 && o_slot.meta.shim == '0 && o_slot.meta.tel0 == '0 &&
+      o_slot.meta.tel1 == '0)
+  else $error("mi_prs: telemetry block fields set without a block");
 
   a_bypass_unparsed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -24,7 +24,7 @@ module mi_prs_bank
     logic                  is_init;
     logic                  is_port;
     logic                  is_dscp;
-    logic [  PG_IDX_W-1:0] graph_index;
+    logic [PG_IDX_W-1:0]   graph_index;
     pg_reg_e               graph_reg;
     logic [CMAP_IDX_W-1:0] cmap_index;
   } reg_sel_t;
@@ -167,18 +167,18 @@ module mi_prs_bank
   localparam logic [31:0] PORT_BITS = 32'({SHIM_PORT_W{1'b1}}) << SHIM_PORT_LSB;
   localparam logic [31:0] DSCP_BITS = dscp_read('1);
 
-  logic        [PG_ENTRIES-1:0] read_graph_hit;
-  logic        [  NUM_CONT-1:0] read_cmap_hit;
-  pg_entry_t   [           1:0] bank_entry;
-  cmap_entry_t [           1:0] bank_cmap;
-  pg_entry_t                    read_entry;
-  cmap_entry_t                  read_cmap;
-  prs_init_t                    read_init;
+  logic        [ PG_ENTRIES-1:0] read_graph_hit;
+  logic        [   NUM_CONT-1:0] read_cmap_hit;
+  pg_entry_t   [            1:0] bank_entry;
+  cmap_entry_t [            1:0] bank_cmap;
+  pg_entry_t                     read_entry;
+  cmap_entry_t                   read_cmap;
+  prs_init_t                     read_init;
   logic        [SHIM_PORT_W-1:0] read_port;
-  prs_dscp_t                    read_dscp;
-  logic                         forward;
-  logic                         forward_entry;
-  logic        [          31:0] rdata;
+  prs_dscp_t                     read_dscp;
+  logic                          forward;
+  logic                          forward_entry;
+  logic        [           31:0] rdata;
 
   always_comb begin
     for (int e = 0; e < PG_ENTRIES; e++) begin
@@ -292,9 +292,15 @@ module mi_prs_bank
   else $error("mi_prs_bank: error without acknowledge");
 
   a_select_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot(read_graph_hit) && $onehot(read_cmap_hit) && $onehot0(graph_hit) &&
-      $onehot0(cmap_hit))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(
+      read_graph_hit
+  ) && $onehot(
+      read_cmap_hit
+  ) && $onehot0(
+      graph_hit
+  ) && $onehot0(
+      cmap_hit
+  ))
   else $error("mi_prs_bank: entry select not one-hot");
 
 endmodule

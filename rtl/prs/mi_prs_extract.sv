@@ -25,7 +25,7 @@ module mi_prs_extract
   localparam int CONT_ADDR_W = HOFF_W + 1;
 
   // ===========================================================================
-  // Cycle 1: end checks of the last header, thirteenth step
+  // Cycle 1: end checks of the last header, step limit
   // ===========================================================================
   prs_walk_t   walk;
   prs_result_t result_close;

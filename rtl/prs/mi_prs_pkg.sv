@@ -110,25 +110,38 @@ package mi_prs_pkg;
   // Register reads and writes
   // ===========================================================================
   // A write sets every field of its register, so a register reads back as
-  // the written word under the mask of its fields.
+  // the written word under the mask of its fields. PG_KEYX and PG_MASKX
+  // share the layout of the key fields beside the lookahead.
+  function automatic pg_key_t keyx_write(input pg_key_t key, input logic [31:0] data);
+    pg_key_t written;
+    written            = key;
+    written.state      = data[KEYX_STATE_LSB+:PG_STATE_W];
+    written.port_match = data[KEYX_PORT_BIT];
+    written.dscp_match = data[KEYX_DSCP_BIT];
+    return written;
+  endfunction
+
+  function automatic logic [31:0] keyx_read(input pg_key_t key);
+    logic [31:0] data;
+    data                             = '0;
+    data[KEYX_STATE_LSB+:PG_STATE_W] = key.state;
+    data[KEYX_PORT_BIT]              = key.port_match;
+    data[KEYX_DSCP_BIT]              = key.dscp_match;
+    return data;
+  endfunction
+
   function automatic pg_entry_t pg_write(input pg_entry_t entry, input pg_reg_e register,
                                          input logic [31:0] data);
     pg_entry_t written;
     written = entry;
     case (register)
-      PGR_KEY: written.value.lookahead = data;
+      PGR_KEY:   written.value.lookahead = data;
       PGR_KEYX: begin
-        written.valid            = data[KEYX_VALID_BIT];
-        written.value.state      = data[KEYX_STATE_LSB+:PG_STATE_W];
-        written.value.port_match = data[KEYX_PORT_BIT];
-        written.value.dscp_match = data[KEYX_DSCP_BIT];
+        written.valid = data[KEYX_VALID_BIT];
+        written.value = keyx_write(entry.value, data);
       end
-      PGR_MASK: written.mask.lookahead = data;
-      PGR_MASKX: begin
-        written.mask.state      = data[KEYX_STATE_LSB+:PG_STATE_W];
-        written.mask.port_match = data[KEYX_PORT_BIT];
-        written.mask.dscp_match = data[KEYX_DSCP_BIT];
-      end
+      PGR_MASK:  written.mask.lookahead = data;
+      PGR_MASKX: written.mask = keyx_write(entry.mask, data);
       PGR_NEXT: begin
         written.action.next_state   = data[NEXT_STATE_LSB+:PG_STATE_W];
         written.action.next_key_off = data[NEXT_KEY_OFF_LSB+:PG_OFF_W];
@@ -142,7 +155,7 @@ package mi_prs_pkg;
         written.action.len_shift = data[LEN_SHIFT_LSB+:PG_LEN_SHIFT_W];
         written.action.len_scale = data[LEN_SCALE_LSB+:PG_LEN_SCALE_W];
       end
-      default: ;
+      default:   ;
     endcase
     return written;
   endfunction
@@ -151,25 +164,19 @@ package mi_prs_pkg;
     logic [31:0] data;
     data = '0;
     case (register)
-      PGR_KEY: data = entry.value.lookahead;
+      PGR_KEY:   data = entry.value.lookahead;
       PGR_KEYX: begin
-        data[KEYX_VALID_BIT]               = entry.valid;
-        data[KEYX_STATE_LSB+:PG_STATE_W]   = entry.value.state;
-        data[KEYX_PORT_BIT]                = entry.value.port_match;
-        data[KEYX_DSCP_BIT]                = entry.value.dscp_match;
+        data                 = keyx_read(entry.value);
+        data[KEYX_VALID_BIT] = entry.valid;
       end
-      PGR_MASK: data = entry.mask.lookahead;
-      PGR_MASKX: begin
-        data[KEYX_STATE_LSB+:PG_STATE_W] = entry.mask.state;
-        data[KEYX_PORT_BIT]              = entry.mask.port_match;
-        data[KEYX_DSCP_BIT]              = entry.mask.dscp_match;
-      end
+      PGR_MASK:  data = entry.mask.lookahead;
+      PGR_MASKX: data = keyx_read(entry.mask);
       PGR_NEXT: begin
-        data[NEXT_STATE_LSB+:PG_STATE_W]          = entry.action.next_state;
-        data[NEXT_KEY_OFF_LSB+:PG_OFF_W]          = entry.action.next_key_off;
-        data[NEXT_LEN_OFF_LSB+:PG_OFF_W]          = entry.action.next_len_off;
-        data[NEXT_INST_LSB+:INST_W]               = entry.action.inst;
-        data[NEXT_CLASS_LSB+:$bits(hdr_class_e)]  = entry.action.hclass;
+        data[NEXT_STATE_LSB+:PG_STATE_W]         = entry.action.next_state;
+        data[NEXT_KEY_OFF_LSB+:PG_OFF_W]         = entry.action.next_key_off;
+        data[NEXT_LEN_OFF_LSB+:PG_OFF_W]         = entry.action.next_len_off;
+        data[NEXT_INST_LSB+:INST_W]              = entry.action.inst;
+        data[NEXT_CLASS_LSB+:$bits(hdr_class_e)] = entry.action.hclass;
       end
       PGR_LEN: begin
         data[LEN_BASE_LSB+:PG_LEN_BYTE_W]   = entry.action.len_base;
@@ -177,7 +184,7 @@ package mi_prs_pkg;
         data[LEN_SHIFT_LSB+:PG_LEN_SHIFT_W] = entry.action.len_shift;
         data[LEN_SCALE_LSB+:PG_LEN_SCALE_W] = entry.action.len_scale;
       end
-      default: ;
+      default:   ;
     endcase
     return data;
   endfunction
@@ -193,11 +200,11 @@ package mi_prs_pkg;
 
   function automatic logic [31:0] cmap_read(input cmap_entry_t entry);
     logic [31:0] data;
-    data                                = '0;
-    data[CMAP_VALID_BIT]                = entry.valid;
-    data[CMAP_INST_LSB+:INST_W]         = entry.inst;
-    data[CMAP_WORD_LSB+:CMAP_WORD_W]    = entry.word;
-    data[CMAP_MASK_LSB+:CONT_BYTES]     = entry.byte_mask;
+    data                             = '0;
+    data[CMAP_VALID_BIT]             = entry.valid;
+    data[CMAP_INST_LSB+:INST_W]      = entry.inst;
+    data[CMAP_WORD_LSB+:CMAP_WORD_W] = entry.word;
+    data[CMAP_MASK_LSB+:CONT_BYTES]  = entry.byte_mask;
     return data;
   endfunction
 
@@ -300,15 +307,15 @@ package mi_prs_pkg;
     logic      [WIN_OFF_W-1:0] offset;
 
     walk.active = active;
-    walk.ctx    = ctx_in;
-    hdr_end     = prs_header_end(ctx_in.offset, ctx_in.len_base, ctx_in.len_field);
-    offset      = ctx_in.offset[WIN_OFF_W-1:0];
-    past_frame  = len_final && (hdr_end > HEND_W'(rx_len));
+    walk.ctx = ctx_in;
+    hdr_end = prs_header_end(ctx_in.offset, ctx_in.len_base, ctx_in.len_field);
+    offset = ctx_in.offset[WIN_OFF_W-1:0];
+    past_frame = len_final && (hdr_end > HEND_W'(rx_len));
     past_window = hdr_end > HEND_W'(WIN_BYTES);
-    odd         = ctx_in.len_base[0] ^ ctx_in.len_field[0];
-    dscp_v4     = ctx_in.rec_dscp[5:0];
-    dscp_v6     = {ctx_in.rec_dscp[9:6], ctx_in.rec_dscp[5:4]};
-    is_ip       = (ctx_in.rec_class == HC_IPV4) || (ctx_in.rec_class == HC_IPV6);
+    odd = ctx_in.len_base[0] ^ ctx_in.len_field[0];
+    dscp_v4 = ctx_in.rec_dscp[5:0];
+    dscp_v6 = {ctx_in.rec_dscp[9:6], ctx_in.rec_dscp[5:4]};
+    is_ip = (ctx_in.rec_class == HC_IPV4) || (ctx_in.rec_class == HC_IPV6);
     tel_follows = ctx_in.tel_expect && (ctx_in.rec_class == HC_TEL) &&
         (ctx_in.offset == HOFF_W'(ctx_in.result.shim_offset) + HOFF_W'(SHIM_BYTES));
 

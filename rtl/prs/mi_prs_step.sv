@@ -6,21 +6,21 @@ module mi_prs_step
   import mi_pkg::*;
   import mi_prs_pkg::*;
 (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  pg_entry_t  [      1:0][PG_ENTRIES-1:0] i_graph,
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  pg_entry_t  [      1:0][ PG_ENTRIES-1:0] i_graph,
     input  logic       [      1:0][SHIM_PORT_W-1:0] i_shim_port,
-    input  prs_dscp_t  [      1:0]                 i_dscp,
-    input  slot_kind_e                             i_kind,
-    input  logic                                   i_active,
-    input  prs_ctx_t                               i_ctx,
-    input  prs_info_t                              i_info,
-    input  logic       [WIN_W-1:0]                 i_window,
-    output slot_kind_e                             o_kind,
-    output logic                                   o_active,
-    output prs_ctx_t                               o_ctx,
-    output prs_info_t                              o_info,
-    output logic       [WIN_W-1:0]                 o_window
+    input  prs_dscp_t  [      1:0]                  i_dscp,
+    input  slot_kind_e                              i_kind,
+    input  logic                                    i_active,
+    input  prs_ctx_t                                i_ctx,
+    input  prs_info_t                               i_info,
+    input  logic       [WIN_W-1:0]                  i_window,
+    output slot_kind_e                              o_kind,
+    output logic                                    o_active,
+    output prs_ctx_t                                o_ctx,
+    output prs_info_t                               o_info,
+    output logic       [WIN_W-1:0]                  o_window
 );
 
   // ===========================================================================
@@ -153,14 +153,14 @@ module mi_prs_step
   // comparators would put a select with thousands of loads on this path.
   localparam int NODES = 2 * PG_ENTRIES;
 
-  pg_key_t                                  key;
-  logic        [       1:0][PG_ENTRIES-1:0] hit;
-  logic        [       1:0][     NODES-1:1] node_any;
-  prs_action_t [       1:0][     NODES-1:1] node_action;
-  logic                                     any_hit;
-  prs_action_t                              winner;
-  logic        [PG_LEN_BYTE_W-1:0]          field_bits;
-  logic        [HLEN_W-1:0]                 field;
+  pg_key_t                                         key;
+  logic        [              1:0][PG_ENTRIES-1:0] hit;
+  logic        [              1:0][     NODES-1:1] node_any;
+  prs_action_t [              1:0][     NODES-1:1] node_action;
+  logic                                            any_hit;
+  prs_action_t                                     winner;
+  logic        [PG_LEN_BYTE_W-1:0]                 field_bits;
+  logic        [       HLEN_W-1:0]                 field;
 
   assign key.state      = ctx_sel_r.state;
   assign key.dscp_match = dscp_flag_r;

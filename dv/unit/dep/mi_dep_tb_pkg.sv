@@ -494,8 +494,9 @@ package mi_dep_tb_pkg;
     end
     // A header behind the block may be recorded in the instance of the shim
     // or of the telemetry header, and the block stays.
-    if (frame.shim_off >= 0 && frame.shim_off + TEL_BLOCK < window_len &&
-        rng.chance(mix.pct_reuse)) begin
+    if (frame.shim_off >= 0 && frame.shim_off + TEL_BLOCK < window_len && rng.chance(
+            mix.pct_reuse
+        )) begin
       int reused;
       reused = frame.shim_off + (rng.chance(50) ? 0 : SHIM_BYTES);
       foreach (frame.hdrs[h]) begin

@@ -39,35 +39,35 @@ module tb_dep;
   // ===========================================================================
   // Delay line, header-result FIFO and the unit
   // ===========================================================================
-  logic                                     dl_push_valid;
-  logic                                     dl_push_ready;
-  dl_beat_t                                 dl_push_beat;
-  logic                                     dl_valid;
-  logic                                     dl_ready;
-  dl_beat_t                                 dl_beat;
-  logic          [           DL_USED_W-1:0] dl_used;
+  logic                           dl_push_valid;
+  logic                           dl_push_ready;
+  dl_beat_t                       dl_push_beat;
+  logic                           dl_valid;
+  logic                           dl_ready;
+  dl_beat_t                       dl_beat;
+  logic          [ DL_USED_W-1:0] dl_used;
 
-  logic                                     hrf_push_valid;
-  logic                                     hrf_push_ready;
-  hrf_entry_t                               hrf_push_entry;
-  logic                                     hrf_valid;
-  logic                                     hrf_ready;
-  hrf_entry_t                               hrf_entry;
-  logic          [          HRF_USED_W-1:0] hrf_used;
+  logic                           hrf_push_valid;
+  logic                           hrf_push_ready;
+  hrf_entry_t                     hrf_push_entry;
+  logic                           hrf_valid;
+  logic                           hrf_ready;
+  hrf_entry_t                     hrf_entry;
+  logic          [HRF_USED_W-1:0] hrf_used;
 
-  logic                                     m_tvalid;
-  logic                                     m_tready;
-  logic          [              DATA_W-1:0] m_tdata;
-  logic          [              KEEP_W-1:0] m_tkeep;
-  logic                                     m_tlast;
-  logic                                     m_sof;
-  logic          [              PORT_W-1:0] m_eg_port;
-  logic          [               QID_W-1:0] m_qid;
-  logic                                     m_err;
-  logic          [          KEEP_CNT_W-1:0] m_bytes;
-  logic                                     rpt_valid;
-  rpt_req_t                                 rpt;
-  frame_events_t                            events;
+  logic                           m_tvalid;
+  logic                           m_tready;
+  logic          [    DATA_W-1:0] m_tdata;
+  logic          [    KEEP_W-1:0] m_tkeep;
+  logic                           m_tlast;
+  logic                           m_sof;
+  logic          [    PORT_W-1:0] m_eg_port;
+  logic          [     QID_W-1:0] m_qid;
+  logic                           m_err;
+  logic          [KEEP_CNT_W-1:0] m_bytes;
+  logic                           rpt_valid;
+  rpt_req_t                       rpt;
+  frame_events_t                  events;
 
   mi_fifo_dw #(
       .DEPTH(DL_BEATS),

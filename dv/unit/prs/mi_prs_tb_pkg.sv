@@ -136,8 +136,8 @@ package mi_prs_tb_pkg;
     bit                ip_found;
     bit                ip_v6;
     int unsigned       ip_offset;
-    int unsigned       rec_class [$];
-    int unsigned       rec_offset[$];
+    int unsigned       rec_class  [$];
+    int unsigned       rec_offset [$];
 
     out           = '0;
     side          = '0;
@@ -153,19 +153,19 @@ package mi_prs_tb_pkg;
     for (int i = 0; i < WINDOW; i++) begin
       view.bytes[i] = slot.window[i*8+:8];
     end
-    dscp_valid  = 0;
-    dscp        = '0;
-    ip_found    = 0;
-    ip_v6       = 0;
-    ip_offset   = 0;
+    dscp_valid = 0;
+    dscp       = '0;
+    ip_found   = 0;
+    ip_v6      = 0;
+    ip_offset  = 0;
 
     // -------------------------------------------------------------------------
     // Walk
     // -------------------------------------------------------------------------
-    state       = 32'(bank.init[7:0]);
-    key_off     = 32'(bank.init[15:8]);
-    len_off     = 32'(bank.init[23:16]);
-    offset      = 0;
+    state      = 32'(bank.init[7:0]);
+    key_off    = 32'(bank.init[15:8]);
+    len_off    = 32'(bank.init[23:16]);
+    offset     = 0;
     if (slot.rx == '0) begin
       for (int step = 0;; step++) begin
         bit          [31:0] lookahead;

@@ -565,8 +565,8 @@ module tb_prs;
     // with a code byte that gives its class, length and instance (the table
     // BLOCK_CODES). Code 0 accepts.
     function void block_program(output prs_reg_write_t writes[$]);
-      prs_cmap_row_t  cmap [$];
-      prs_reg_write_t tail [$];
+      prs_cmap_row_t  cmap[$];
+      prs_reg_write_t tail[$];
       writes = {};
       entry_writes(writes, 0, PS_ETH, ETHERTYPE_EXP << 16, 32'hFFFF_0000, PS_EXP, 0, 1, 0,
                    32'(HC_OTHER), 14);
@@ -966,8 +966,13 @@ module tb_prs;
       want = ref_parse(shadow[model_bank], slot, model_bank, info, want_side);
       if (want_off >= -1 && (want.meta.prs.shim_found != (want_off >= 0) ||
           (want_off >= 0 && 32'(want.meta.shim_off) != want_off))) begin
-        fail($sformatf("reference block for %s: found %0b at %0d, want %0d", what,
-                       want.meta.prs.shim_found, want.meta.shim_off, want_off));
+        fail($sformatf(
+             "reference block for %s: found %0b at %0d, want %0d",
+             what,
+             want.meta.prs.shim_found,
+             want.meta.shim_off,
+             want_off
+             ));
       end
       tick(slot);
     endtask
