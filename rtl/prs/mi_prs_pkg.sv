@@ -121,12 +121,13 @@ package mi_prs_pkg;
     return written;
   endfunction
 
-  function automatic logic [31:0] keyx_read(input pg_key_t key);
+  function automatic logic [31:0] keyx_read(input logic [PG_STATE_W-1:0] state,
+                                            input logic port_match, input logic dscp_match);
     logic [31:0] data;
     data                             = '0;
-    data[KEYX_STATE_LSB+:PG_STATE_W] = key.state;
-    data[KEYX_PORT_BIT]              = key.port_match;
-    data[KEYX_DSCP_BIT]              = key.dscp_match;
+    data[KEYX_STATE_LSB+:PG_STATE_W] = state;
+    data[KEYX_PORT_BIT]              = port_match;
+    data[KEYX_DSCP_BIT]              = dscp_match;
     return data;
   endfunction
 
@@ -166,11 +167,11 @@ package mi_prs_pkg;
     case (register)
       PGR_KEY:   data = entry.value.lookahead;
       PGR_KEYX: begin
-        data                 = keyx_read(entry.value);
+        data = keyx_read(entry.value.state, entry.value.port_match, entry.value.dscp_match);
         data[KEYX_VALID_BIT] = entry.valid;
       end
       PGR_MASK:  data = entry.mask.lookahead;
-      PGR_MASKX: data = keyx_read(entry.mask);
+      PGR_MASKX: data = keyx_read(entry.mask.state, entry.mask.port_match, entry.mask.dscp_match);
       PGR_NEXT: begin
         data[NEXT_STATE_LSB+:PG_STATE_W]         = entry.action.next_state;
         data[NEXT_KEY_OFF_LSB+:PG_OFF_W]         = entry.action.next_key_off;
