@@ -39,35 +39,35 @@ module tb_dep;
   // ===========================================================================
   // Delay line, header-result FIFO and the unit
   // ===========================================================================
-  logic                                     dl_push_valid;
-  logic                                     dl_push_ready;
-  dl_beat_t                                 dl_push_beat;
-  logic                                     dl_valid;
-  logic                                     dl_ready;
-  dl_beat_t                                 dl_beat;
-  logic          [           DL_USED_W-1:0] dl_used;
+  logic                           dl_push_valid;
+  logic                           dl_push_ready;
+  dl_beat_t                       dl_push_beat;
+  logic                           dl_valid;
+  logic                           dl_ready;
+  dl_beat_t                       dl_beat;
+  logic          [ DL_USED_W-1:0] dl_used;
 
-  logic                                     hrf_push_valid;
-  logic                                     hrf_push_ready;
-  hrf_entry_t                               hrf_push_entry;
-  logic                                     hrf_valid;
-  logic                                     hrf_ready;
-  hrf_entry_t                               hrf_entry;
-  logic          [          HRF_USED_W-1:0] hrf_used;
+  logic                           hrf_push_valid;
+  logic                           hrf_push_ready;
+  hrf_entry_t                     hrf_push_entry;
+  logic                           hrf_valid;
+  logic                           hrf_ready;
+  hrf_entry_t                     hrf_entry;
+  logic          [HRF_USED_W-1:0] hrf_used;
 
-  logic                                     m_tvalid;
-  logic                                     m_tready;
-  logic          [              DATA_W-1:0] m_tdata;
-  logic          [              KEEP_W-1:0] m_tkeep;
-  logic                                     m_tlast;
-  logic                                     m_sof;
-  logic          [              PORT_W-1:0] m_eg_port;
-  logic          [               QID_W-1:0] m_qid;
-  logic                                     m_err;
-  logic          [$clog2(BEAT_BYTES+1)-1:0] m_bytes;
-  logic                                     rpt_valid;
-  rpt_req_t                                 rpt;
-  frame_events_t                            events;
+  logic                           m_tvalid;
+  logic                           m_tready;
+  logic          [    DATA_W-1:0] m_tdata;
+  logic          [    KEEP_W-1:0] m_tkeep;
+  logic                           m_tlast;
+  logic                           m_sof;
+  logic          [    PORT_W-1:0] m_eg_port;
+  logic          [     QID_W-1:0] m_qid;
+  logic                           m_err;
+  logic          [KEEP_CNT_W-1:0] m_bytes;
+  logic                           rpt_valid;
+  rpt_req_t                       rpt;
+  frame_events_t                  events;
 
   mi_fifo_dw #(
       .DEPTH(DL_BEATS),
@@ -907,6 +907,16 @@ module tb_dep;
       end
       "reset": begin
         phase_reset(12, mix);
+      end
+      "block": begin
+        // A lone shim in front of the block, and headers behind the block
+        // recorded in the instance of its shim or telemetry header
+        mix.pct_tel    = 100;
+        mix.pct_insert = 90;
+        mix.pct_decoy  = 50;
+        mix.pct_reuse  = 50;
+        mix.pct_tunnel = 40;
+        phase_random("block", 1500, mix, 90, 100, 10);
       end
       default: begin
         phase_random("smooth", 1000, mix, 100, 100, 40);
