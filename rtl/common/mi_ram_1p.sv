@@ -66,7 +66,7 @@ module mi_ram_1p #(
   // Assertions
   // ===========================================================================
   a_addr_range :
-  assert property (@(posedge i_clk) !i_en || 32'(i_addr) < WORDS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_en || 32'(i_addr) < WORDS)
   else $error("mi_ram_1p: address %0d out of range", i_addr);
 
 endmodule

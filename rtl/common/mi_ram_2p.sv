@@ -43,7 +43,9 @@ module mi_ram_2p #(
     logic [ADDR_W-1:0] wr_addr;
     logic [ WIDTH-1:0] wr_data;
 
-    // No access reaches the array in reset
+    // No access reaches the array in a cycle of reset. A staged access is
+    // dropped as well when reset is low at the edge that would perform it,
+    // because the enables may hold any value at the first edge of reset.
     if (!INPUT_STAGE) begin : g_direct
       assign rd_en   = i_rst_n & i_rd_en;
       assign rd_addr = i_rd_addr;
@@ -73,9 +75,9 @@ module mi_ram_2p #(
         wr_data_r <= i_wr_data;
       end
 
-      assign rd_en   = rd_en_r;
+      assign rd_en   = i_rst_n & rd_en_r;
       assign rd_addr = rd_addr_r;
-      assign wr_en   = wr_en_r;
+      assign wr_en   = i_rst_n & wr_en_r;
       assign wr_addr = wr_addr_r;
       assign wr_data = wr_data_r;
     end
@@ -126,11 +128,11 @@ module mi_ram_2p #(
   // Assertions
   // ===========================================================================
   a_rd_addr_range :
-  assert property (@(posedge i_clk) !i_rd_en || 32'(i_rd_addr) < WORDS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rd_en || 32'(i_rd_addr) < WORDS)
   else $error("mi_ram_2p: read address %0d out of range", i_rd_addr);
 
   a_wr_addr_range :
-  assert property (@(posedge i_clk) !i_wr_en || 32'(i_wr_addr) < WORDS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_wr_en || 32'(i_wr_addr) < WORDS)
   else $error("mi_ram_2p: write address %0d out of range", i_wr_addr);
 
 endmodule

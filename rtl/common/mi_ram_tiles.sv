@@ -54,22 +54,22 @@ module mi_ram_tiles
   logic [ ROWS-1:0][   PADDED_W-1:0] row_wr_data;
   logic [ ROWS-1:0][   PADDED_W-1:0] row_rd_data;
 
-  logic rd_en;
-  logic wr_en;
-
   assign rd_row = (ROWS > 1) ? ROW_W'(i_rd_addr >> TILE_ADDR_W) : '0;
   assign wr_row = (ROWS > 1) ? ROW_W'(i_wr_addr >> TILE_ADDR_W) : '0;
 
-  // No access reaches a macro in reset
-  assign rd_en = i_rst_n & i_rd_en;
-  assign wr_en = i_rst_n & i_wr_en;
-
+  // No access reaches a macro in a cycle of reset. A staged access is dropped
+  // as well when reset is low at the edge that would perform it, because the
+  // staged enables may hold any value at the first edge of reset.
   if (!INPUT_STAGE) begin : g_direct
     // =========================================================================
     // Direct ports
     // =========================================================================
+    logic                rd_en;
+    logic                wr_en;
     logic [PADDED_W-1:0] wr_data_padded;
 
+    assign rd_en          = i_rst_n & i_rd_en;
+    assign wr_en          = i_rst_n & i_wr_en;
     assign port_rd_en     = rd_en;
     assign port_rd_row    = rd_row;
     assign wr_data_padded = PADDED_W'(i_wr_data);
@@ -108,7 +108,7 @@ module mi_ram_tiles
       end
     end
 
-    assign port_rd_en  = stage_rd_en_r;
+    assign port_rd_en  = i_rst_n & stage_rd_en_r;
     assign port_rd_row = stage_rd_row_r;
 
     for (genvar g = 0; g < GROUPS; g++) begin : g_group
@@ -151,8 +151,8 @@ module mi_ram_tiles
       assign wr_addr_row = (ROWS > 1) ? ROW_W'(wr_addr_r >> TILE_ADDR_W) : '0;
 
       for (genvar r = FIRST_ROW; r <= LAST_ROW; r++) begin : g_row
-        assign row_rd_en[r]   = group_rd_en_r[g] & (rd_addr_row == ROW_W'(r));
-        assign row_wr_en[r]   = group_wr_en_r[g] & (wr_addr_row == ROW_W'(r));
+        assign row_rd_en[r]   = i_rst_n & group_rd_en_r[g] & (rd_addr_row == ROW_W'(r));
+        assign row_wr_en[r]   = i_rst_n & group_wr_en_r[g] & (wr_addr_row == ROW_W'(r));
         assign row_rd_addr[r] = TILE_ADDR_W'(rd_addr_r);
         assign row_wr_addr[r] = TILE_ADDR_W'(wr_addr_r);
         assign row_wr_data[r] = PADDED_W'(wr_data_r);
@@ -176,13 +176,13 @@ module mi_ram_tiles
         logic [TILE_ADDR_W-1:0] addr;
 
         assign ce   = row_rd_en[r] | row_wr_en[r];
-        assign addr = wr_en ? row_wr_addr[r] : row_rd_addr[r];
+        assign addr = row_wr_en[r] ? row_wr_addr[r] : row_rd_addr[r];
 
         if (SHAPE == SHAPE_256X256) begin : g_256x256
           fakeram7_256x256 u_macro (
               .clk    (i_clk),
               .ce_in  (ce),
-              .we_in  (wr_en),
+              .we_in  (row_wr_en[r]),
               .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
@@ -191,7 +191,7 @@ module mi_ram_tiles
           fakeram7_64x256 u_macro (
               .clk    (i_clk),
               .ce_in  (ce),
-              .we_in  (wr_en),
+              .we_in  (row_wr_en[r]),
               .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
@@ -200,7 +200,7 @@ module mi_ram_tiles
           fakeram7_2048x39 u_macro (
               .clk    (i_clk),
               .ce_in  (ce),
-              .we_in  (wr_en),
+              .we_in  (row_wr_en[r]),
               .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
@@ -209,7 +209,7 @@ module mi_ram_tiles
           fakeram7_128x64 u_macro (
               .clk    (i_clk),
               .ce_in  (ce),
-              .we_in  (wr_en),
+              .we_in  (row_wr_en[r]),
               .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
@@ -218,7 +218,7 @@ module mi_ram_tiles
           fakeram7_256x32 u_macro (
               .clk    (i_clk),
               .ce_in  (ce),
-              .we_in  (wr_en),
+              .we_in  (row_wr_en[r]),
               .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
@@ -305,7 +305,7 @@ module mi_ram_tiles
   // ===========================================================================
 `ifndef SYNTHESIS
   a_one_port_one_access :
-  assert property (@(posedge i_clk) TWO_PORT || !(i_rd_en && i_wr_en))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) TWO_PORT || !(i_rd_en && i_wr_en))
   else $error("mi_ram_tiles: read and write in one cycle on a one-port RAM");
 `endif
 `endif

@@ -31,22 +31,26 @@ module mi_secded_dec
   // ===========================================================================
   // Syndrome
   // ===========================================================================
-  logic [HAMMING_W-1:0][DATA_W-1:0] coverage;
-  logic [HAMMING_W-1:0]             syndrome;
-  logic                             parity_error;
+  // The check bits are formed again from the data as received
+  logic [   CODE_W-1:0] recoded;
+  logic [HAMMING_W-1:0] syndrome;
+  logic                 parity_error;
 
-  for (genvar i = 0; i < DATA_W; i++) begin : g_data
-    localparam int unsigned POSITION = secded_data_position(i);
-    for (genvar j = 0; j < HAMMING_W; j++) begin : g_check
-      assign coverage[j][i] = POSITION[j] & data[i];
-    end
-  end
+  mi_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_recode (
+      .i_data(data),
+      .o_code(recoded)
+  );
 
-  for (genvar j = 0; j < HAMMING_W; j++) begin : g_syndrome
-    assign syndrome[j] = hamming[j] ^ (^coverage[j]);
-  end
-
+  assign syndrome     = hamming ^ recoded[secded_hamming_lsb(DATA_W)+:HAMMING_W];
   assign parity_error = ^i_code;
+
+  // Only the Hamming bits of the new code word are compared
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_recoded;
+  assign unused_recoded = ^{recoded[DATA_LSB+:DATA_W], recoded[secded_parity_bit(DATA_W)]};
+  // verilator lint_on UNUSEDSIGNAL
 
   // ===========================================================================
   // Classification

@@ -279,19 +279,28 @@ module mi_csr
   a_one_local_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {rsp_global.ack, rsp_table.ack, rsp_counters.ack, rsp_ecc.ack}
-  ));
+  ))
+  else $error("mi_csr: two local blocks answered one request");
+
   a_local_not_shared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rb_rsp.ack && local_rsp_r.ack));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rb_rsp.ack && local_rsp_r.ack))
+  else $error("mi_csr: a unit and a local block answered one request");
+
   a_local_answer_timed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) local_rsp_r.ack |-> $past(
       rb_req.valid, RB_LAT
-  ));
+  ))
+  else $error("mi_csr: local answer not RB_LAT cycles after its request");
+
   a_unit_answer_timed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rb_rsp.ack |-> $past(
       rb_req.valid, RB_LAT
-  ));
+  ))
+  else $error("mi_csr: unit answer not RB_LAT cycles after its request");
+
   a_no_maint_return_in_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sweep_active |-> !i_maint_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sweep_active |-> !i_maint_done)
+  else $error("mi_csr: maintenance slot returned during the sweep");
 `endif
 
 endmodule

@@ -32,46 +32,46 @@ module mi_csr_axil
   // ===========================================================================
   // Held requests
   // ===========================================================================
-  logic                     aw_held_r;
-  logic    [ RB_ADDR_W-1:2] aw_addr_r;
-  logic                     aw_aligned_r;
-  logic                     w_held_r;
-  logic    [AXI_DATA_W-1:0] w_data_r;
-  logic                     w_full_r;
-  logic                     ar_held_r;
-  logic    [ RB_ADDR_W-1:2] ar_addr_r;
-  logic                     ar_aligned_r;
-  logic                     write_issued_r;
-  logic                     read_issued_r;
+  logic                           aw_held_r;
+  logic    [RB_ADDR_W-1:WORD_LSB] aw_addr_r;
+  logic                           aw_aligned_r;
+  logic                           w_held_r;
+  logic    [      AXI_DATA_W-1:0] w_data_r;
+  logic                           w_full_r;
+  logic                           ar_held_r;
+  logic    [RB_ADDR_W-1:WORD_LSB] ar_addr_r;
+  logic                           ar_aligned_r;
+  logic                           write_issued_r;
+  logic                           read_issued_r;
 
-  logic                     awready_r;
-  logic                     wready_r;
-  logic                     arready_r;
-  logic                     bvalid_r;
-  logic    [AXI_RESP_W-1:0] bresp_r;
-  logic                     rvalid_r;
-  logic    [AXI_DATA_W-1:0] rdata_r;
-  logic    [AXI_RESP_W-1:0] rresp_r;
+  logic                           awready_r;
+  logic                           wready_r;
+  logic                           arready_r;
+  logic                           bvalid_r;
+  logic    [      AXI_RESP_W-1:0] bresp_r;
+  logic                           rvalid_r;
+  logic    [      AXI_DATA_W-1:0] rdata_r;
+  logic    [      AXI_RESP_W-1:0] rresp_r;
 
-  rb_req_t                  rb_req_r;
-  access_e [    RB_LAT-1:1] flight_kind_r;
-  access_e                  request_kind_r;
-  access_e                  response_kind_r;
+  rb_req_t                        rb_req_r;
+  access_e [          RB_LAT-1:1] flight_kind_r;
+  access_e                        request_kind_r;
+  access_e                        response_kind_r;
 
-  logic                     aw_take;
-  logic                     w_take;
-  logic                     ar_take;
-  logic                     b_done;
-  logic                     r_done;
-  logic                     aw_held_nxt;
-  logic                     w_held_nxt;
-  logic                     ar_held_nxt;
-  logic                     write_waiting;
-  logic                     read_waiting;
-  logic                     bus_free;
-  logic                     issue_write;
-  logic                     issue_read;
-  logic                     response_ok;
+  logic                           aw_take;
+  logic                           w_take;
+  logic                           ar_take;
+  logic                           b_done;
+  logic                           r_done;
+  logic                           aw_held_nxt;
+  logic                           w_held_nxt;
+  logic                           ar_held_nxt;
+  logic                           write_waiting;
+  logic                           read_waiting;
+  logic                           bus_free;
+  logic                           issue_write;
+  logic                           issue_read;
+  logic                           response_ok;
 
   always_comb begin
     aw_take = i_axil_awvalid && awready_r;
@@ -141,13 +141,13 @@ module mi_csr_axil
       if (issue_write) begin
         rb_req_r.valid <= w_full_r && aw_aligned_r;
         rb_req_r.write <= 1'b1;
-        rb_req_r.addr  <= {aw_addr_r, 2'b00};
+        rb_req_r.addr  <= {aw_addr_r, WORD_LSB'(0)};
         rb_req_r.wdata <= w_data_r;
         request_kind_r <= ACC_WRITE;
       end else if (issue_read) begin
         rb_req_r.valid <= ar_aligned_r;
         rb_req_r.write <= 1'b0;
-        rb_req_r.addr  <= {ar_addr_r, 2'b00};
+        rb_req_r.addr  <= {ar_addr_r, WORD_LSB'(0)};
         rb_req_r.wdata <= '0;
         request_kind_r <= ACC_READ;
       end else begin
@@ -193,16 +193,16 @@ module mi_csr_axil
   // Payload capture
   always_ff @(posedge i_clk) begin
     if (aw_take) begin
-      aw_addr_r    <= i_axil_awaddr[RB_ADDR_W-1:2];
-      aw_aligned_r <= i_axil_awaddr[1:0] == 2'b00;
+      aw_addr_r    <= i_axil_awaddr[RB_ADDR_W-1:WORD_LSB];
+      aw_aligned_r <= i_axil_awaddr[WORD_LSB-1:0] == '0;
     end
     if (w_take) begin
       w_data_r <= i_axil_wdata;
       w_full_r <= &i_axil_wstrb;
     end
     if (ar_take) begin
-      ar_addr_r    <= i_axil_araddr[RB_ADDR_W-1:2];
-      ar_aligned_r <= i_axil_araddr[1:0] == 2'b00;
+      ar_addr_r    <= i_axil_araddr[RB_ADDR_W-1:WORD_LSB];
+      ar_aligned_r <= i_axil_araddr[WORD_LSB-1:0] == '0;
     end
   end
 
@@ -226,69 +226,96 @@ module mi_csr_axil
   // Master side
   a_awvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_axil_awvalid && !o_axil_awready |=> i_axil_awvalid);
+    i_axil_awvalid && !o_axil_awready |=> i_axil_awvalid)
+  else $error("mi_csr_axil: awvalid dropped before awready");
+
   a_awaddr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_axil_awvalid && !o_axil_awready |=> $stable(
       i_axil_awaddr
-  ));
+  ))
+  else $error("mi_csr_axil: awaddr changed before awready");
+
   a_wvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_axil_wvalid && !o_axil_wready |=> i_axil_wvalid);
+    i_axil_wvalid && !o_axil_wready |=> i_axil_wvalid)
+  else $error("mi_csr_axil: wvalid dropped before wready");
+
   a_wdata_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_axil_wvalid && !o_axil_wready |=> $stable(
       {i_axil_wdata, i_axil_wstrb}
-  ));
+  ))
+  else $error("mi_csr_axil: wdata or wstrb changed before wready");
+
   a_arvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_axil_arvalid && !o_axil_arready |=> i_axil_arvalid);
+    i_axil_arvalid && !o_axil_arready |=> i_axil_arvalid)
+  else $error("mi_csr_axil: arvalid dropped before arready");
+
   a_araddr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_axil_arvalid && !o_axil_arready |=> $stable(
       i_axil_araddr
-  ));
+  ))
+  else $error("mi_csr_axil: araddr changed before arready");
 
   // Slave side
   a_bvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(
       o_axil_bresp
-  ));
+  ))
+  else $error("mi_csr_axil: write response changed before bready");
+
   a_rvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axil_rvalid && !i_axil_rready |=> o_axil_rvalid);
+    o_axil_rvalid && !i_axil_rready |=> o_axil_rvalid)
+  else $error("mi_csr_axil: rvalid dropped before rready");
+
   a_rdata_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axil_rvalid && !i_axil_rready |=> $stable(
       {o_axil_rdata, o_axil_rresp}
-  ));
+  ))
+  else $error("mi_csr_axil: read response changed before rready");
+
+  // Checks the reset itself, so it is the one property not disabled in reset
   a_quiet_after_reset :
   assert property (@(posedge i_clk)
     !i_rst_n |=> !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid
-      && !o_axil_rvalid && !o_rb_req.valid);
+      && !o_axil_rvalid && !o_rb_req.valid)
+  else $error("mi_csr_axil: ready, valid or request high after a reset cycle");
 
   // One write and one read at a time
   a_one_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axil_bvalid |-> aw_held_r && w_held_r && write_issued_r);
+    o_axil_bvalid |-> aw_held_r && w_held_r && write_issued_r)
+  else $error("mi_csr_axil: write response without a held write");
+
   a_one_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axil_rvalid |-> ar_held_r && read_issued_r);
+    o_axil_rvalid |-> ar_held_r && read_issued_r)
+  else $error("mi_csr_axil: read response without a held read");
 
   // One outstanding register-bus request, answered at its fixed latency
   for (genvar k = 1; k <= RB_LAT; k++) begin : g_one_outstanding
     a_one_outstanding :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      request_kind_r != ACC_NONE |-> ##k request_kind_r == ACC_NONE);
+      request_kind_r != ACC_NONE |-> ##k request_kind_r == ACC_NONE)
+    else $error("mi_csr_axil: request issued while one is on its way");
   end
+
   a_request_has_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rb_req.valid |-> request_kind_r != ACC_NONE);
+    o_rb_req.valid |-> request_kind_r != ACC_NONE)
+  else $error("mi_csr_axil: request without a kind");
+
   a_answer_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rb_rsp.ack |-> $past(
       o_rb_req.valid, RB_LAT
-  ) && response_kind_r != ACC_NONE);
+  ) && response_kind_r != ACC_NONE)
+  else $error("mi_csr_axil: answer without a request RB_LAT cycles before");
 `endif
 
 endmodule

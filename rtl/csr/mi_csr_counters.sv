@@ -59,7 +59,9 @@ module mi_csr_counters
 
   // A clear wins over an event in the same cycle.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else if (i_clear) begin
       count_r <= '0;
     end else begin
       for (int i = 0; i < NUM_COUNTERS; i++) begin
@@ -73,29 +75,32 @@ module mi_csr_counters
   // ===========================================================================
   // Register access
   // ===========================================================================
-  logic    [      8:2] offset;
-  logic    [      4:0] block;
-  logic    [      4:0] stage_block;
-  logic                frame_sel;
-  logic                stage_sel;
-  logic    [SEL_W-1:0] sel;
-  rb_rsp_t             rsp_nxt;
-  rb_rsp_t             rsp_r;
+  logic    [BLOCK_OFFSET_W-1:WORD_LSB] offset;
+  logic    [      COUNTER_GROUP_W-1:0] block;
+  logic    [      COUNTER_GROUP_W-1:0] stage_block;
+  logic                                frame_sel;
+  logic                                stage_sel;
+  logic    [                SEL_W-1:0] sel;
+  rb_rsp_t                             rsp_nxt;
+  rb_rsp_t                             rsp_r;
 
   always_comb begin
-    offset      = i_rb_req.addr[8:2];
-    block       = offset[8:4];
+    offset = i_rb_req.addr[BLOCK_OFFSET_W-1:WORD_LSB];
+    block = offset[BLOCK_OFFSET_W-1:COUNTER_GROUP_LSB];
     stage_block = block - STAGE_COUNTER_BLOCK;
-    frame_sel   = (offset[8:7] == 2'b00) && ({27'd0, offset[6:2]} < 32'(NUM_EVENTS));
-    stage_sel   = (block >= STAGE_COUNTER_BLOCK) && ({27'd0, stage_block} < 32'(NUM_STAGES));
+    frame_sel   = (offset[BLOCK_OFFSET_W-1:FRAME_AREA_W] == '0)
+        && (32'(offset[FRAME_AREA_W-1:WORD_LSB]) < 32'(NUM_EVENTS));
+    stage_sel = (block >= STAGE_COUNTER_BLOCK) && (32'(stage_block) < 32'(NUM_STAGES));
     if (frame_sel) begin
-      sel = SEL_W'(offset[6:2]);
+      sel = SEL_W'(offset[FRAME_AREA_W-1:WORD_LSB]);
     end else begin
-      sel = SEL_W'(NUM_EVENTS + STAGE_COUNTERS * int'(stage_block) + int'(offset[3:2]));
+      sel = SEL_W'(NUM_EVENTS + STAGE_COUNTERS * int'(stage_block)
+          + int'(offset[COUNTER_GROUP_LSB-1:WORD_LSB]));
     end
 
     rsp_nxt = '0;
-    if (i_rb_req.valid && (i_rb_req.addr[15:9] == PAGE_COUNTERS) && (frame_sel || stage_sel)) begin
+    if (i_rb_req.valid && (i_rb_req.addr[RB_ADDR_W-1:BLOCK_OFFSET_W] == PAGE_COUNTERS)
+        && (frame_sel || stage_sel)) begin
       rsp_nxt.ack = 1'b1;
       if (!i_rb_req.write) begin
         rsp_nxt.rdata = count_r[sel];
@@ -124,8 +129,9 @@ module mi_csr_counters
   // ===========================================================================
 `ifndef SYNTHESIS
   a_select_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rsp_nxt.ack |-> int'(sel) < NUM_COUNTERS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_nxt.ack |-> int'(sel) < NUM_COUNTERS)
+  else $error("mi_csr_counters: counter select %0d out of range", sel);
+
   a_counter_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
@@ -135,7 +141,8 @@ module mi_csr_counters
       count_r[0]
   ) == COUNTER_W'($past(
       increment[0]
-  )));
+  )))
+  else $error("mi_csr_counters: counter 0 did not follow its event");
 `endif
 
 endmodule

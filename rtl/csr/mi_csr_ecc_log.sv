@@ -58,26 +58,27 @@ module mi_csr_ecc_log
   // ===========================================================================
   // Register access
   // ===========================================================================
-  logic    [          4:0] ram;
-  logic                    stage_ram;
-  logic                    flow_ram;
-  logic    [RAM_SEL_W-1:0] ram_sel;
-  logic    [          1:0] field;
-  rb_rsp_t                 rsp_nxt;
-  rb_rsp_t                 rsp_r;
+  logic    [  ECC_RAM_W-1:0] ram;
+  logic                      stage_ram;
+  logic                      flow_ram;
+  logic    [  RAM_SEL_W-1:0] ram_sel;
+  logic    [ECC_FIELD_W-1:0] field;
+  rb_rsp_t                   rsp_nxt;
+  rb_rsp_t                   rsp_r;
 
   // Register RAM number to log entry
   always_comb begin
-    ram       = i_rb_req.addr[8:4];
-    stage_ram = {27'd0, ram} < 32'(RAM_FW);
-    flow_ram  = ram == 5'(RAM_REG_FW);
+    ram       = i_rb_req.addr[BLOCK_OFFSET_W-1:ECC_ENTRY_LSB];
+    stage_ram = 32'(ram) < 32'(RAM_FW);
+    flow_ram  = ram == ECC_RAM_W'(RAM_REG_FW);
     ram_sel   = flow_ram ? RAM_SEL_W'(RAM_FW) : RAM_SEL_W'(ram);
   end
 
   always_comb begin
-    field   = i_rb_req.addr[3:2];
+    field   = i_rb_req.addr[ECC_ENTRY_LSB-1:WORD_LSB];
     rsp_nxt = '0;
-    if (i_rb_req.valid && (i_rb_req.addr[15:9] == PAGE_ECC) && (stage_ram || flow_ram)) begin
+    if (i_rb_req.valid && (i_rb_req.addr[RB_ADDR_W-1:BLOCK_OFFSET_W] == PAGE_ECC)
+        && (stage_ram || flow_ram)) begin
       rsp_nxt.ack = 1'b1;
       if (!i_rb_req.write) begin
         unique case (field)
@@ -118,11 +119,14 @@ module mi_csr_ecc_log
   end
 
   a_log_select_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rsp_nxt.ack |-> int'(ram_sel) < NUM_RAMS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_nxt.ack |-> int'(ram_sel) < NUM_RAMS)
+  else $error("mi_csr_ecc_log: log select %0d out of range", ram_sel);
+
   a_flow_log_selected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rsp_nxt.ack && flow_ram |-> int'(ram_sel) == RAM_FW);
+    rsp_nxt.ack && flow_ram |-> int'(ram_sel) == RAM_FW)
+  else $error("mi_csr_ecc_log: RAM 30 does not select the flow-record log");
+
   a_counts_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
@@ -132,7 +136,8 @@ module mi_csr_ecc_log
       uncorr_r[0]
   ) == COUNTER_W'($past(
       i_ecc[0].uncorrected
-  )));
+  )))
+  else $error("mi_csr_ecc_log: uncorrected count of RAM 0 did not follow its event");
 `endif
 
 endmodule

@@ -36,6 +36,9 @@ module mi_csr_global
   logic                                switch_pending_r;
   logic                                counter_clear_r;
   logic                                bank_request_r;
+  logic                                held_write_r;
+  page_offset_t                        held_offset_r;
+  logic         [      AXI_DATA_W-1:0] held_data_r;
   logic                                irq_r;
   rb_rsp_t                             rsp_r;
 
@@ -47,17 +50,19 @@ module mi_csr_global
   logic                                switch_pending_nxt;
   logic                                counter_clear_nxt;
   logic                                bank_request_nxt;
+  logic                                held_write_nxt;
   rb_rsp_t                             rsp_nxt;
 
   logic         [           IRQ_W-1:0] irq_set;
   logic         [           IRQ_W-1:0] irq_clear;
   logic         [        NUM_RAMS-1:0] ecc_uncorr_clear;
   logic         [        RAM_REGS-1:0] ecc_uncorr_word;
-  logic         [                31:0] status_word;
+  logic         [      AXI_DATA_W-1:0] status_word;
   logic                                select;
-  logic         [                 7:0] offset;
+  page_offset_t                        offset;
   logic                                write;
-  logic         [                31:0] wdata;
+  logic         [      AXI_DATA_W-1:0] wdata;
+  logic                                action;
 
   // ===========================================================================
   // Interrupt sources
@@ -91,25 +96,27 @@ module mi_csr_global
   end
 
   // ===========================================================================
-  // Register access
+  // Request cycle
   // ===========================================================================
+  // The answer is formed here and a write is held for the response cycle.
+  // COUNTER_CLEAR and BANK_SWITCH are held as their decoded pulses, so the
+  // counters clear and the switch starts at the same edge as every other
+  // write takes effect.
   always_comb begin
-    select             = i_rb_req.valid && (i_rb_req.addr[15:8] == PAGE_GLOBAL);
-    offset             = i_rb_req.addr[7:0];
-    write              = i_rb_req.write;
-    wdata              = i_rb_req.wdata;
+    select            = i_rb_req.valid && (i_rb_req.addr[RB_ADDR_W-1:PAGE_OFFSET_W] == PAGE_GLOBAL);
+    offset            = i_rb_req.addr[PAGE_OFFSET_W-1:0];
+    write             = i_rb_req.write;
+    wdata             = i_rb_req.wdata;
+    action            = wdata[GLB_ACTION_BIT];
 
-    ctrl_nxt           = ctrl_r;
-    irq_enable_nxt     = irq_enable_r;
-    scrub_interval_nxt = scrub_interval_r;
-    irq_clear          = '0;
-    ecc_uncorr_clear   = '0;
-    counter_clear_nxt  = 1'b0;
-    bank_request_nxt   = 1'b0;
-    rsp_nxt            = '0;
+    held_write_nxt    = 1'b0;
+    counter_clear_nxt = 1'b0;
+    bank_request_nxt  = 1'b0;
+    rsp_nxt           = '0;
 
     if (select) begin
-      rsp_nxt.ack = 1'b1;
+      rsp_nxt.ack    = 1'b1;
+      held_write_nxt = write;
       case (offset)
         GLB_ID: begin
           rsp_nxt.rdata = ID_VALUE;
@@ -119,41 +126,28 @@ module mi_csr_global
         end
         GLB_CTRL: begin
           rsp_nxt.rdata[GCTRL_W-1:0] = ctrl_r;
-          if (write) begin
-            ctrl_nxt = global_ctrl_t'(wdata[GCTRL_W-1:0]);
-          end
         end
         GLB_STATUS: begin
           rsp_nxt.rdata = status_word;
         end
         GLB_IRQ_STATUS: begin
           rsp_nxt.rdata[IRQ_W-1:0] = irq_status_r;
-          if (write) begin
-            irq_clear = wdata[IRQ_W-1:0];
-          end
         end
         GLB_IRQ_ENABLE: begin
           rsp_nxt.rdata[IRQ_W-1:0] = irq_enable_r;
-          if (write) begin
-            irq_enable_nxt = wdata[IRQ_W-1:0];
-          end
         end
         GLB_SCRUB_INTERVAL: begin
           rsp_nxt.rdata[SCRUB_INTERVAL_W-1:0] = scrub_interval_r;
-          if (write) begin
-            scrub_interval_nxt = wdata[SCRUB_INTERVAL_W-1:0];
-          end
         end
         GLB_COUNTER_CLEAR: begin
-          if (write) begin
-            counter_clear_nxt = wdata[0];
-          end
+          counter_clear_nxt = write && action;
         end
         GLB_BANK_SWITCH: begin
           // A second switch request while one is in flight is refused.
-          if (write && wdata[0]) begin
+          if (write && action) begin
             if (switch_pending_r) begin
-              rsp_nxt.err = 1'b1;
+              rsp_nxt.err    = 1'b1;
+              held_write_nxt = 1'b0;
             end else begin
               bank_request_nxt = 1'b1;
             end
@@ -161,13 +155,44 @@ module mi_csr_global
         end
         GLB_ECC_UNCORR: begin
           rsp_nxt.rdata[RAM_REGS-1:0] = ecc_uncorr_word;
-          if (write) begin
-            ecc_uncorr_clear[RAM_FW-1:0] = wdata[RAM_FW-1:0];
-            ecc_uncorr_clear[RAM_FW]     = wdata[RAM_REG_FW];
-          end
         end
         default: begin
-          rsp_nxt.ack = 1'b0;
+          rsp_nxt.ack    = 1'b0;
+          held_write_nxt = 1'b0;
+        end
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Response cycle
+  // ===========================================================================
+  always_comb begin
+    ctrl_nxt           = ctrl_r;
+    irq_enable_nxt     = irq_enable_r;
+    scrub_interval_nxt = scrub_interval_r;
+    irq_clear          = '0;
+    ecc_uncorr_clear   = '0;
+
+    if (held_write_r) begin
+      case (held_offset_r)
+        GLB_CTRL: begin
+          ctrl_nxt = global_ctrl_t'(held_data_r[GCTRL_W-1:0]);
+        end
+        GLB_IRQ_STATUS: begin
+          irq_clear = held_data_r[IRQ_W-1:0];
+        end
+        GLB_IRQ_ENABLE: begin
+          irq_enable_nxt = held_data_r[IRQ_W-1:0];
+        end
+        GLB_SCRUB_INTERVAL: begin
+          scrub_interval_nxt = held_data_r[SCRUB_INTERVAL_W-1:0];
+        end
+        GLB_ECC_UNCORR: begin
+          ecc_uncorr_clear[RAM_FW-1:0] = held_data_r[RAM_FW-1:0];
+          ecc_uncorr_clear[RAM_FW]     = held_data_r[RAM_REG_FW];
+        end
+        default: begin
         end
       endcase
     end
@@ -175,9 +200,12 @@ module mi_csr_global
     // an event in the cycle of a clear stays set
     irq_status_nxt     = (irq_status_r & ~irq_clear) | irq_set;
     ecc_uncorr_nxt     = (ecc_uncorr_r & ~ecc_uncorr_clear) | i_ecc_uncorrected;
-    switch_pending_nxt = bank_request_nxt || (switch_pending_r && !i_bank_done);
+    switch_pending_nxt = bank_request_r || (switch_pending_r && !i_bank_done);
   end
 
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctrl_r           <= '0;
@@ -188,6 +216,9 @@ module mi_csr_global
       switch_pending_r <= 1'b0;
       counter_clear_r  <= 1'b0;
       bank_request_r   <= 1'b0;
+      held_write_r     <= 1'b0;
+      held_offset_r    <= '0;
+      held_data_r      <= '0;
       irq_r            <= 1'b0;
       rsp_r            <= '0;
     end else begin
@@ -199,6 +230,9 @@ module mi_csr_global
       switch_pending_r <= switch_pending_nxt;
       counter_clear_r  <= counter_clear_nxt;
       bank_request_r   <= bank_request_nxt;
+      held_write_r     <= held_write_nxt;
+      held_offset_r    <= offset;
+      held_data_r      <= wdata;
       irq_r            <= |(irq_status_r & irq_enable_r);
       rsp_r            <= rsp_nxt;
     end
@@ -218,7 +252,7 @@ module mi_csr_global
   // Only error events raise interrupts, and no field uses the top data bits
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{i_events, wdata};
+  assign unused_inputs = ^{i_events, held_data_r};
   // verilator lint_on UNUSEDSIGNAL
 
   // ===========================================================================
@@ -227,18 +261,32 @@ module mi_csr_global
 `ifndef SYNTHESIS
   a_bank_done_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_bank_done |-> switch_pending_r && !bank_request_r);
+    i_bank_done |-> switch_pending_r && !bank_request_r)
+  else $error("mi_csr_global: bank switch done with none pending");
+
   a_flow_uncorr_bit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ecc_uncorrected[RAM_FW] |=> ecc_uncorr_word[RAM_REG_FW]);
+    i_ecc_uncorrected[RAM_FW] |=> ecc_uncorr_word[RAM_REG_FW])
+  else $error("mi_csr_global: flow-record error not in ECC_UNCORR bit 30");
+
   a_one_bank_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_request_r |-> switch_pending_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_request_r |-> !switch_pending_r)
+  else $error("mi_csr_global: bank switch requested while one is pending");
+
   a_irq_follows_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
   ) |-> o_irq == $past(
       |(irq_status_r & irq_enable_r)
-  ));
+  ))
+  else $error("mi_csr_global: o_irq does not follow status and enable");
+
+  // Requests are RB_LAT + 1 cycles apart, so a held write lands before the
+  // next request is answered.
+  a_write_lands_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    held_write_r || counter_clear_r || bank_request_r |-> !i_rb_req.valid)
+  else $error("mi_csr_global: request in the response cycle of a write");
 `endif
 
 endmodule

@@ -137,7 +137,9 @@ module mi_csr_maint
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(count_r) + int'(register_push) + int'(i_scrub_request) - int'(pop)
-      <= MAINT_QUEUE_DEPTH);
+      <= MAINT_QUEUE_DEPTH)
+  else $error("mi_csr_maint: request queue overflow");
+
   a_one_of_each :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       is_cmd
@@ -145,18 +147,25 @@ module mi_csr_maint
       is_bank
   ) && $onehot0(
       is_scrub
-  ));
+  ))
+  else $error("mi_csr_maint: two requests of one kind queued");
+
   a_no_double_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_cmd_request && i_bank_request));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_cmd_request && i_bank_request))
+  else $error("mi_csr_maint: command and bank switch requested in one cycle");
+
   a_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_maint_valid && !i_maint_ready |=> o_maint_valid && $stable(
       o_maint
   ) && $stable(
       o_maint_long
-  ));
+  ))
+  else $error("mi_csr_maint: request changed before it was taken");
+
   a_quiet_in_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_active |-> !o_maint_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_active |-> !o_maint_valid)
+  else $error("mi_csr_maint: request offered during the sweep");
 `endif
 
 endmodule

@@ -25,26 +25,36 @@ package mi_csr_pkg;
   } access_e;
 
   // ===========================================================================
-  // Block selects (address bits 15:8 or 15:9)
+  // Block selects
   // ===========================================================================
-  localparam logic [7:0] PAGE_GLOBAL = RB_GLOBAL[15:8];
-  localparam logic [7:0] PAGE_TABLE = RB_TABLE[15:8];
-  localparam logic [6:0] PAGE_COUNTERS = RB_COUNTERS[15:9];
-  localparam logic [6:0] PAGE_ECC = RB_ECC[15:9];
+  // The global and table registers sit in pages of 256 bytes, the counters
+  // and the error log in blocks of 512 bytes. Registers are words.
+  localparam int WORD_LSB = $clog2(AXI_STRB_W);
+  localparam int PAGE_OFFSET_W = 8;
+  localparam int PAGE_W = RB_ADDR_W - PAGE_OFFSET_W;
+  localparam int BLOCK_OFFSET_W = 9;
+  localparam int BLOCK_W = RB_ADDR_W - BLOCK_OFFSET_W;
+
+  typedef logic [PAGE_OFFSET_W-1:0] page_offset_t;
+
+  localparam logic [PAGE_W-1:0] PAGE_GLOBAL = RB_GLOBAL[RB_ADDR_W-1:PAGE_OFFSET_W];
+  localparam logic [PAGE_W-1:0] PAGE_TABLE = RB_TABLE[RB_ADDR_W-1:PAGE_OFFSET_W];
+  localparam logic [BLOCK_W-1:0] PAGE_COUNTERS = RB_COUNTERS[RB_ADDR_W-1:BLOCK_OFFSET_W];
+  localparam logic [BLOCK_W-1:0] PAGE_ECC = RB_ECC[RB_ADDR_W-1:BLOCK_OFFSET_W];
 
   // ===========================================================================
   // Global registers (offset within the page)
   // ===========================================================================
-  localparam logic [7:0] GLB_ID = 8'h00;
-  localparam logic [7:0] GLB_VERSION = 8'h04;
-  localparam logic [7:0] GLB_CTRL = 8'h08;
-  localparam logic [7:0] GLB_STATUS = 8'h0C;
-  localparam logic [7:0] GLB_IRQ_STATUS = 8'h10;
-  localparam logic [7:0] GLB_IRQ_ENABLE = 8'h14;
-  localparam logic [7:0] GLB_SCRUB_INTERVAL = 8'h18;
-  localparam logic [7:0] GLB_COUNTER_CLEAR = 8'h1C;
-  localparam logic [7:0] GLB_BANK_SWITCH = 8'h20;
-  localparam logic [7:0] GLB_ECC_UNCORR = 8'h24;
+  localparam page_offset_t GLB_ID = 'h00;
+  localparam page_offset_t GLB_VERSION = 'h04;
+  localparam page_offset_t GLB_CTRL = 'h08;
+  localparam page_offset_t GLB_STATUS = 'h0C;
+  localparam page_offset_t GLB_IRQ_STATUS = 'h10;
+  localparam page_offset_t GLB_IRQ_ENABLE = 'h14;
+  localparam page_offset_t GLB_SCRUB_INTERVAL = 'h18;
+  localparam page_offset_t GLB_COUNTER_CLEAR = 'h1C;
+  localparam page_offset_t GLB_BANK_SWITCH = 'h20;
+  localparam page_offset_t GLB_ECC_UNCORR = 'h24;
 
   localparam logic [31:0] ID_VALUE = 32'h4D49_4E54;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -72,11 +82,17 @@ package mi_csr_pkg;
   // ===========================================================================
   // Table access registers (offset within the page)
   // ===========================================================================
-  localparam logic [7:0] TBL_CMD_OFF = 8'h00;
-  localparam logic [7:0] TBL_INDEX_OFF = 8'h04;
-  localparam logic [7:0] TBL_STATUS_OFF = 8'h08;
-  localparam logic [7:0] TBL_WDATA_OFF = 8'h40;
-  localparam logic [7:0] TBL_RDATA_OFF = 8'hA0;
+  localparam page_offset_t TBL_CMD_OFF = 'h00;
+  localparam page_offset_t TBL_INDEX_OFF = 'h04;
+  localparam page_offset_t TBL_STATUS_OFF = 'h08;
+  localparam page_offset_t TBL_WDATA_OFF = 'h40;
+  localparam page_offset_t TBL_RDATA_OFF = 'hA0;
+
+  // Word number within the page
+  localparam int TBL_WORD_W = PAGE_OFFSET_W - WORD_LSB;
+
+  // Bank switch and counter clear act on bit 0 of the written word
+  localparam int GLB_ACTION_BIT = 0;
 
   // TBL_CMD fields
   localparam int CMD_OP_LSB = 0;
@@ -109,8 +125,13 @@ package mi_csr_pkg;
   localparam int STAGE_COUNTERS = 4;
   localparam int NUM_COUNTERS = NUM_EVENTS + STAGE_COUNTERS * NUM_STAGES;
 
-  // Stage counters sit at 0x0880 + 16 * stage, hit and miss for EM and TCM
-  localparam logic [4:0] STAGE_COUNTER_BLOCK = 5'h08;
+  // Frame counters sit in the first 128 bytes of the block. Stage counters
+  // sit at 0x0880 + 16 * stage in groups of four words, hit and miss for EM
+  // and TCM.
+  localparam int FRAME_AREA_W = 7;
+  localparam int COUNTER_GROUP_LSB = WORD_LSB + $clog2(STAGE_COUNTERS);
+  localparam int COUNTER_GROUP_W = BLOCK_OFFSET_W - COUNTER_GROUP_LSB;
+  localparam logic [COUNTER_GROUP_W-1:0] STAGE_COUNTER_BLOCK = 'h08;
   localparam int STAGE_EM_HIT = 0;
   localparam int STAGE_EM_MISS = 1;
   localparam int STAGE_TCM_HIT = 2;
@@ -126,10 +147,15 @@ package mi_csr_pkg;
   localparam int ECC_SYNDROME_W = 10;
   localparam int ECC_INFO_UNCORR = 16;
 
-  localparam logic [1:0] ECC_REG_CORR = 2'd0;
-  localparam logic [1:0] ECC_REG_UNCORR = 2'd1;
-  localparam logic [1:0] ECC_REG_ADDR = 2'd2;
-  localparam logic [1:0] ECC_REG_INFO = 2'd3;
+  // Four words per RAM
+  localparam int ECC_FIELD_W = 2;
+  localparam int ECC_ENTRY_LSB = WORD_LSB + ECC_FIELD_W;
+  localparam int ECC_RAM_W = BLOCK_OFFSET_W - ECC_ENTRY_LSB;
+
+  localparam logic [ECC_FIELD_W-1:0] ECC_REG_CORR = 2'd0;
+  localparam logic [ECC_FIELD_W-1:0] ECC_REG_UNCORR = 2'd1;
+  localparam logic [ECC_FIELD_W-1:0] ECC_REG_ADDR = 2'd2;
+  localparam logic [ECC_FIELD_W-1:0] ECC_REG_INFO = 2'd3;
 
   // ===========================================================================
   // Reset sweep, scrubber and maintenance requests

@@ -17,8 +17,6 @@ module mi_csr_scrub
     output logic                          o_long
 );
 
-  localparam int STAGE_W = 3;
-
   // ===========================================================================
   // Interval timer
   // ===========================================================================
@@ -58,7 +56,7 @@ module mi_csr_scrub
   // Walk position
   // ===========================================================================
   walk_table_e                    table_r;
-  logic        [     STAGE_W-1:0] stage_r;
+  logic        [ CMD_STAGE_W-1:0] stage_r;
   logic                           bank_r;
   logic        [    EM_ROW_W-1:0] row_r;
   logic        [EM_IDX_WAY_W-1:0] way_r;
@@ -70,13 +68,13 @@ module mi_csr_scrub
   logic                           last_stage;
 
   function automatic logic is_last(input logic [WALK_INDEX_W-1:0] index, input int depth);
-    return {{(32 - WALK_INDEX_W) {1'b0}}, index} == 32'(depth - 1);
+    return 32'(index) == 32'(depth - 1);
   endfunction
 
   always_comb begin
-    last_way   = {{(32 - EM_IDX_WAY_W) {1'b0}}, way_r} == 32'(EM_WAYS - 1);
-    last_row   = {{(32 - EM_ROW_W) {1'b0}}, row_r} == 32'(EM_ROWS - 1);
-    last_stage = {{(32 - STAGE_W) {1'b0}}, stage_r} == 32'(NUM_STAGES - 1);
+    last_way   = 32'(way_r) == 32'(EM_WAYS - 1);
+    last_row   = 32'(row_r) == 32'(EM_ROWS - 1);
+    last_stage = 32'(stage_r) == 32'(NUM_STAGES - 1);
     case (table_r)
       WALK_TCM_RES: last_index = is_last(index_r, TCM_ENTRIES);
       WALK_ACT:     last_index = is_last(index_r, ACT_PROGS);
@@ -169,18 +167,25 @@ module mi_csr_scrub
   // ===========================================================================
 `ifndef SYNTHESIS
   a_taken_when_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_taken |-> waiting_r && !request_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_taken |-> waiting_r && !request_r)
+  else $error("mi_csr_scrub: slot taken with none waiting");
+
   a_one_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) request_r |-> waiting_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) request_r |-> waiting_r)
+  else $error("mi_csr_scrub: request without a waiting slot");
+
   a_position_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) waiting_r && !$past(
       i_taken
   ) |-> $stable(
       o_scrub
-  ));
+  ))
+  else $error("mi_csr_scrub: walk position changed while its slot waits");
+
   a_em_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    table_r == WALK_EM |-> {{(32 - EM_IDX_WAY_W) {1'b0}}, way_r} < 32'(EM_WAYS));
+    table_r == WALK_EM |-> 32'(way_r) < 32'(EM_WAYS))
+  else $error("mi_csr_scrub: exact-match way %0d out of range", way_r);
 `endif
 
 endmodule

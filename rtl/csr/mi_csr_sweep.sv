@@ -44,9 +44,12 @@ module mi_csr_sweep
       active_r
   ) && active_r |-> addr_r == $past(
       addr_r
-  ) + 1'b1);
+  ) + 1'b1)
+  else $error("mi_csr_sweep: sweep address skipped a word");
+
   a_stays_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !active_r |=> !active_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !active_r |=> !active_r)
+  else $error("mi_csr_sweep: sweep restarted without a reset");
 `endif
 
 endmodule

@@ -18,14 +18,14 @@ module mi_csr_table
 );
 
   localparam int WORD_SEL_W = $clog2(MAINT_WORDS);
-  localparam logic [5:0] WDATA_FIRST = TBL_WDATA_OFF[7:2];
-  localparam logic [5:0] RDATA_FIRST = TBL_RDATA_OFF[7:2];
+  localparam logic [TBL_WORD_W-1:0] WDATA_FIRST = TBL_WDATA_OFF[PAGE_OFFSET_W-1:WORD_LSB];
+  localparam logic [TBL_WORD_W-1:0] RDATA_FIRST = TBL_RDATA_OFF[PAGE_OFFSET_W-1:WORD_LSB];
 
   // ===========================================================================
   // Command check
   // ===========================================================================
   function automatic logic index_below(input logic [MAINT_IDX_W-1:0] index, input int limit);
-    return {15'd0, index} < 32'(limit);
+    return 32'(index) < 32'(limit);
   endfunction
 
   function automatic logic command_ok(
@@ -35,10 +35,10 @@ module mi_csr_table
     logic stage_ok;
     logic em_ok;
     op_ok = (op == CMD_OP_W'(MOP_READ)) || (op == CMD_OP_W'(MOP_WRITE));
-    stage_ok = {29'd0, stage} < 32'(NUM_STAGES);
+    stage_ok = 32'(stage) < 32'(NUM_STAGES);
     em_ok = index[EM_IDX_PAD_LSB+:EM_IDX_PAD_W] == '0
-        && {29'd0, index[EM_IDX_WAY_W-1:0]} < 32'(EM_WAYS)
-        && {23'd0, index[EM_IDX_ROW_LSB+:EM_IDX_ROW_W]} < 32'(EM_ROWS);
+        && 32'(index[EM_IDX_WAY_W-1:0]) < 32'(EM_WAYS)
+        && 32'(index[EM_IDX_ROW_LSB+:EM_IDX_ROW_W]) < 32'(EM_ROWS);
     case (table_e'(table_code))
       TBL_EM:       return op_ok && stage_ok && em_ok;
       TBL_TCM:      return op_ok && stage_ok && index_below(index, TCM_ENTRIES);
@@ -54,61 +54,57 @@ module mi_csr_table
   // ===========================================================================
   // State
   // ===========================================================================
-  logic      [MAINT_IDX_W-1:0]                 index_r;
-  logic      [MAINT_WORDS-1:0][AXI_DATA_W-1:0] wdata_r;
-  logic      [MAINT_WORDS-1:0][AXI_DATA_W-1:0] rdata_r;
-  maint_op_e                                   op_r;
-  table_e                                      table_r;
-  logic      [CMD_STAGE_W-1:0]                 stage_r;
-  logic                                        busy_r;
-  logic                                        done_r;
-  logic                                        ecc_single_r;
-  logic                                        ecc_double_r;
-  logic                                        error_r;
-  logic                                        request_r;
-  rb_rsp_t                                     rsp_r;
+  logic         [MAINT_IDX_W-1:0]                 index_r;
+  logic         [MAINT_WORDS-1:0][AXI_DATA_W-1:0] wdata_r;
+  logic         [MAINT_WORDS-1:0][AXI_DATA_W-1:0] rdata_r;
+  maint_op_e                                      op_r;
+  table_e                                         table_r;
+  logic         [CMD_STAGE_W-1:0]                 stage_r;
+  logic                                           busy_r;
+  logic                                           done_r;
+  logic                                           ecc_single_r;
+  logic                                           ecc_double_r;
+  logic                                           error_r;
+  logic                                           request_r;
+  logic                                           held_cmd_r;
+  logic                                           held_index_r;
+  logic                                           held_wdata_r;
+  logic         [ WORD_SEL_W-1:0]                 held_word_r;
+  logic         [ AXI_DATA_W-1:0]                 held_data_r;
+  rb_rsp_t                                        rsp_r;
 
-  logic                                        select;
-  logic      [            7:0]                 offset;
-  logic      [            5:0]                 word;
-  logic                                        write;
-  logic      [ AXI_DATA_W-1:0]                 wdata;
-  logic                                        wdata_sel;
-  logic                                        rdata_sel;
-  logic      [ WORD_SEL_W-1:0]                 wdata_word;
-  logic      [ WORD_SEL_W-1:0]                 rdata_word;
-  logic      [            5:0]                 wdata_delta;
-  logic      [            5:0]                 rdata_delta;
-  logic                                        cmd_write;
-  logic                                        cmd_good;
-  logic                                        index_write;
-  logic                                        wdata_write;
-  logic      [ AXI_DATA_W-1:0]                 status_word;
-  rb_rsp_t                                     rsp_nxt;
+  logic                                           select;
+  page_offset_t                                   offset;
+  logic         [ TBL_WORD_W-1:0]                 word;
+  logic                                           write;
+  logic                                           wdata_sel;
+  logic                                           rdata_sel;
+  logic         [ WORD_SEL_W-1:0]                 wdata_word;
+  logic         [ WORD_SEL_W-1:0]                 rdata_word;
+  logic         [ TBL_WORD_W-1:0]                 wdata_delta;
+  logic         [ TBL_WORD_W-1:0]                 rdata_delta;
+  logic                                           cmd_write;
+  logic                                           index_write;
+  logic                                           wdata_write;
+  logic                                           cmd_good;
+  logic         [ AXI_DATA_W-1:0]                 status_word;
+  rb_rsp_t                                        rsp_nxt;
 
   // ===========================================================================
   // Decode
   // ===========================================================================
   always_comb begin
-    select = i_rb_req.valid && (i_rb_req.addr[15:8] == PAGE_TABLE);
-    offset = i_rb_req.addr[7:0];
-    word = offset[7:2];
+    select = i_rb_req.valid && (i_rb_req.addr[RB_ADDR_W-1:PAGE_OFFSET_W] == PAGE_TABLE);
+    offset = i_rb_req.addr[PAGE_OFFSET_W-1:0];
+    word = offset[PAGE_OFFSET_W-1:WORD_LSB];
     write = i_rb_req.write;
-    wdata = i_rb_req.wdata;
 
     wdata_delta = word - WDATA_FIRST;
     rdata_delta = word - RDATA_FIRST;
-    wdata_sel = (word >= WDATA_FIRST) && ({26'd0, wdata_delta} < 32'(MAINT_WORDS));
-    rdata_sel = (word >= RDATA_FIRST) && ({26'd0, rdata_delta} < 32'(MAINT_WORDS));
+    wdata_sel = (word >= WDATA_FIRST) && (32'(wdata_delta) < 32'(MAINT_WORDS));
+    rdata_sel = (word >= RDATA_FIRST) && (32'(rdata_delta) < 32'(MAINT_WORDS));
     wdata_word = wdata_delta[WORD_SEL_W-1:0];
     rdata_word = rdata_delta[WORD_SEL_W-1:0];
-
-    cmd_good = command_ok(
-      wdata[CMD_OP_LSB+:CMD_OP_W],
-      wdata[CMD_TABLE_LSB+:CMD_TABLE_W],
-      wdata[CMD_STAGE_LSB+:CMD_STAGE_W],
-      index_r
-    );
   end
 
   always_comb begin
@@ -121,9 +117,10 @@ module mi_csr_table
   end
 
   // ===========================================================================
-  // Register access
+  // Request cycle
   // ===========================================================================
-  // Writes that would change a command in flight are refused while busy.
+  // Writes that would change a command in flight are refused while busy. A
+  // write taken is held for the response cycle.
   always_comb begin
     cmd_write   = 1'b0;
     index_write = 1'b0;
@@ -154,6 +151,16 @@ module mi_csr_table
   end
 
   // ===========================================================================
+  // Response cycle
+  // ===========================================================================
+  assign cmd_good = command_ok(
+      held_data_r[CMD_OP_LSB+:CMD_OP_W],
+      held_data_r[CMD_TABLE_LSB+:CMD_TABLE_W],
+      held_data_r[CMD_STAGE_LSB+:CMD_STAGE_W],
+      index_r
+  );
+
+  // ===========================================================================
   // Registers
   // ===========================================================================
   always_ff @(posedge i_clk) begin
@@ -170,23 +177,33 @@ module mi_csr_table
       ecc_double_r <= 1'b0;
       error_r      <= 1'b0;
       request_r    <= 1'b0;
+      held_cmd_r   <= 1'b0;
+      held_index_r <= 1'b0;
+      held_wdata_r <= 1'b0;
+      held_word_r  <= '0;
+      held_data_r  <= '0;
       rsp_r        <= '0;
     end else begin
-      rsp_r     <= rsp_nxt;
-      request_r <= cmd_write && cmd_good;
+      rsp_r        <= rsp_nxt;
+      held_cmd_r   <= cmd_write;
+      held_index_r <= index_write;
+      held_wdata_r <= wdata_write;
+      held_word_r  <= wdata_word;
+      held_data_r  <= i_rb_req.wdata;
+      request_r    <= held_cmd_r && cmd_good;
 
-      if (index_write) begin
-        index_r <= wdata[MAINT_IDX_W-1:0];
+      if (held_index_r) begin
+        index_r <= held_data_r[MAINT_IDX_W-1:0];
       end
-      if (wdata_write) begin
-        wdata_r[wdata_word] <= wdata;
+      if (held_wdata_r) begin
+        wdata_r[held_word_r] <= held_data_r;
       end
 
       // command start, a bad command completes at once
-      if (cmd_write) begin
-        op_r         <= maint_op_e'(wdata[CMD_OP_LSB+:CMD_OP_W]);
-        table_r      <= table_e'(wdata[CMD_TABLE_LSB+:CMD_TABLE_W]);
-        stage_r      <= wdata[CMD_STAGE_LSB+:CMD_STAGE_W];
+      if (held_cmd_r) begin
+        op_r         <= maint_op_e'(held_data_r[CMD_OP_LSB+:CMD_OP_W]);
+        table_r      <= table_e'(held_data_r[CMD_TABLE_LSB+:CMD_TABLE_W]);
+        stage_r      <= held_data_r[CMD_STAGE_LSB+:CMD_STAGE_W];
         busy_r       <= cmd_good;
         done_r       <= !cmd_good;
         error_r      <= !cmd_good;
@@ -232,19 +249,34 @@ module mi_csr_table
   // ===========================================================================
 `ifndef SYNTHESIS
   a_done_when_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_done |-> busy_r && !request_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cmd_done |-> busy_r && !request_r && !held_cmd_r)
+  else $error("mi_csr_table: command returned with none in flight");
+
   a_request_when_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) request_r |-> busy_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) request_r |-> busy_r)
+  else $error("mi_csr_table: command requested while not busy");
+
   a_command_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r && $past(
       busy_r
   ) |-> $stable(
       o_cmd
-  ));
+  ))
+  else $error("mi_csr_table: command changed in flight");
+
   a_result_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cmd_done |-> i_cmd_result.op == op_r && i_cmd_result.table_id == table_r
-      && i_cmd_result.index == index_r);
+      && i_cmd_result.index == index_r)
+  else $error("mi_csr_table: returned slot does not match the command");
+
+  // Requests are RB_LAT + 1 cycles apart, so a held write lands before the
+  // next request is answered.
+  a_write_lands_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    held_cmd_r || held_index_r || held_wdata_r |-> !i_rb_req.valid)
+  else $error("mi_csr_table: request in the response cycle of a write");
 `endif
 
 endmodule

@@ -20,7 +20,7 @@ module mi_rpt
     output logic          [KEEP_W-1:0] o_r_tkeep,
     output logic                       o_r_tlast,
     output logic                       o_r_sof,
-    output logic          [       1:0] o_r_collector,
+    output logic          [COLL_W-1:0] o_r_collector,
     input  logic                       i_rpt_enable,
     input  logic          [      31:0] i_node_id,
     input  rb_req_t                    i_rb_req,
@@ -122,7 +122,7 @@ module mi_rpt
     entry.clone_bytes = i_req.clone_bytes;
     entry.md_words    = i_req.md_words;
     entry.md          = i_req.md;
-    entry.reasons     = i_req.reasons[6:0];
+    entry.reasons     = i_req.reasons[RPT_RSN_W-1:0];
     entry.collector   = i_req.collector;
     entry.qid         = i_req.sb.qid;
     entry.frame_len   = i_req.frame_len;

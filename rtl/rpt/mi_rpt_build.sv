@@ -20,7 +20,7 @@ module mi_rpt_build
     output logic          [        KEEP_W-1:0] o_r_tkeep,
     output logic                               o_r_tlast,
     output logic                               o_r_sof,
-    output logic          [               1:0] o_r_collector
+    output logic          [        COLL_W-1:0] o_r_collector
 );
 
   localparam int CLONE_MAX = RPT_CLONE_BYTES;
@@ -30,7 +30,7 @@ module mi_rpt_build
   typedef struct packed {
     rpt_frame_t           frame;
     logic [RPT_LEN_W-1:0] length;
-    logic [1:0]           collector;
+    logic [COLL_W-1:0]    collector;
   } report_t;
 
   // Keep of a beat that carries the first count bytes
@@ -66,17 +66,18 @@ module mi_rpt_build
   // ===========================================================================
   // Build, from the queue head
   // ===========================================================================
-  logic          [          7:0] clone_bytes;
-  logic          [ MD_CNT_W-1:0] md_words;
-  logic          [RPT_LEN_W-1:0] length;
-  rpt_template_t                 collector_template;
-  rpt_frame_t                    head;
-  rpt_frame_t                    metadata;
-  rpt_frame_t                    clone;
-  report_t                       build_nxt;
-  report_t                       build_r;
+  logic          [CLONE_BYTES_W-1:0] clone_bytes;
+  logic          [     MD_CNT_W-1:0] md_words;
+  logic          [    RPT_LEN_W-1:0] length;
+  rpt_template_t                     collector_template;
+  rpt_frame_t                        head;
+  rpt_frame_t                        metadata;
+  rpt_frame_t                        clone;
+  report_t                           build_nxt;
+  report_t                           build_r;
 
-  assign clone_bytes = (i_entry.clone_bytes > 8'(CLONE_MAX)) ? 8'(CLONE_MAX) : i_entry.clone_bytes;
+  assign clone_bytes = (i_entry.clone_bytes > CLONE_BYTES_W'(CLONE_MAX)) ? CLONE_BYTES_W'(CLONE_MAX) :
+      i_entry.clone_bytes;
   assign md_words = (i_entry.md_words > MD_CNT_W'(MD_MAX_WORDS)) ? MD_CNT_W'(MD_MAX_WORDS) :
       i_entry.md_words;
   assign length = RPT_LEN_W'(RPT_MD_OFF) + RPT_LEN_W'({md_words, 2'b00}) + RPT_LEN_W'(clone_bytes);
@@ -84,25 +85,25 @@ module mi_rpt_build
 
   // Template with lengths, and the report header
   always_comb begin
-    logic [15:0] ip_length;
-    logic [15:0] udp_length;
-    ip_length  = 16'(length) - 16'(IPV4_OFF);
-    udp_length = 16'(length) - 16'(UDP_OFF);
+    logic [IP_FIELD_W-1:0] ip_length;
+    logic [IP_FIELD_W-1:0] udp_length;
+    ip_length  = IP_FIELD_W'(length) - IP_FIELD_W'(IPV4_OFF);
+    udp_length = IP_FIELD_W'(length) - IP_FIELD_W'(UDP_OFF);
     head       = '0;
     for (int b = 0; b < RPT_TMPL_BYTES; b++) begin
       head[b] = collector_template[b/4][31-8*(b%4)-:8];
     end
-    head[IPV4_LEN_OFF]    = ip_length[15:8];
+    head[IPV4_LEN_OFF]    = ip_length[IP_FIELD_W-1:8];
     head[IPV4_LEN_OFF+1]  = ip_length[7:0];
     head[IPV4_CSUM_OFF]   = '0;
     head[IPV4_CSUM_OFF+1] = '0;
-    head[UDP_LEN_OFF]     = udp_length[15:8];
+    head[UDP_LEN_OFF]     = udp_length[IP_FIELD_W-1:8];
     head[UDP_LEN_OFF+1]   = udp_length[7:0];
     head[UDP_CSUM_OFF]    = '0;
     head[UDP_CSUM_OFF+1]  = '0;
 
     head[RPT_HDR_OFF]     = {4'(RPT_VERSION), 4'h0};
-    head[RPT_HDR_OFF+1]   = {1'b0, i_entry.reasons};
+    head[RPT_HDR_OFF+1]   = 8'(i_entry.reasons);
     head[RPT_HDR_OFF+2]   = 8'(md_words);
     head[RPT_HDR_OFF+3]   = clone_bytes;
     for (int b = 0; b < 4; b++) begin
@@ -168,7 +169,7 @@ module mi_rpt_build
   logic       [CSUM_SUM_W-1:0] sum_nxt;
   logic       [CSUM_SUM_W-1:0] sum_r;
   rpt_frame_t                  sum_frame_r;
-  logic       [           1:0] sum_collector_r;
+  logic       [    COLL_W-1:0] sum_collector_r;
   logic                        two_beats_r;
   logic       [    KEEP_W-1:0] first_keep_r;
   logic       [    KEEP_W-1:0] second_keep_r;
@@ -231,21 +232,22 @@ module mi_rpt_build
   // Stream
   // ===========================================================================
   // Folded one's complement sum, inverted into the header on the way out
-  logic       [      16:0] fold;
-  logic       [      15:0] checksum;
-  rpt_frame_t              out_frame;
-  logic                    second_pending_r;
-  logic       [DATA_W-1:0] second_data_r;
-  logic       [KEEP_W-1:0] second_keep_hold_r;
+  logic       [  IP_FIELD_W:0] fold;
+  logic       [IP_FIELD_W-1:0] checksum;
+  rpt_frame_t                  out_frame;
+  logic                        second_pending_r;
+  logic       [    DATA_W-1:0] second_data_r;
+  logic       [    KEEP_W-1:0] second_keep_hold_r;
 
-  assign fold = 17'(sum_r[15:0]) + 17'(sum_r[CSUM_SUM_W-1:16]);
+  assign fold = (IP_FIELD_W + 1)'(sum_r[IP_FIELD_W-1:0])
+      + (IP_FIELD_W + 1)'(sum_r[CSUM_SUM_W-1:IP_FIELD_W]);
 
   always_comb begin
-    logic [15:0] folded;
-    folded = fold[15:0] + 16'(fold[16]);
+    logic [IP_FIELD_W-1:0] folded;
+    folded = fold[IP_FIELD_W-1:0] + IP_FIELD_W'(fold[IP_FIELD_W]);
     checksum = ~folded;
     out_frame = sum_frame_r;
-    out_frame[IPV4_CSUM_OFF] = checksum[15:8];
+    out_frame[IPV4_CSUM_OFF] = checksum[IP_FIELD_W-1:8];
     out_frame[IPV4_CSUM_OFF+1] = checksum[7:0];
   end
 

@@ -25,7 +25,8 @@ package mi_rpt_pkg;
   localparam int UDP_OFF = 34;
   localparam int UDP_LEN_OFF = 38;
   localparam int UDP_CSUM_OFF = 40;
-  localparam int CSUM_SUM_W = 16 + $clog2(IPV4_WORDS);
+  localparam int IP_FIELD_W = 16;
+  localparam int CSUM_SUM_W = IP_FIELD_W + $clog2(IPV4_WORDS);
 
   typedef logic [RPT_FRAME_BYTES-1:0][7:0] rpt_frame_t;
   typedef logic [RPT_TMPL_WORDS-1:0][31:0] rpt_template_t;
@@ -43,13 +44,17 @@ package mi_rpt_pkg;
   // ===========================================================================
   // Report queue
   // ===========================================================================
+  // Reasons a report carries. Bit 7 of a request is never raised.
+  localparam int RPT_RSN_W = RSN_HYST_DOWN + 1;
+  localparam int CLONE_BYTES_W = $clog2(RPT_CLONE_BYTES + 1);
+
   typedef struct packed {
     logic [RPT_CLONE_BYTES*8-1:0]  clone;
-    logic [7:0]                    clone_bytes;
+    logic [CLONE_BYTES_W-1:0]      clone_bytes;
     logic [MD_CNT_W-1:0]           md_words;
     logic [MD_MAX_WORDS-1:0][31:0] md;
-    logic [6:0]                    reasons;
-    logic [1:0]                    collector;
+    logic [RPT_RSN_W-1:0]          reasons;
+    logic [COLL_W-1:0]             collector;
     logic [QID_W-1:0]              qid;
     logic [LEN_W-1:0]              frame_len;
     logic [31:0]                   seq;
@@ -66,7 +71,7 @@ package mi_rpt_pkg;
     logic [KEEP_W-1:0] keep;
     logic              last;
     logic              sof;
-    logic [1:0]        collector;
+    logic [COLL_W-1:0] collector;
   } rpt_beat_t;
 
 endpackage

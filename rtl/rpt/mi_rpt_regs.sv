@@ -21,7 +21,6 @@ module mi_rpt_regs
   // ===========================================================================
   // Collector c at RB_RPT + 0x40 c. Register numbers are {collector, word},
   // so both are fields of the number.
-  localparam int COLLECTOR_W = $clog2(NUM_COLLECTORS);
   localparam int OFFSET_W = 6;
   localparam int WORD_W = OFFSET_W - 2;
   localparam int WORDS = 1 << WORD_W;
@@ -29,7 +28,7 @@ module mi_rpt_regs
   localparam int WORD_BURST = 12;
   localparam int WORD_SEQ = 13;
   localparam int NUM_REGS = NUM_COLLECTORS * WORDS;
-  localparam int INDEX_W = COLLECTOR_W + WORD_W;
+  localparam int INDEX_W = COLL_W + WORD_W;
 
   function automatic logic [NUM_REGS-1:0][RB_ADDR_W-1:0] reg_addrs();
     logic [NUM_REGS-1:0][RB_ADDR_W-1:0] addrs;
@@ -51,15 +50,15 @@ module mi_rpt_regs
   // ===========================================================================
   // Register bus
   // ===========================================================================
-  logic [    INDEX_W-1:0] request_reg;
-  logic [    INDEX_W-1:0] write_reg;
-  logic                   write;
-  logic [           31:0] write_data;
-  logic [           31:0] read_data;
-  logic [COLLECTOR_W-1:0] request_collector;
-  logic [     WORD_W-1:0] request_word;
-  logic [COLLECTOR_W-1:0] write_collector;
-  logic [     WORD_W-1:0] write_word;
+  logic [INDEX_W-1:0] request_reg;
+  logic [INDEX_W-1:0] write_reg;
+  logic               write;
+  logic [       31:0] write_data;
+  logic [       31:0] read_data;
+  logic [ COLL_W-1:0] request_collector;
+  logic [ WORD_W-1:0] request_word;
+  logic [ COLL_W-1:0] write_collector;
+  logic [ WORD_W-1:0] write_word;
 
   mi_rb_slave #(
       .ADDR_W  (RB_ADDR_W),

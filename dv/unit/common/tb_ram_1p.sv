@@ -108,6 +108,10 @@ endmodule
 // =============================================================================
 // One configuration against an expected array
 // =============================================================================
+// Every word is written after the first reset, so the whole array is known
+// from then on. Two resets in mid-run, of one and of four cycles, have a
+// write or a read presented in each of their cycles. None of those must
+// reach the array, and every word is read back after each reset.
 module tb_ram_1p_case #(
     parameter int WORDS   = 64,
     parameter int WIDTH   = 32,
@@ -120,7 +124,18 @@ module tb_ram_1p_case #(
   localparam int ADDR_W = $clog2(WORDS);
   localparam int OPS = 6000 + 4 * WORDS;
   localparam int HOT_ADDRESSES = 8;
+  localparam int FIRST_RESET = 3;
+  localparam int EPISODES = 2;
+  localparam int EPISODE_OP[EPISODES] = '{OPS / 3, 2 * OPS / 3};
+  localparam int EPISODE_CYCLES[EPISODES] = '{1, 4};
 
+  typedef enum int {
+    ACCESS_NONE,
+    ACCESS_READ,
+    ACCESS_WRITE
+  } access_e;
+
+  logic              rst_n;
   logic              en;
   logic              we;
   logic [ADDR_W-1:0] addr;
@@ -132,7 +147,7 @@ module tb_ram_1p_case #(
       .WIDTH(WIDTH)
   ) u_dut (
       .i_clk  (clk),
-      .i_rst_n(1'b1),
+      .i_rst_n(rst_n),
       .i_en   (en),
       .i_we   (we),
       .i_addr (addr),
@@ -140,12 +155,13 @@ module tb_ram_1p_case #(
       .o_rdata(rdata)
   );
 
-  logic [WIDTH-1:0] expected_mem  [WORDS];
-  bit               written       [WORDS];
+  logic [WIDTH-1:0] expected_mem   [WORDS];
+  bit               written        [WORDS];
   logic             read;
   logic             read_known;
   logic [WIDTH-1:0] read_expected;
   int               reads_checked;
+  int               refused_writes;
 
   tb_read_check #(
       .WIDTH  (WIDTH),
@@ -159,12 +175,40 @@ module tb_ram_1p_case #(
       .o_reads_checked(reads_checked)
   );
 
+  // ===========================================================================
+  // One cycle of access
+  // ===========================================================================
+  // The access is presented at the falling edge before the edge that takes
+  // it, and is lost when reset is low at that edge.
+  task automatic present(input bit reset_now, input access_e access,
+                         input logic [ADDR_W-1:0] address, input logic [WIDTH-1:0] data,
+                         input bit idle_we);
+    @(negedge clk);
+    rst_n = !reset_now;
+    en    = access != ACCESS_NONE;
+    we    = (access == ACCESS_NONE) ? idle_we : access == ACCESS_WRITE;
+    addr  = address;
+    wdata = data;
+    read  = access == ACCESS_READ && !reset_now;
+    if (read) begin
+      read_known    = written[address];
+      read_expected = expected_mem[address];
+    end
+    if (access == ACCESS_WRITE && !reset_now) begin
+      expected_mem[address] = data;
+      written[address]      = 1'b1;
+    end
+    refused_writes += int'(access == ACCESS_WRITE && reset_now);
+  endtask
+
   initial begin
     mi_tb_pkg::mi_tb_random              rng;
     int unsigned                         hot           [HOT_ADDRESSES];
     int unsigned                         write_percent;
     int unsigned                         read_percent;
     logic                   [ADDR_W-1:0] address;
+    access_e                             access;
+    int                                  episode;
 
     rng = new(mi_tb_pkg::run_seed() + 64'(CASE_ID) * 64'd7919);
     for (int i = 0; i < HOT_ADDRESSES; i++) begin
@@ -176,48 +220,63 @@ module tb_ram_1p_case #(
       written[i] = 1'b0;
     end
 
-    o_done        = 1'b0;
-    en            = 1'b0;
-    we            = 1'b0;
-    addr          = '0;
-    wdata         = '0;
-    read          = 1'b0;
-    read_known    = 1'b0;
-    read_expected = '0;
+    o_done         = 1'b0;
+    rst_n          = 1'b0;
+    en             = 1'b0;
+    we             = 1'b0;
+    addr           = '0;
+    wdata          = '0;
+    read           = 1'b0;
+    read_known     = 1'b0;
+    read_expected  = '0;
+    refused_writes = 0;
+    episode        = 0;
+
+    // First reset from the first edge, with writes in every cycle
+    for (int c = 0; c < FIRST_RESET; c++) begin
+      present(1'b1, ACCESS_WRITE, ADDR_W'(rng.below(WORDS)), WIDTH'(rng.bits(WIDTH)), 1'b0);
+    end
+
+    // Every word once
+    for (int a = 0; a < WORDS; a++) begin
+      present(1'b0, ACCESS_WRITE, ADDR_W'(a), WIDTH'(rng.bits(WIDTH)), 1'b0);
+    end
 
     for (int op = 0; op < OPS; op++) begin
-      @(negedge clk);
-
       // Next access
       write_percent = (op < OPS / 4) ? 60 : 35;
       read_percent  = (op < OPS / 4) ? 25 : 45;
       address       = ADDR_W'(rng.chance(30) ? hot[rng.below(HOT_ADDRESSES)] : rng.below(WORDS));
-      addr          = address;
-      wdata         = WIDTH'(rng.bits(WIDTH));
-      read          = 1'b0;
       if (rng.below(100) < write_percent) begin
-        en                    = 1'b1;
-        we                    = 1'b1;
-        expected_mem[address] = wdata;
-        written[address]      = 1'b1;
+        access = ACCESS_WRITE;
       end else if (rng.below(100) < read_percent * 100 / (100 - write_percent)) begin
-        en            = 1'b1;
-        we            = 1'b0;
-        read          = 1'b1;
-        read_known    = written[address];
-        read_expected = expected_mem[address];
+        access = ACCESS_READ;
       end else begin
-        en = 1'b0;
-        we = rng.chance(50);
+        access = ACCESS_NONE;
+      end
+      present(1'b0, access, address, WIDTH'(rng.bits(WIDTH)), rng.chance(50));
+
+      // Reset with a write in most cycles, then every word read back
+      if (episode < EPISODES && op == EPISODE_OP[episode]) begin
+        for (int c = 0; c < EPISODE_CYCLES[episode]; c++) begin
+          present(1'b1, (c == 0 || rng.chance(75)) ? ACCESS_WRITE : ACCESS_READ, ADDR_W'(rng.chance(
+                  50) ? hot[rng.below(HOT_ADDRESSES)] : rng.below(WORDS)), WIDTH'(rng.bits(WIDTH)),
+                  1'b0);
+        end
+        for (int a = 0; a < WORDS; a++) begin
+          present(1'b0, ACCESS_READ, ADDR_W'(a), '0, 1'b0);
+        end
+        episode++;
       end
     end
 
+    present(1'b0, ACCESS_NONE, '0, '0, 1'b0);
     @(negedge clk);
-    en   = 1'b0;
-    read = 1'b0;
-    if (reads_checked < OPS / 8) begin
-      $error("case %0d: only %0d reads checked", CASE_ID, reads_checked);
+    if (reads_checked < OPS / 8 || episode != EPISODES) begin
+      $error("case %0d: only %0d reads and %0d resets checked", CASE_ID, reads_checked, episode);
     end
+    $display("case %0d: %0d reads checked, %0d writes refused in reset", CASE_ID, reads_checked,
+             refused_writes);
     o_done = 1'b1;
   end
 

@@ -65,11 +65,12 @@ package mi_csr_ref_pkg;
   // ===========================================================================
   // An event pulse in cycle c reaches IRQ_STATUS, ECC_UNCORR, the counters
   // and the error log at the edge that ends cycle c + 1. A write on the
-  // register bus in cycle t takes effect at the edge that ends cycle t,
-  // except COUNTER_CLEAR, which clears at the edge that ends cycle t + 1 and
-  // wins over the events counted at that edge. o_irq follows the status and
-  // enable registers one cycle later. A maintenance slot returned in cycle
-  // r ends the command or switch at the edge that ends cycle r.
+  // register bus in cycle t is answered from the state of cycle t and takes
+  // effect at the edge that ends cycle t + 1, its response cycle
+  // (Microarchitecture, section 5.1). COUNTER_CLEAR wins over the events
+  // counted at that edge. o_irq follows the status and enable
+  // registers one cycle later. A maintenance slot returned in cycle r ends
+  // the command or switch at the edge that ends cycle r.
 
   typedef struct {
     bit          ack;
@@ -142,7 +143,6 @@ package mi_csr_ref_pkg;
     bit          [LOG_RAMS-1:0] ecc_uncorr;
     bit                         switch_pending;
     bit                         irq;
-    bit                         clear_next;
     int unsigned                counter            [FRAME_COUNTERS + 4 * NUM_STAGES];
     int unsigned                ecc_corr_count     [                       LOG_RAMS];
     int unsigned                ecc_uncorr_count   [                       LOG_RAMS];
@@ -159,6 +159,11 @@ package mi_csr_ref_pkg;
     bit                         tbl_ecc_double;
     bit                         tbl_error;
     int                         cmd_op;
+
+    // Write taken in the previous cycle, which lands at the edge ending this one
+    bit                         held_valid;
+    int unsigned                held_addr;
+    logic        [        31:0] held_data;
 
     bit          [        13:0] unit_runt;
     bit          [        13:0] unit_giant;
@@ -189,7 +194,9 @@ package mi_csr_ref_pkg;
       ecc_uncorr         = '0;
       switch_pending     = 0;
       irq                = 0;
-      clear_next         = 0;
+      held_valid         = 0;
+      held_addr          = 0;
+      held_data          = '0;
       foreach (counter[i]) counter[i] = 0;
       for (int r = 0; r < LOG_RAMS; r++) begin
         ecc_corr_count[r]   = 0;
@@ -294,7 +301,7 @@ package mi_csr_ref_pkg;
       bit       [      LOG_RAMS-1:0] ecc_clear;
       bit       [      LOG_RAMS-1:0] uncorr_set;
       bit                            clear_now;
-      bit                            clear_after;
+      bit                            write_taken;
       bit                            bank_request;
       bit       [      IRQ_BITS-1:0] status_now;
       bit       [      IRQ_BITS-1:0] enable_now;
@@ -308,33 +315,31 @@ package mi_csr_ref_pkg;
       rsp          = '{ack: 0, err: 0, rdata: '0};
       irq_clear    = '0;
       ecc_clear    = '0;
-      clear_after  = 0;
+      clear_now    = 0;
       bank_request = 0;
+      write_taken  = 0;
       status_now   = irq_status;
       enable_now   = irq_enable;
 
-      // Request of this cycle
+      // Request of this cycle, answered from the state of this cycle. A write
+      // that is not refused is held for the next cycle.
       if (req_valid) begin
         rsp = read_word(addr, active_bank);
         if (req_write) begin
-          rsp.rdata = '0;
-          rsp.err   = 0;
+          rsp.rdata   = '0;
+          rsp.err     = 0;
+          write_taken = 1;
           case (addr)
-            R_CTRL:           ctrl = wdata[2:0];
-            R_IRQ_STATUS:     irq_clear = wdata[IRQ_BITS-1:0];
-            R_IRQ_ENABLE:     irq_enable = wdata[IRQ_BITS-1:0];
-            R_SCRUB_INTERVAL: scrub_interval = wdata[15:0];
             R_COUNTER_CLEAR: begin
-              clear_after = wdata[0];
               clears += 32'(wdata[0]);
             end
             R_BANK_SWITCH: begin
               if (wdata[0]) begin
                 if (switch_pending) begin
-                  rsp.err = 1;
+                  rsp.err     = 1;
+                  write_taken = 0;
                   switches_refused++;
                 end else begin
-                  bank_request = 1;
                   switches_started++;
                   request = '0;
                   request.op = MOP_WRITE;
@@ -343,51 +348,16 @@ package mi_csr_ref_pkg;
                 end
               end
             end
-            R_ECC_UNCORR:     ecc_clear = wdata[LOG_RAMS-1:0];
-            R_TBL_CMD: begin
+            R_TBL_CMD, R_TBL_INDEX: begin
               if (tbl_busy) begin
-                rsp.err = 1;
+                rsp.err     = 1;
+                write_taken = 0;
                 busy_refusals++;
-              end else begin
-                op             = int'(wdata[1:0]);
-                table_code     = int'(wdata[7:4]);
-                stage          = int'(wdata[10:8]);
-                tbl_ecc_single = 0;
-                tbl_ecc_double = 0;
-                if (command_valid(op, table_code, stage, tbl_index)) begin
-                  tbl_busy  = 1;
-                  tbl_done  = 0;
-                  tbl_error = 0;
-                  cmd_op    = op;
-                  commands_started++;
-                  request          = '0;
-                  request.op       = maint_op_e'(op);
-                  request.table_id = table_e'(table_code);
-                  request.stage    = 3'(stage);
-                  request.index    = tbl_index;
-                  for (int i = 0; i < TBL_WORDS; i++) begin
-                    request.data[32*i+:32] = tbl_wdata[i];
-                  end
-                  requests.push_back(request);
-                end else begin
-                  tbl_busy  = 0;
-                  tbl_done  = 1;
-                  tbl_error = 1;
-                  commands_bad++;
-                end
               end
             end
-            R_TBL_INDEX: begin
-              if (tbl_busy) begin
-                rsp.err = 1;
-                busy_refusals++;
-              end else begin
-                tbl_index = wdata[16:0];
-              end
-            end
-            U_RUNT:           unit_runt = wdata[13:0];
-            U_GIANT:          unit_giant = wdata[13:0];
-            U_STAGE_CTRL:     unit_stage_enable = wdata[0];
+            U_RUNT:       unit_runt = wdata[13:0];
+            U_GIANT:      unit_giant = wdata[13:0];
+            U_STAGE_CTRL: unit_stage_enable = wdata[0];
             U_PG_KEY: begin
               if (switch_pending) begin
                 rsp.err = 1;
@@ -395,20 +365,67 @@ package mi_csr_ref_pkg;
                 unit_pg_key = wdata;
               end
             end
-            U_NO_READ:        rsp.err = 0;
+            U_NO_READ:    rsp.err = 0;
             default: begin
-              if (addr >= R_TBL_WDATA && addr < R_TBL_WDATA + 4 * TBL_WORDS) begin
-                if (tbl_busy) begin
-                  rsp.err = 1;
-                  busy_refusals++;
-                end else begin
-                  tbl_wdata[(addr-R_TBL_WDATA)/4] = wdata;
-                end
+              if (addr >= R_TBL_WDATA && addr < R_TBL_WDATA + 4 * TBL_WORDS && tbl_busy) begin
+                rsp.err     = 1;
+                write_taken = 0;
+                busy_refusals++;
               end
             end
           endcase
         end
       end
+
+      // Write of the previous cycle
+      if (held_valid) begin
+        case (held_addr)
+          R_CTRL:           ctrl = held_data[2:0];
+          R_IRQ_STATUS:     irq_clear = held_data[IRQ_BITS-1:0];
+          R_IRQ_ENABLE:     irq_enable = held_data[IRQ_BITS-1:0];
+          R_SCRUB_INTERVAL: scrub_interval = held_data[15:0];
+          R_COUNTER_CLEAR:  clear_now = held_data[0];
+          R_BANK_SWITCH:    bank_request = held_data[0];
+          R_ECC_UNCORR:     ecc_clear = held_data[LOG_RAMS-1:0];
+          R_TBL_CMD: begin
+            op             = int'(held_data[1:0]);
+            table_code     = int'(held_data[7:4]);
+            stage          = int'(held_data[10:8]);
+            tbl_ecc_single = 0;
+            tbl_ecc_double = 0;
+            if (command_valid(op, table_code, stage, tbl_index)) begin
+              tbl_busy  = 1;
+              tbl_done  = 0;
+              tbl_error = 0;
+              cmd_op    = op;
+              commands_started++;
+              request          = '0;
+              request.op       = maint_op_e'(op);
+              request.table_id = table_e'(table_code);
+              request.stage    = 3'(stage);
+              request.index    = tbl_index;
+              for (int i = 0; i < TBL_WORDS; i++) begin
+                request.data[32*i+:32] = tbl_wdata[i];
+              end
+              requests.push_back(request);
+            end else begin
+              tbl_busy  = 0;
+              tbl_done  = 1;
+              tbl_error = 1;
+              commands_bad++;
+            end
+          end
+          R_TBL_INDEX:      tbl_index = held_data[16:0];
+          default: begin
+            if (held_addr >= R_TBL_WDATA && held_addr < R_TBL_WDATA + 4 * TBL_WORDS) begin
+              tbl_wdata[(held_addr-R_TBL_WDATA)/4] = held_data;
+            end
+          end
+        endcase
+      end
+      held_valid = write_taken;
+      held_addr  = addr;
+      held_data  = wdata;
 
       // Returned slot
       if (maint_done) begin
@@ -448,8 +465,6 @@ package mi_csr_ref_pkg;
       irq_status = (irq_status & ~irq_clear) | irq_set;
       ecc_uncorr = (ecc_uncorr & ~ecc_clear) | uncorr_set;
 
-      clear_now = clear_next;
-      clear_next = clear_after;
       frame_bits = event_bits(events_prev);
       if (clear_now) begin
         foreach (counter[i]) counter[i] = 0;
