@@ -177,6 +177,11 @@ request only once the previous one is answered, so the bus carries one
 request every RB_LAT + 1 cycles at most.
 
 A write takes effect at the edge that ends the response cycle of its unit.
+The local blocks of mi_csr hold a write for their response cycle in the
+same way, so a global register, a table register and a unit register all
+change at the same edge relative to the request. A write refused with
+``err`` (a bank switch while one is pending, a table register while a
+command is in flight) is decided in the request cycle and has no effect.
 With the AXI4-Lite write complete in cycle *h* and the bus free, the
 request leaves mi_csr in cycle *h* + 2, the unit answers in cycle *h* + 4,
 the register holds the new value from cycle *h* + 5, and
@@ -383,6 +388,11 @@ or reads, compares and writes back one entry in a single cycle: the
 ternary entries of each stage, the two parse banks, the 64 hysteresis
 entries of mi_fw (4,416 bits, past the macro threshold) and the 64 queue
 averages of mi_tmd. They carry no check bits.
+Both wrappers take ``i_rst_n``. No read or write reaches the array or a
+macro in a cycle in which it is low, and an access taken by the input stage
+is also dropped when reset is low at the edge that would perform it. The
+enables of the input stage are reset inside the wrapper, so the caller's
+enables may take any value during reset.
 Both wrappers build the macro array in mi_ram_tiles, which takes the shape
 of least footprint from the table in mi_ram_pkg, enables one row of tiles
 per access and holds the last read word. The two-port wrapper can instead
@@ -405,7 +415,8 @@ mi_fifo_dw side by side on bit slices of the entry, so that each slice can
 be laid out as a block of its own. Every slice sees the same push and pop,
 slice 0 gives the handshake and fill count, and an assertion checks that
 all slices agree. Every table RAM stores SECDED code words from
-mi_secded_enc and checks them with mi_secded_dec. The exact-match banks
+mi_secded_enc and checks them with mi_secded_dec, which forms the check
+bits again with its own mi_secded_enc. The exact-match banks
 are one RAM per way, so an entry write never needs a read. Each bank takes
 the slot in the first cycle of the stage, hashes the key there and
 registers the RAM request once per way, so no address or enable net

@@ -226,9 +226,17 @@ module mi_fifo_dw #(
   logic             into_empty_r;
 
   always_ff @(posedge i_clk) begin
-    refused_r      <= i_rst_n & i_push_valid & ~o_push_ready;
+    if (!i_rst_n) begin
+      refused_r    <= 1'b0;
+      into_empty_r <= 1'b0;
+    end else begin
+      refused_r    <= i_push_valid & ~o_push_ready;
+      into_empty_r <= push & (used_r == '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     refused_data_r <= i_push_data;
-    into_empty_r   <= i_rst_n & push & (used_r == '0);
   end
 
   // A push offered while o_push_ready is low is not taken. The producer must
