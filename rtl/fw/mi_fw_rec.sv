@@ -85,11 +85,6 @@ module mi_fw_rec
   typedef struct packed {
     addr_t addr;
     word_t word;
-  } hist_t;
-
-  typedef struct packed {
-    addr_t addr;
-    word_t word;
     mask_t replaced;
     mask_t due_set;
   } write_t;
@@ -238,36 +233,25 @@ module mi_fw_rec
   // ===========================================================================
   // Writes in flight
   // ===========================================================================
-  // wr_r is on the RAM write port in this cycle, hist_r[j] was there j cycles
-  // ago. A read misses every write from the one in its own cycle on, and
-  // finds them here in its select cycle. The oldest of them, HIST - 1 cycles
-  // back, was on the port in the cycle in which the tiles were read.
-  logic              wr_valid_r;
-  write_t            wr_r;
-  logic              wr_valid_nxt;
-  write_t            wr_nxt;
-  logic   [HIST-1:1] hist_valid_r;
-  hist_t  [HIST-1:1] hist_r;
+  // wr_r is on the RAM write port in this cycle. A read misses every write
+  // from the one in its own cycle on, and finds them in the history in its
+  // select cycle. The oldest of them, HIST - 1 cycles back, was on the port
+  // in the cycle in which the tiles were read.
+  logic   wr_valid_r;
+  write_t wr_r;
+  logic   wr_valid_nxt;
+  write_t wr_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_valid_r   <= 1'b0;
-      hist_valid_r <= '0;
+      wr_valid_r <= 1'b0;
     end else begin
-      wr_valid_r      <= wr_valid_nxt;
-      hist_valid_r[1] <= wr_valid_r;
-      for (int j = 2; j < HIST; j++) begin
-        hist_valid_r[j] <= hist_valid_r[j-1];
-      end
+      wr_valid_r <= wr_valid_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    wr_r      <= wr_nxt;
-    hist_r[1] <= '{addr: wr_r.addr, word: wr_r.word};
-    for (int j = 2; j < HIST; j++) begin
-      hist_r[j] <= hist_r[j-1];
-    end
+    wr_r <= wr_nxt;
   end
 
   // ===========================================================================
@@ -282,7 +266,7 @@ module mi_fw_rec
   addr_t                                     sel_addr;
   slot_t                                     sel_slot;
   word_t                                     sel_word;
-  logic                                      sel_from_ram;
+  logic                                      sel_hit;
   logic                                      sel_forward;
   logic       [FW_PER_WORD-1:0][STAMP_W-1:0] elapsed;
   record_t                                   own_replacement;
@@ -295,21 +279,23 @@ module mi_fw_rec
   assign sel_addr = index_r[SEL][IDX_W-1:FW_SLOT_W];
   assign sel_slot = index_r[SEL][FW_SLOT_W-1:0];
 
-  always_comb begin
-    sel_word     = fetch.word;
-    sel_from_ram = 1'b1;
-    for (int j = HIST - 1; j >= 1; j--) begin
-      if (hist_valid_r[j] && (hist_r[j].addr == sel_addr)) begin
-        sel_word     = hist_r[j].word;
-        sel_from_ram = 1'b0;
-      end
-    end
-    if (wr_valid_r && (wr_r.addr == sel_addr)) begin
-      sel_word     = wr_r.word;
-      sel_from_ram = 1'b0;
-    end
-    sel_forward = exec_valid_r && writes(exec_r.kind) && (exec_r.addr == sel_addr);
-  end
+  mi_write_history #(
+      .KEY_W (ADDR_W),
+      .DATA_W($bits(word_t)),
+      .DEPTH (HIST)
+  ) u_history (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(wr_valid_r),
+      .i_wr_key  (wr_r.addr),
+      .i_wr_data (wr_r.word),
+      .i_rd_key  (sel_addr),
+      .i_rd_data (fetch.word),
+      .o_rd_data (sel_word),
+      .o_rd_hit  (sel_hit)
+  );
+
+  assign sel_forward = exec_valid_r && writes(exec_r.kind) && (exec_r.addr == sel_addr);
 
   always_comb begin
     for (int k = 0; k < FW_PER_WORD; k++) begin
@@ -356,7 +342,7 @@ module mi_fw_rec
   always_comb begin
     logic use_ram;
     logic found;
-    use_ram             = (sel_kind != FW_ACC_NONE) && sel_from_ram && !sel_forward;
+    use_ram             = (sel_kind != FW_ACC_NONE) && !sel_hit && !sel_forward;
     ecc_single_seen     = use_ram ? fetch.single : '0;
     ecc_double_seen     = use_ram ? fetch.double_error : '0;
 

@@ -201,35 +201,24 @@ module mi_sal
   // ===========================================================================
   // Writes in flight
   // ===========================================================================
-  // wr_r is the write on the RAM port in this cycle. hist_r[j] is the one
-  // issued j cycles ago. Every write issued since the read of the selecting
-  // access was missed by that read and is found here instead.
-  logic              wr_valid_r;
-  write_t            wr_r;
-  logic   [HIST-1:1] hist_valid_r;
-  write_t [HIST-1:1] hist_r;
-  logic              wr_valid_nxt;
-  write_t            wr_nxt;
+  // wr_r is the write on the RAM port in this cycle. Every write issued since
+  // the read of the selecting access was missed by that read and is found in
+  // the history instead.
+  logic   wr_valid_r;
+  write_t wr_r;
+  logic   wr_valid_nxt;
+  write_t wr_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_valid_r   <= 1'b0;
-      hist_valid_r <= '0;
+      wr_valid_r <= 1'b0;
     end else begin
-      wr_valid_r      <= wr_valid_nxt;
-      hist_valid_r[1] <= wr_valid_r;
-      for (int j = 2; j < HIST; j++) begin
-        hist_valid_r[j] <= hist_valid_r[j-1];
-      end
+      wr_valid_r <= wr_valid_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    wr_r      <= wr_nxt;
-    hist_r[1] <= wr_r;
-    for (int j = 2; j < HIST; j++) begin
-      hist_r[j] <= hist_r[j-1];
-    end
+    wr_r <= wr_nxt;
   end
 
   // ===========================================================================
@@ -242,26 +231,28 @@ module mi_sal
   exec_t                   exec_r;
   exec_t                   exec_nxt;
   logic       [WORD_W-1:0] sel_value;
-  logic                    sel_from_ram;
+  logic                    sel_hit;
   logic                    sel_forward;
   ecc_event_t              ecc_nxt;
   ecc_event_t              ecc_r;
 
-  always_comb begin
-    sel_value    = fetch_sel.data;
-    sel_from_ram = 1'b1;
-    for (int j = HIST - 1; j >= 1; j--) begin
-      if (hist_valid_r[j] && (hist_r[j].index == sel_index)) begin
-        sel_value    = hist_r[j].value;
-        sel_from_ram = 1'b0;
-      end
-    end
-    if (wr_valid_r && (wr_r.index == sel_index)) begin
-      sel_value    = wr_r.value;
-      sel_from_ram = 1'b0;
-    end
-    sel_forward = exec_valid_r && exec_write_r && (exec_r.index == sel_index);
-  end
+  mi_write_history #(
+      .KEY_W (IDX_W),
+      .DATA_W(WORD_W),
+      .DEPTH (HIST)
+  ) u_history (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(wr_valid_r),
+      .i_wr_key  (wr_r.index),
+      .i_wr_data (wr_r.value),
+      .i_rd_key  (sel_index),
+      .i_rd_data (fetch_sel.data),
+      .o_rd_data (sel_value),
+      .o_rd_hit  (sel_hit)
+  );
+
+  assign sel_forward = exec_valid_r && exec_write_r && (exec_r.index == sel_index);
 
   always_comb begin
     exec_nxt             = '0;
@@ -277,8 +268,8 @@ module mi_sal
     exec_nxt.hi_value    = i_hi_value;
     exec_nxt.forward     = sel_forward;
     exec_nxt.value       = sel_value;
-    exec_nxt.corrected   = sel_from_ram && !sel_forward && fetch_sel.corrected;
-    exec_nxt.uncorrected = sel_from_ram && !sel_forward && fetch_sel.uncorrected;
+    exec_nxt.corrected   = !sel_hit && !sel_forward && fetch_sel.corrected;
+    exec_nxt.uncorrected = !sel_hit && !sel_forward && fetch_sel.uncorrected;
   end
 
   always_comb begin
