@@ -43,7 +43,8 @@ mi_fw      rtl/fw/                           Flow records and report reasons
 mi_dep     rtl/dep/                          Writeback, insertion, lengths, checksums
 mi_rpt     rtl/rpt/                          Report build, token buckets, report FIFO
 mi_csr     rtl/csr/                          AXI4-Lite, registers, table commands, sweep
-common     rtl/common/                       RAM wrappers, FIFO, register slice, SECDED
+common     rtl/common/                       RAM wrappers, FIFO, register slice, SECDED,
+                                             write history
 =========  ================================  =================================================
 
 2. Header Path Timing
@@ -186,8 +187,8 @@ is accepted in cycle *h*. The next request leaves mi_csr after the answer,
 so a write has taken effect in its unit before the next access reaches
 any unit.
 
-The receive, telemetry, flow watch and report registers answer through
-mi_rb_slave. It matches the request against a list of register addresses,
+The receive, stage, telemetry, flow watch and report registers answer
+through mi_rb_slave. It matches the request against a list of register addresses,
 holds a write for one cycle with its register number, and registers the
 answer. The unit gives it the read value of the addressed register as it
 will be after the held write, so a read right behind a write returns the
@@ -396,7 +397,13 @@ than two cycles (as in the stage), and then has one fetch register fewer, so
 its latency does not change. The flow record takes both stages, because its
 row select spans 128 tile rows at full size, and its read takes three
 cycles. mi_fw computes the flow hash in the cycle in which the slot arrives
-and starts the read there, so TMD_LAT still holds. The
+and starts the read there, so TMD_LAT still holds. The stateful ALU and
+the flow record read a word several cycles before they write it back, so
+their reads miss the writes issued meanwhile. Both take those writes from
+mi_write_history, which holds the write on the RAM port and the ones before
+it back to the cycle of the read, and returns the newest one to the same
+word in place of the RAM word. The access just ahead is still executing in
+that cycle, so its result is taken in the execute cycle instead. The
 delay line, the side FIFO and the header-result FIFO are mi_fifo_dw, a FIFO on one
 one-port RAM of twice the entry width that writes two entries on one cycle
 and reads two on another. The window, body and result FIFOs of mi_dep and

@@ -29,7 +29,7 @@ module mi_act
     output logic                             o_maint_double,
     // Reset sweep and errors
     input  logic                             i_sweep_active,
-    input  logic       [               13:0] i_sweep_addr,
+    input  logic       [   SWEEP_ADDR_W-1:0] i_sweep_addr,
     output ecc_event_t                       o_ecc
 );
 
@@ -115,7 +115,7 @@ module mi_act
   logic                      prog_double;
   logic      [  CHECK_W-1:0] prog_syndrome;
   logic                      prog_ok;
-  logic      [          7:0] pred_bits;
+  logic      [PRED_BITS-1:0] pred_bits;
   ctrl_t                     ctrl_in;
 
   always_ff @(posedge i_clk) begin

@@ -12,7 +12,7 @@ module mi_act_op
     input  logic                        i_prog_ok,
     input  act_op_t                     i_op,
     input  logic                        i_hit,
-    input  logic       [           7:0] i_pred_bits,
+    input  logic       [ PRED_BITS-1:0] i_pred_bits,
     input  src_space_t                  i_src,
     input  logic       [ACT_DATA_W-1:0] i_data,
     // Result, cycle 7
@@ -25,22 +25,22 @@ module mi_act_op
 );
 
   localparam int SHIFT_W = $clog2(CONT_W);
-  localparam logic [3:0] PRED_ALWAYS = 4'd0;
-  localparam logic [3:0] PRED_HIT = 4'd1;
-  localparam logic [3:0] PRED_MISS = 4'd2;
-  localparam int PRED_BIT_FLAG = 3;
-  localparam logic [3:0] OP_CTRL = 4'd9;
+  localparam logic [OP_PRED_W-1:0] PRED_ALWAYS = OP_PRED_W'(0);
+  localparam logic [OP_PRED_W-1:0] PRED_HIT = OP_PRED_W'(1);
+  localparam logic [OP_PRED_W-1:0] PRED_MISS = OP_PRED_W'(2);
+  localparam int PRED_BIT_FLAG = PRED_SEL_W;
+  localparam logic [OP_CODE_W-1:0] OP_CTRL = OP_CODE_W'(9);
 
-  function automatic logic op_enabled(input logic [3:0] pred, input logic hit,
-                                      input logic [7:0] flags);
+  function automatic logic op_enabled(input logic [OP_PRED_W-1:0] pred, input logic hit,
+                                      input logic [PRED_BITS-1:0] flags);
     if (pred == PRED_ALWAYS) return 1'b1;
     if (pred == PRED_HIT) return hit;
     if (pred == PRED_MISS) return !hit;
-    if (pred[PRED_BIT_FLAG]) return flags[pred[2:0]];
+    if (pred[PRED_BIT_FLAG]) return flags[pred[PRED_SEL_W-1:0]];
     return 1'b0;
   endfunction
 
-  function automatic logic writes_container(input logic [3:0] code);
+  function automatic logic writes_container(input op_code_e code);
     return (code >= OP_SET) && (code <= OP_MAX);
   endfunction
 

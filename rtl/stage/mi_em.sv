@@ -8,37 +8,26 @@ module mi_em
 #(
     parameter int STAGE = 0
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // Lookup and maintenance slot, cycle 0
-    input  logic                        i_lookup,
-    input  logic       [     KEY_W-1:0] i_key,
-    input  logic                        i_maint_valid,
-    input  maint_t                      i_maint,
+    input  logic                          i_lookup,
+    input  logic       [       KEY_W-1:0] i_key,
+    input  logic                          i_maint_valid,
+    input  maint_t                        i_maint,
     // Results, cycle 5
-    output logic                        o_hit,
-    output logic       [ ACT_NUM_W-1:0] o_action,
-    output logic       [ACT_DATA_W-1:0] o_data,
-    output maint_t                      o_maint,
+    output logic                          o_hit,
+    output logic       [   ACT_NUM_W-1:0] o_action,
+    output logic       [  ACT_DATA_W-1:0] o_data,
+    output maint_t                        o_maint,
     // Reset sweep and errors
-    input  logic                        i_sweep_active,
-    input  logic       [          13:0] i_sweep_addr,
-    output ecc_event_t [           1:0] o_ecc
+    input  logic                          i_sweep_active,
+    input  logic       [SWEEP_ADDR_W-1:0] i_sweep_addr,
+    output ecc_event_t [    EM_BANKS-1:0] o_ecc
 );
 
-  localparam int NUM_BANKS = 2;
   localparam int WAY_W = $clog2(EM_WAYS);
-  localparam int WINNERS = NUM_BANKS * EM_WAYS;
-
-  // Maintenance index and data layout
-  localparam int IDX_BANK = 16;
-  localparam int IDX_ROW_LSB = 7;
-  localparam int IDX_ROW_W = 9;
-  localparam int IDX_WAY_LSB = 0;
-  localparam int DATA_KEY_LSB = 0;
-  localparam int DATA_ADATA_LSB = 4 * 32;
-  localparam int DATA_ACTION_LSB = 8 * 32;
-  localparam int DATA_VALID_BIT = 8 * 32 + 31;
+  localparam int WINNERS = EM_BANKS * EM_WAYS;
 
   if (MATCH_LAT != 4) begin : g_latency_check
     $error("mi_em: the pipeline is built for MATCH_LAT = 4");
@@ -47,21 +36,21 @@ module mi_em
   // ===========================================================================
   // Cycle 0: slot decode
   // ===========================================================================
-  logic      [NUM_BANKS-1:0] bank_maint;
-  logic      [ EM_ROW_W-1:0] maint_row;
-  logic      [    WAY_W-1:0] maint_way;
-  em_entry_t                 maint_entry;
+  logic      [EM_BANKS-1:0] bank_maint;
+  logic      [EM_ROW_W-1:0] maint_row;
+  logic      [   WAY_W-1:0] maint_way;
+  em_entry_t                maint_entry;
 
   always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_maint[b] = i_maint_valid && (32'(i_maint.index[IDX_BANK]) == b);
+    for (int b = 0; b < EM_BANKS; b++) begin
+      bank_maint[b] = i_maint_valid && (32'(i_maint.index[EM_IDX_BANK]) == b);
     end
-    maint_row          = i_maint.index[IDX_ROW_LSB+:EM_ROW_W];
-    maint_way          = i_maint.index[IDX_WAY_LSB+:WAY_W];
-    maint_entry.key    = i_maint.data[DATA_KEY_LSB+:KEY_W];
-    maint_entry.data   = i_maint.data[DATA_ADATA_LSB+:ACT_DATA_W];
-    maint_entry.action = i_maint.data[DATA_ACTION_LSB+:ACT_NUM_W];
-    maint_entry.valid  = i_maint.data[DATA_VALID_BIT];
+    maint_row          = i_maint.index[EM_IDX_ROW_LSB+:EM_ROW_W];
+    maint_way          = i_maint.index[EM_IDX_WAY_LSB+:WAY_W];
+    maint_entry.key    = i_maint.data[EM_DATA_KEY_LSB+:KEY_W];
+    maint_entry.data   = i_maint.data[EM_DATA_ADATA_LSB+:ACT_DATA_W];
+    maint_entry.action = i_maint.data[EM_DATA_ACTION_LSB+:ACT_NUM_W];
+    maint_entry.valid  = i_maint.data[EM_DATA_VALID_BIT];
   end
 
   // ===========================================================================
@@ -94,15 +83,15 @@ module mi_em
   // ===========================================================================
   // Banks
   // ===========================================================================
-  em_entry_t  [NUM_BANKS-1:0]                              read_entry;
-  logic       [NUM_BANKS-1:0]                              read_single;
-  logic       [NUM_BANKS-1:0]                              read_double;
-  logic       [NUM_BANKS-1:0][EM_WAYS-1:0]                 way_hit;
-  logic       [NUM_BANKS-1:0][EM_WAYS-1:0][ ACT_NUM_W-1:0] way_action;
-  logic       [NUM_BANKS-1:0][EM_WAYS-1:0][ACT_DATA_W-1:0] way_data;
-  ecc_event_t [NUM_BANKS-1:0]                              bank_ecc;
+  em_entry_t  [EM_BANKS-1:0]                              read_entry;
+  logic       [EM_BANKS-1:0]                              read_single;
+  logic       [EM_BANKS-1:0]                              read_double;
+  logic       [EM_BANKS-1:0][EM_WAYS-1:0]                 way_hit;
+  logic       [EM_BANKS-1:0][EM_WAYS-1:0][ ACT_NUM_W-1:0] way_action;
+  logic       [EM_BANKS-1:0][EM_WAYS-1:0][ACT_DATA_W-1:0] way_data;
+  ecc_event_t [EM_BANKS-1:0]                              bank_ecc;
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+  for (genvar b = 0; b < EM_BANKS; b++) begin : g_bank
     mi_em_bank #(
         .POLY((b == 0) ? EM_POLY0 : EM_POLY1)
     ) u_bank (
@@ -136,27 +125,14 @@ module mi_em
   logic      read_bank;
   em_entry_t read_word;
 
-  assign read_bank = maint_r[3].index[IDX_BANK];
+  assign read_bank = maint_r[3].index[EM_IDX_BANK];
   assign read_word = read_entry[read_bank];
 
   always_comb begin
     maint_filled = maint_r[3];
     if (maint_valid_r[3]) begin
-      maint_filled.done = 1'b1;
-      if (maint_r[3].op == MOP_WRITE) begin
-        maint_filled.ecc_single = 1'b0;
-        maint_filled.ecc_double = 1'b0;
-      end else begin
-        maint_filled.ecc_single = read_single[read_bank];
-        maint_filled.ecc_double = read_double[read_bank];
-      end
-      if (maint_r[3].op == MOP_READ) begin
-        maint_filled.data                             = '0;
-        maint_filled.data[DATA_KEY_LSB+:KEY_W]        = read_word.key;
-        maint_filled.data[DATA_ADATA_LSB+:ACT_DATA_W] = read_word.data;
-        maint_filled.data[DATA_ACTION_LSB+:ACT_NUM_W] = read_word.action;
-        maint_filled.data[DATA_VALID_BIT]             = read_word.valid;
-      end
+      maint_filled = maint_complete(maint_r[3], read_single[read_bank], read_double[read_bank],
+                                    words_from_em_entry(read_word));
     end
   end
 
@@ -249,8 +225,8 @@ module mi_em
 
   a_maint_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_maint_valid |-> 32'(i_maint.index[IDX_ROW_LSB+:IDX_ROW_W]) < EM_ROWS &&
-          32'(maint_way) < EM_WAYS && i_maint.index[IDX_ROW_LSB-1:WAY_W] == '0)
+      i_maint_valid |-> 32'(i_maint.index[EM_IDX_ROW_LSB+:EM_IDX_ROW_W]) < EM_ROWS &&
+          32'(maint_way) < EM_WAYS && i_maint.index[EM_IDX_ROW_LSB-1:WAY_W] == '0)
   else $error("mi_em: maintenance index out of range");
 
   a_one_winner :

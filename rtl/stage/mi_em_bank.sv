@@ -4,40 +4,40 @@
 
 module mi_em_bank
   import mi_pkg::*;
+  import mi_stage_pkg::*;
 #(
     parameter  logic [31:0] POLY    = EM_POLY0,
     localparam int          WAY_W   = $clog2(EM_WAYS),
     localparam int          ENTRY_W = $bits(em_entry_t)
 ) (
-    input  logic                                      i_clk,
-    input  logic                                      i_rst_n,
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
     // RAM request, cycle 0
-    input  logic                                      i_lookup,
-    input  logic       [   KEY_W-1:0]                 i_key,
-    input  logic                                      i_maint_valid,
-    input  maint_op_e                                 i_maint_op,
-    input  logic       [EM_ROW_W-1:0]                 i_maint_row,
-    input  logic       [   WAY_W-1:0]                 i_maint_way,
-    input  em_entry_t                                 i_maint_entry,
-    input  logic                                      i_sweep_active,
-    input  logic       [        13:0]                 i_sweep_addr,
+    input  logic                                          i_lookup,
+    input  logic       [       KEY_W-1:0]                 i_key,
+    input  logic                                          i_maint_valid,
+    input  maint_op_e                                     i_maint_op,
+    input  logic       [    EM_ROW_W-1:0]                 i_maint_row,
+    input  logic       [       WAY_W-1:0]                 i_maint_way,
+    input  em_entry_t                                     i_maint_entry,
+    input  logic                                          i_sweep_active,
+    input  logic       [SWEEP_ADDR_W-1:0]                 i_sweep_addr,
     // Compare and maintenance read, cycle 3
-    input  logic       [   KEY_W-1:0]                 i_compare_key,
-    output em_entry_t                                 o_read_entry,
-    output logic                                      o_read_single,
-    output logic                                      o_read_double,
+    input  logic       [       KEY_W-1:0]                 i_compare_key,
+    output em_entry_t                                     o_read_entry,
+    output logic                                          o_read_single,
+    output logic                                          o_read_double,
     // Way results, cycle 4
-    output logic       [ EM_WAYS-1:0]                 o_hit,
-    output logic       [ EM_WAYS-1:0][ ACT_NUM_W-1:0] o_action,
-    output logic       [ EM_WAYS-1:0][ACT_DATA_W-1:0] o_data,
-    output ecc_event_t                                o_ecc
+    output logic       [     EM_WAYS-1:0]                 o_hit,
+    output logic       [     EM_WAYS-1:0][ ACT_NUM_W-1:0] o_action,
+    output logic       [     EM_WAYS-1:0][ACT_DATA_W-1:0] o_data,
+    output ecc_event_t                                    o_ecc
 );
 
   localparam int CODE_W = mi_secded_pkg::secded_code_width(ENTRY_W);
   localparam int CHECK_W = mi_secded_pkg::secded_check_width(ENTRY_W);
   localparam int ECC_ADDR_W = $bits(o_ecc.addr);
   localparam int ECC_SYNDROME_W = $bits(o_ecc.syndrome);
-  localparam int ADDR_ROW_LSB = 7;
 
   // ===========================================================================
   // Cycle 0: row hash and request decode
@@ -297,10 +297,10 @@ module mi_em_bank
     found               = 1'b0;
     for (int w = 0; w < EM_WAYS; w++) begin
       if (!found && (double_r[w] || (single_r[w] && double_r == '0))) begin
-        found                                = 1'b1;
-        ecc_nxt.addr[ADDR_ROW_LSB+:EM_ROW_W] = row_r[3];
-        ecc_nxt.addr[WAY_W-1:0]              = WAY_W'(w);
-        ecc_nxt.syndrome                     = ECC_SYNDROME_W'(syndrome_r[w]);
+        found                                  = 1'b1;
+        ecc_nxt.addr[EM_IDX_ROW_LSB+:EM_ROW_W] = row_r[3];
+        ecc_nxt.addr[EM_IDX_WAY_LSB+:WAY_W]    = WAY_W'(w);
+        ecc_nxt.syndrome                       = ECC_SYNDROME_W'(syndrome_r[w]);
       end
     end
   end
@@ -348,7 +348,7 @@ module mi_em_bank
       maint_access |-> 32'(i_maint_way) < EM_WAYS)
   else $error("mi_em_bank: maintenance way out of range");
 
-  if (CHECK_W > ECC_SYNDROME_W || ADDR_ROW_LSB + EM_ROW_W > ECC_ADDR_W) begin : g_width_check
+  if (CHECK_W > ECC_SYNDROME_W || EM_IDX_ROW_LSB + EM_ROW_W > ECC_ADDR_W) begin : g_width_check
     $error("mi_em_bank: error event fields too narrow");
   end
 

@@ -12,30 +12,30 @@ module mi_sal
     localparam int IDX_W    = $clog2(WORDS),
     localparam int WORD_W   = 2 * HALF_W
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // Read, cycle R
-    input  logic                    i_rd_valid,
-    input  logic       [ IDX_W-1:0] i_rd_index,
+    input  logic                          i_rd_valid,
+    input  logic       [       IDX_W-1:0] i_rd_index,
     // Operation of that read, cycle R + RD_TO_EX - 1
-    input  logic                    i_op_valid,
-    input  logic                    i_op_write,
-    input  logic                    i_op_scrub,
-    input  sal_instr_t              i_instr,
-    input  logic       [HALF_W-1:0] i_cmp_value,
-    input  logic       [HALF_W-1:0] i_lo_value,
-    input  logic       [HALF_W-1:0] i_hi_value,
+    input  logic                          i_op_valid,
+    input  logic                          i_op_write,
+    input  logic                          i_op_scrub,
+    input  sal_instr_t                    i_instr,
+    input  logic       [      HALF_W-1:0] i_cmp_value,
+    input  logic       [      HALF_W-1:0] i_lo_value,
+    input  logic       [      HALF_W-1:0] i_hi_value,
     // Result, cycle R + RD_TO_EX
-    output logic                    o_valid,
-    output logic       [WORD_W-1:0] o_old,
-    output logic       [HALF_W-1:0] o_out,
-    output logic                    o_pred,
-    output logic                    o_ecc_single,
-    output logic                    o_ecc_double,
+    output logic                          o_valid,
+    output logic       [      WORD_W-1:0] o_old,
+    output logic       [      HALF_W-1:0] o_out,
+    output logic                          o_pred,
+    output logic                          o_ecc_single,
+    output logic                          o_ecc_double,
     // Reset sweep and errors
-    input  logic                    i_sweep_active,
-    input  logic       [      13:0] i_sweep_addr,
-    output ecc_event_t              o_ecc
+    input  logic                          i_sweep_active,
+    input  logic       [SWEEP_ADDR_W-1:0] i_sweep_addr,
+    output ecc_event_t                    o_ecc
 );
 
   localparam int CODE_W = secded_code_width(WORD_W);

@@ -15,7 +15,7 @@ module mi_stage
     input  rb_req_t                         i_rb_req,
     output rb_rsp_t                         o_rb_rsp,
     input  logic                            i_sweep_active,
-    input  logic       [              13:0] i_sweep_addr,
+    input  logic       [  SWEEP_ADDR_W-1:0] i_sweep_addr,
     output ecc_event_t [RAMS_PER_STAGE-1:0] o_ecc,
     output logic                            o_em_hit,
     output logic                            o_em_miss,
@@ -143,7 +143,7 @@ module mi_stage
   logic       [ ACT_NUM_W-1:0] em_action;
   logic       [ACT_DATA_W-1:0] em_data;
   maint_t                      em_maint;
-  ecc_event_t [           1:0] em_ecc;
+  ecc_event_t [  EM_BANKS-1:0] em_ecc;
   logic                        tcm_hit;
   logic       [ ACT_NUM_W-1:0] tcm_action;
   logic       [ACT_DATA_W-1:0] tcm_data;
@@ -398,27 +398,13 @@ module mi_stage
     end
 
     if (route_r[CYC_EXEC].act) begin
-      slot_out.body.maint.req.done = 1'b1;
-      if (slot_r[CYC_EXEC].body.maint.req.op != MOP_WRITE) begin
-        slot_out.body.maint.req.ecc_single = act_maint_single;
-        slot_out.body.maint.req.ecc_double = act_maint_double;
-      end
-      if (slot_r[CYC_EXEC].body.maint.req.op == MOP_READ) begin
-        slot_out.body.maint.req.data = act_maint_data;
-      end
+      slot_out.body.maint.req = maint_complete(slot_r[CYC_EXEC].body.maint.req, act_maint_single,
+                                               act_maint_double, act_maint_data);
     end
 
     if (route_r[CYC_EXEC].sal) begin
-      slot_out.body.maint.req.done = 1'b1;
-      if (slot_r[CYC_EXEC].body.maint.req.op != MOP_WRITE) begin
-        slot_out.body.maint.req.ecc_single = sal_ecc_single;
-        slot_out.body.maint.req.ecc_double = sal_ecc_double;
-      end
-      if (slot_r[CYC_EXEC].body.maint.req.op == MOP_READ) begin
-        slot_out.body.maint.req.data                             = '0;
-        slot_out.body.maint.req.data[SAL_LO_WORD*CONT_W+:CONT_W] = sal_old[CONT_W-1:0];
-        slot_out.body.maint.req.data[SAL_HI_WORD*CONT_W+:CONT_W] = sal_old[2*CONT_W-1:CONT_W];
-      end
+      slot_out.body.maint.req = maint_complete(slot_r[CYC_EXEC].body.maint.req, sal_ecc_single,
+                                               sal_ecc_double, words_from_sal(sal_old));
     end
   end
 

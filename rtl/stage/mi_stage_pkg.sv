@@ -98,38 +98,80 @@ package mi_stage_pkg;
   endfunction
 
   // ===========================================================================
+  // Predicates
+  // ===========================================================================
+  localparam ctrl_t CTRL_NONE = '0;
+  localparam act_op_t ACT_OP_NONE = '0;
+  localparam int PRED_BITS = $bits(CTRL_NONE.pred);
+  localparam int PRED_SEL_W = $clog2(PRED_BITS);
+  localparam int OP_PRED_W = $bits(ACT_OP_NONE.pred);
+  localparam int OP_CODE_W = $bits(op_code_e);
+
+  // ===========================================================================
   // Stage registers
   // ===========================================================================
-  localparam int REG_WORDS = int'(RB_STAGE_SZ) / 4;
+  localparam int REG_STRIDE = 4;
+  localparam int REG_WORDS = int'(RB_STAGE_SZ) / REG_STRIDE;
   localparam int REG_WORD_W = $clog2(REG_WORDS);
 
   // Word numbers within the stage page
-  localparam int REG_STAGE_CTRL = 'h00 / 4;
-  localparam int REG_EM_KEY_SEL = 'h04 / 4;
-  localparam int REG_EM_KEY_MASK = 'h08 / 4;
-  localparam int REG_TCM_KEY_SEL = 'h18 / 4;
-  localparam int REG_TCM_KEY_MASK = 'h1C / 4;
-  localparam int REG_SAL_CTRL = 'h2C / 4;
-  localparam int REG_DEFAULT_ACTION = 'h30 / 4;
-  localparam int REG_DEFAULT_DATA = 'h34 / 4;
-  localparam int REG_SAL_INSTR = 'h80 / 4;
+  localparam int REG_STAGE_CTRL = 'h00 / REG_STRIDE;
+  localparam int REG_EM_KEY_SEL = 'h04 / REG_STRIDE;
+  localparam int REG_EM_KEY_MASK = 'h08 / REG_STRIDE;
+  localparam int REG_TCM_KEY_SEL = 'h18 / REG_STRIDE;
+  localparam int REG_TCM_KEY_MASK = 'h1C / REG_STRIDE;
+  localparam int REG_SAL_CTRL = 'h2C / REG_STRIDE;
+  localparam int REG_DEFAULT_ACTION = 'h30 / REG_STRIDE;
+  localparam int REG_DEFAULT_DATA = 'h34 / REG_STRIDE;
+  localparam int REG_SAL_INSTR = 'h80 / REG_STRIDE;
 
   localparam int SAL_INSTR_W = $bits(sal_instr_t);
   localparam int SAL_INSTR_SEL_W = $clog2(SAL_INSTRS);
-  localparam int SAL_PRED_W = $clog2(8);
+  localparam int SAL_PRED_W = PRED_SEL_W;
+
+  // Field positions
+  localparam int STAGE_CTRL_ENABLE = 0;
+  localparam int KEY_SEL_STRIDE = 8;
+  localparam int SAL_CTRL_INDEX_LSB = 0;
+  localparam int SAL_CTRL_DST_LSB = 16;
+  localparam int SAL_CTRL_OUT_EN = 22;
+  localparam int SAL_CTRL_PRED_BIT_LSB = 24;
+  localparam int SAL_CTRL_PRED_EN = 27;
+
+  localparam logic [CONT_W-1:0] FULL_WORD = '1;
+  localparam logic [CONT_W-1:0] SAL_INSTR_HI_MASK = CONT_W'((64'd1 << (SAL_INSTR_W - CONT_W)) - 1);
+
+  function automatic logic [CONT_W-1:0] key_sel_mask();
+    logic [CONT_W-1:0] mask;
+    mask = '0;
+    for (int k = 0; k < KEY_WORDS; k++) begin
+      mask[KEY_SEL_STRIDE*k+:SRC_W] = '1;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [CONT_W-1:0] sal_ctrl_mask();
+    logic [CONT_W-1:0] mask;
+    mask                                    = '0;
+    mask[SAL_CTRL_INDEX_LSB+:SRC_W]         = '1;
+    mask[SAL_CTRL_DST_LSB+:CONT_IDX_W]      = '1;
+    mask[SAL_CTRL_OUT_EN]                   = 1'b1;
+    mask[SAL_CTRL_PRED_BIT_LSB+:SAL_PRED_W] = '1;
+    mask[SAL_CTRL_PRED_EN]                  = 1'b1;
+    return mask;
+  endfunction
 
   // Writable bits of each word, zero where no register is placed
   function automatic logic [CONT_W-1:0] reg_field_mask(input int word);
-    if (word == REG_STAGE_CTRL) return 32'h0000_0001;
-    if (word == REG_EM_KEY_SEL || word == REG_TCM_KEY_SEL) return 32'h7F7F_7F7F;
-    if (word >= REG_EM_KEY_MASK && word < REG_EM_KEY_MASK + KEY_WORDS) return 32'hFFFF_FFFF;
-    if (word >= REG_TCM_KEY_MASK && word < REG_TCM_KEY_MASK + KEY_WORDS) return 32'hFFFF_FFFF;
-    if (word == REG_SAL_CTRL) return 32'h0F7F_007F;
-    if (word == REG_DEFAULT_ACTION) return 32'h0000_001F;
-    if (word >= REG_DEFAULT_DATA && word < REG_DEFAULT_DATA + DATA_WORDS) return 32'hFFFF_FFFF;
+    if (word == REG_STAGE_CTRL) return CONT_W'(1) << STAGE_CTRL_ENABLE;
+    if (word == REG_EM_KEY_SEL || word == REG_TCM_KEY_SEL) return key_sel_mask();
+    if (word >= REG_EM_KEY_MASK && word < REG_EM_KEY_MASK + KEY_WORDS) return FULL_WORD;
+    if (word >= REG_TCM_KEY_MASK && word < REG_TCM_KEY_MASK + KEY_WORDS) return FULL_WORD;
+    if (word == REG_SAL_CTRL) return sal_ctrl_mask();
+    if (word == REG_DEFAULT_ACTION) return CONT_W'((1 << ACT_NUM_W) - 1);
+    if (word >= REG_DEFAULT_DATA && word < REG_DEFAULT_DATA + DATA_WORDS) return FULL_WORD;
     if (word >= REG_SAL_INSTR && word < REG_SAL_INSTR + 2 * SAL_INSTRS) begin
-      return ((word - REG_SAL_INSTR) % 2 == 0) ? 32'hFFFF_FFFF :
-          32'((64'd1 << (SAL_INSTR_W - CONT_W)) - 1);
+      return ((word - REG_SAL_INSTR) % 2 == 0) ? FULL_WORD : SAL_INSTR_HI_MASK;
     end
     return '0;
   endfunction
@@ -164,6 +206,79 @@ package mi_stage_pkg;
   localparam int ACT_OPS_W = NUM_OPS * OP_W;
   localparam int SAL_LO_WORD = 0;
   localparam int SAL_HI_WORD = 1;
+
+  // Exact-match banks
+  localparam int EM_BANKS = 2;
+
+  // Exact-match index: way, row and bank. Data: key, action data, action
+  // number and valid bit, each from the start of a word.
+  localparam int EM_IDX_WAY_LSB = 0;
+  localparam int EM_IDX_ROW_LSB = 7;
+  localparam int EM_IDX_ROW_W = 9;
+  localparam int EM_IDX_BANK = 16;
+  localparam int EM_DATA_KEY_LSB = 0;
+  localparam int EM_DATA_ADATA_LSB = KEY_W;
+  localparam int EM_DATA_ACTION_LSB = KEY_W + ACT_DATA_W;
+  localparam int EM_DATA_VALID_BIT = EM_DATA_ACTION_LSB + CONT_W - 1;
+
+  // Ternary entry: value, mask and valid bit. Ternary result: action data and
+  // action number.
+  localparam int TCM_DATA_VALUE_LSB = 0;
+  localparam int TCM_DATA_MASK_LSB = KEY_W;
+  localparam int TCM_DATA_VALID_BIT = 2 * KEY_W + CONT_W - 1;
+  localparam int TCM_DATA_ADATA_LSB = 0;
+  localparam int TCM_DATA_ACTION_LSB = ACT_DATA_W;
+
+  // A table access completes. A write returns no error bits and a read
+  // returns its data.
+  function automatic maint_t maint_complete(input maint_t request, input logic single,
+                                            input logic double_error,
+                                            input logic [MAINT_DATA_W-1:0] words);
+    maint_t result;
+    result            = request;
+    result.done       = 1'b1;
+    result.ecc_single = (request.op != MOP_WRITE) && single;
+    result.ecc_double = (request.op != MOP_WRITE) && double_error;
+    if (request.op == MOP_READ) begin
+      result.data = words;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [MAINT_DATA_W-1:0] words_from_em_entry(input em_entry_t entry);
+    logic [MAINT_DATA_W-1:0] words;
+    words                                = '0;
+    words[EM_DATA_KEY_LSB+:KEY_W]        = entry.key;
+    words[EM_DATA_ADATA_LSB+:ACT_DATA_W] = entry.data;
+    words[EM_DATA_ACTION_LSB+:ACT_NUM_W] = entry.action;
+    words[EM_DATA_VALID_BIT]             = entry.valid;
+    return words;
+  endfunction
+
+  function automatic logic [MAINT_DATA_W-1:0] words_from_tcm_entry(input tcm_entry_t entry);
+    logic [MAINT_DATA_W-1:0] words;
+    words                            = '0;
+    words[TCM_DATA_VALUE_LSB+:KEY_W] = entry.value;
+    words[TCM_DATA_MASK_LSB+:KEY_W]  = entry.mask;
+    words[TCM_DATA_VALID_BIT]        = entry.valid;
+    return words;
+  endfunction
+
+  function automatic logic [MAINT_DATA_W-1:0] words_from_tcm_result(input tcm_result_t result);
+    logic [MAINT_DATA_W-1:0] words;
+    words                                 = '0;
+    words[TCM_DATA_ADATA_LSB+:ACT_DATA_W] = result.data;
+    words[TCM_DATA_ACTION_LSB+:ACT_NUM_W] = result.action;
+    return words;
+  endfunction
+
+  function automatic logic [MAINT_DATA_W-1:0] words_from_sal(input logic [2*CONT_W-1:0] value);
+    logic [MAINT_DATA_W-1:0] words;
+    words                             = '0;
+    words[SAL_LO_WORD*CONT_W+:CONT_W] = value[CONT_W-1:0];
+    words[SAL_HI_WORD*CONT_W+:CONT_W] = value[2*CONT_W-1:CONT_W];
+    return words;
+  endfunction
 
   function automatic act_prog_t prog_from_words(input logic [MAINT_DATA_W-1:0] words);
     act_prog_t prog;

@@ -19,6 +19,7 @@ module mi_stage_regs
   localparam int OFFSET_W = $clog2(int'(RB_STAGE_SZ));
 
   typedef logic [REG_WORDS-1:0][CONT_W-1:0] reg_file_t;
+  typedef logic [REG_WORDS-1:0][RB_ADDR_W-1:0] reg_addrs_t;
 
   function automatic reg_file_t field_masks();
     reg_file_t masks;
@@ -28,87 +29,93 @@ module mi_stage_regs
     return masks;
   endfunction
 
+  function automatic reg_addrs_t reg_addrs();
+    reg_addrs_t addrs;
+    for (int w = 0; w < REG_WORDS; w++) begin
+      addrs[w] = PAGE_BASE + RB_ADDR_W'(REG_STRIDE * w);
+    end
+    return addrs;
+  endfunction
+
+  function automatic logic [REG_WORDS-1:0] reg_present();
+    logic [REG_WORDS-1:0] present;
+    for (int w = 0; w < REG_WORDS; w++) begin
+      present[w] = (reg_field_mask(w) != '0);
+    end
+    return present;
+  endfunction
+
   localparam reg_file_t FIELD_MASK = field_masks();
 
   // ===========================================================================
-  // Decode
+  // Register bus
   // ===========================================================================
-  logic                  select;
-  logic [REG_WORD_W-1:0] word;
+  reg_file_t                  regs_r;
+  reg_file_t                  regs_nxt;
+  logic      [REG_WORD_W-1:0] request_word;
+  logic      [    CONT_W-1:0] read_data;
+  logic      [REG_WORD_W-1:0] write_word;
+  logic                       write;
+  logic      [    CONT_W-1:0] write_data;
 
-  always_comb begin
-    word = i_rb_req.addr[OFFSET_W-1:2];
-    select = i_rb_req.valid &&
-        (i_rb_req.addr[RB_ADDR_W-1:OFFSET_W] == PAGE_BASE[RB_ADDR_W-1:OFFSET_W]) &&
-        (i_rb_req.addr[1:0] == 2'b00) && (FIELD_MASK[word] != '0);
-  end
+  mi_rb_slave #(
+      .ADDR_W  (RB_ADDR_W),
+      .NUM_REGS(REG_WORDS),
+      .ADDRS   (reg_addrs()),
+      .PRESENT (reg_present())
+  ) u_slave (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req_valid  (i_rb_req.valid),
+      .i_req_write  (i_rb_req.write),
+      .i_req_addr   (i_rb_req.addr),
+      .i_req_wdata  (i_rb_req.wdata),
+      .o_rsp_ack    (o_rb_rsp.ack),
+      .o_rsp_err    (o_rb_rsp.err),
+      .o_rsp_rdata  (o_rb_rsp.rdata),
+      .o_index      (request_word),
+      .i_rdata      (read_data),
+      .o_write      (write),
+      .o_write_index(write_word),
+      .o_write_data (write_data)
+  );
 
   // ===========================================================================
   // Registers
   // ===========================================================================
-  // A write is held for one cycle and lands at the edge that ends its
-  // response cycle. Reads see regs_nxt, so a read right behind a write
-  // returns the written value.
-  reg_file_t                  regs_r;
-  reg_file_t                  regs_nxt;
-  logic                       write_pending_r;
-  logic      [REG_WORD_W-1:0] write_word_r;
-  logic      [    CONT_W-1:0] write_data_r;
-  rb_rsp_t                    rsp_r;
-  rb_rsp_t                    rsp_nxt;
-
+  // A write lands at the edge that ends its response cycle. Reads see
+  // regs_nxt, so a read right behind a write returns the written value.
   always_comb begin
     regs_nxt = regs_r;
-    if (write_pending_r) begin
-      regs_nxt[write_word_r] = write_data_r;
+    if (write) begin
+      regs_nxt[write_word] = write_data & FIELD_MASK[write_word];
     end
-    regs_nxt = regs_nxt & FIELD_MASK;
   end
 
-  always_comb begin
-    rsp_nxt = '0;
-    if (select) begin
-      rsp_nxt.ack = 1'b1;
-      if (!i_rb_req.write) begin
-        rsp_nxt.rdata = regs_nxt[word];
-      end
-    end
-  end
+  assign read_data = regs_nxt[request_word];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      regs_r          <= '0;
-      write_pending_r <= 1'b0;
-      write_word_r    <= '0;
-      write_data_r    <= '0;
-      rsp_r           <= '0;
+      regs_r <= '0;
     end else begin
-      regs_r          <= regs_nxt;
-      write_pending_r <= select && i_rb_req.write;
-      write_word_r    <= word;
-      write_data_r    <= i_rb_req.wdata;
-      rsp_r           <= rsp_nxt;
+      regs_r <= regs_nxt;
     end
   end
-
-  assign o_rb_rsp = rsp_r;
 
   // ===========================================================================
   // Fields
   // ===========================================================================
   always_comb begin
-    o_cfg.enable = regs_r[REG_STAGE_CTRL][0];
-    o_cfg.sal_ctrl = sal_ctrl_t'({
-      regs_r[REG_SAL_CTRL][27],
-      regs_r[REG_SAL_CTRL][26:24],
-      regs_r[REG_SAL_CTRL][22],
-      regs_r[REG_SAL_CTRL][21:16],
-      regs_r[REG_SAL_CTRL][6:0]
-    });
-    o_cfg.default_action = regs_r[REG_DEFAULT_ACTION][ACT_NUM_W-1:0];
+    o_cfg.enable               = regs_r[REG_STAGE_CTRL][STAGE_CTRL_ENABLE];
+    o_cfg.sal_ctrl.index_src   = regs_r[REG_SAL_CTRL][SAL_CTRL_INDEX_LSB+:SRC_W];
+    o_cfg.sal_ctrl.out_cont    = regs_r[REG_SAL_CTRL][SAL_CTRL_DST_LSB+:CONT_IDX_W];
+    o_cfg.sal_ctrl.out_enable  = regs_r[REG_SAL_CTRL][SAL_CTRL_OUT_EN];
+    o_cfg.sal_ctrl.pred_bit    = regs_r[REG_SAL_CTRL][SAL_CTRL_PRED_BIT_LSB+:SAL_PRED_W];
+    o_cfg.sal_ctrl.pred_enable = regs_r[REG_SAL_CTRL][SAL_CTRL_PRED_EN];
+    o_cfg.default_action       = regs_r[REG_DEFAULT_ACTION][ACT_NUM_W-1:0];
     for (int k = 0; k < KEY_WORDS; k++) begin
-      o_cfg.em_sel[k]                      = regs_r[REG_EM_KEY_SEL][8*k+:SRC_W];
-      o_cfg.tcm_sel[k]                     = regs_r[REG_TCM_KEY_SEL][8*k+:SRC_W];
+      o_cfg.em_sel[k]                      = regs_r[REG_EM_KEY_SEL][KEY_SEL_STRIDE*k+:SRC_W];
+      o_cfg.tcm_sel[k]                     = regs_r[REG_TCM_KEY_SEL][KEY_SEL_STRIDE*k+:SRC_W];
       o_cfg.em_mask[CONT_W*k+:CONT_W]      = regs_r[REG_EM_KEY_MASK+k];
       o_cfg.tcm_mask[CONT_W*k+:CONT_W]     = regs_r[REG_TCM_KEY_MASK+k];
       o_cfg.default_data[CONT_W*k+:CONT_W] = regs_r[REG_DEFAULT_DATA+k];
@@ -132,8 +139,13 @@ module mi_stage_regs
   else $error("mi_stage_regs: data on the bus without an acknowledge");
 
   a_ack_own_page :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rsp_nxt.ack |-> i_rb_req.addr[RB_ADDR_W-1:OFFSET_W] == PAGE_BASE[RB_ADDR_W-1:OFFSET_W])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rb_rsp.ack |-> $past(
+      i_rb_req.addr[RB_ADDR_W-1:OFFSET_W]
+  ) == PAGE_BASE[RB_ADDR_W-1:OFFSET_W])
   else $error("mi_stage_regs: answer outside the stage page");
+
+  a_write_in_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (regs_r & ~FIELD_MASK) == '0)
+  else $error("mi_stage_regs: register bit set outside its fields");
 
 endmodule

@@ -8,22 +8,22 @@ module mi_tcm
 #(
     parameter int STAGE = 0
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // Lookup and maintenance slot, cycle 1
-    input  logic                        i_lookup,
-    input  logic       [     KEY_W-1:0] i_key,
-    input  logic                        i_maint_valid,
-    input  maint_t                      i_maint,
+    input  logic                          i_lookup,
+    input  logic       [       KEY_W-1:0] i_key,
+    input  logic                          i_maint_valid,
+    input  maint_t                        i_maint,
     // Results, cycle 5
-    output logic                        o_hit,
-    output logic       [ ACT_NUM_W-1:0] o_action,
-    output logic       [ACT_DATA_W-1:0] o_data,
-    output maint_t                      o_maint,
+    output logic                          o_hit,
+    output logic       [   ACT_NUM_W-1:0] o_action,
+    output logic       [  ACT_DATA_W-1:0] o_data,
+    output maint_t                        o_maint,
     // Reset sweep and errors
-    input  logic                        i_sweep_active,
-    input  logic       [          13:0] i_sweep_addr,
-    output ecc_event_t                  o_ecc
+    input  logic                          i_sweep_active,
+    input  logic       [SWEEP_ADDR_W-1:0] i_sweep_addr,
+    output ecc_event_t                    o_ecc
 );
 
   localparam int RESULT_W = $bits(tcm_result_t);
@@ -35,13 +35,6 @@ module mi_tcm
   localparam int GROUP_W = $clog2(GROUP);
   localparam int GROUPS = (TCM_ENTRIES + GROUP - 1) / GROUP;
   localparam int GROUPS_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
-
-  // Maintenance data layout
-  localparam int DATA_VALUE_LSB = 0;
-  localparam int DATA_MASK_LSB = 4 * 32;
-  localparam int DATA_VALID_BIT = 8 * 32 + 31;
-  localparam int DATA_ADATA_LSB = 0;
-  localparam int DATA_ACTION_LSB = 4 * 32;
 
   if (MATCH_LAT != 4) begin : g_latency_check
     $error("mi_tcm: the pipeline is built for MATCH_LAT = 4");
@@ -66,9 +59,9 @@ module mi_tcm
   assign maint_index  = i_maint.index[TCM_IDX_W-1:0];
 
   always_comb begin
-    maint_entry.value = i_maint.data[DATA_VALUE_LSB+:KEY_W];
-    maint_entry.mask  = i_maint.data[DATA_MASK_LSB+:KEY_W];
-    maint_entry.valid = i_maint.data[DATA_VALID_BIT];
+    maint_entry.value = i_maint.data[TCM_DATA_VALUE_LSB+:KEY_W];
+    maint_entry.mask  = i_maint.data[TCM_DATA_MASK_LSB+:KEY_W];
+    maint_entry.valid = i_maint.data[TCM_DATA_VALID_BIT];
   end
 
   // ===========================================================================
@@ -127,15 +120,8 @@ module mi_tcm
   always_comb begin
     maint_entry_filled = i_maint;
     if (entry_maint) begin
-      maint_entry_filled.done       = 1'b1;
-      maint_entry_filled.ecc_single = 1'b0;
-      maint_entry_filled.ecc_double = 1'b0;
-      if (i_maint.op == MOP_READ) begin
-        maint_entry_filled.data                        = '0;
-        maint_entry_filled.data[DATA_VALUE_LSB+:KEY_W] = entries_r[maint_index].value;
-        maint_entry_filled.data[DATA_MASK_LSB+:KEY_W]  = entries_r[maint_index].mask;
-        maint_entry_filled.data[DATA_VALID_BIT]        = entries_r[maint_index].valid;
-      end
+      maint_entry_filled =
+          maint_complete(i_maint, 1'b0, 1'b0, words_from_tcm_entry(entries_r[maint_index]));
     end
   end
 
@@ -229,8 +215,8 @@ module mi_tcm
     if (scrub_back) begin
       enc_result = result_r;
     end else begin
-      enc_result.action = maint_r[2].data[DATA_ACTION_LSB+:ACT_NUM_W];
-      enc_result.data   = maint_r[2].data[DATA_ADATA_LSB+:ACT_DATA_W];
+      enc_result.action = maint_r[2].data[TCM_DATA_ACTION_LSB+:ACT_NUM_W];
+      enc_result.data   = maint_r[2].data[TCM_DATA_ADATA_LSB+:ACT_DATA_W];
     end
   end
 
@@ -316,19 +302,8 @@ module mi_tcm
   always_comb begin
     maint_result_filled = maint_r[3];
     if (result_maint_r[3]) begin
-      maint_result_filled.done = 1'b1;
-      if (maint_r[3].op == MOP_WRITE) begin
-        maint_result_filled.ecc_single = 1'b0;
-        maint_result_filled.ecc_double = 1'b0;
-      end else begin
-        maint_result_filled.ecc_single = read_r && dec_single;
-        maint_result_filled.ecc_double = read_r && dec_double;
-      end
-      if (maint_r[3].op == MOP_READ) begin
-        maint_result_filled.data                             = '0;
-        maint_result_filled.data[DATA_ADATA_LSB+:ACT_DATA_W] = dec_result.data;
-        maint_result_filled.data[DATA_ACTION_LSB+:ACT_NUM_W] = dec_result.action;
-      end
+      maint_result_filled = maint_complete(maint_r[3], read_r && dec_single, read_r && dec_double,
+                                           words_from_tcm_result(dec_result));
     end
   end
 
