@@ -45,12 +45,9 @@ module mi_em
     for (int b = 0; b < EM_BANKS; b++) begin
       bank_maint[b] = i_maint_valid && (32'(i_maint.index[EM_IDX_BANK]) == b);
     end
-    maint_row          = i_maint.index[EM_IDX_ROW_LSB+:EM_ROW_W];
-    maint_way          = i_maint.index[EM_IDX_WAY_LSB+:WAY_W];
-    maint_entry.key    = i_maint.data[EM_DATA_KEY_LSB+:KEY_W];
-    maint_entry.data   = i_maint.data[EM_DATA_ADATA_LSB+:ACT_DATA_W];
-    maint_entry.action = i_maint.data[EM_DATA_ACTION_LSB+:ACT_NUM_W];
-    maint_entry.valid  = i_maint.data[EM_DATA_VALID_BIT];
+    maint_row   = i_maint.index[EM_IDX_ROW_LSB+:EM_ROW_W];
+    maint_way   = i_maint.index[EM_IDX_WAY_LSB+:WAY_W];
+    maint_entry = em_entry_from_words(i_maint.data);
   end
 
   // ===========================================================================

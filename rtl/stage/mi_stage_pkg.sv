@@ -245,6 +245,17 @@ package mi_stage_pkg;
     return result;
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic em_entry_t em_entry_from_words(input logic [MAINT_DATA_W-1:0] words);
+    /* verilator lint_on UNUSEDSIGNAL */
+    em_entry_t entry;
+    entry.key    = words[EM_DATA_KEY_LSB+:KEY_W];
+    entry.data   = words[EM_DATA_ADATA_LSB+:ACT_DATA_W];
+    entry.action = words[EM_DATA_ACTION_LSB+:ACT_NUM_W];
+    entry.valid  = words[EM_DATA_VALID_BIT];
+    return entry;
+  endfunction
+
   function automatic logic [MAINT_DATA_W-1:0] words_from_em_entry(input em_entry_t entry);
     logic [MAINT_DATA_W-1:0] words;
     words                                = '0;
@@ -255,6 +266,16 @@ package mi_stage_pkg;
     return words;
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic tcm_entry_t tcm_entry_from_words(input logic [MAINT_DATA_W-1:0] words);
+    /* verilator lint_on UNUSEDSIGNAL */
+    tcm_entry_t entry;
+    entry.value = words[TCM_DATA_VALUE_LSB+:KEY_W];
+    entry.mask  = words[TCM_DATA_MASK_LSB+:KEY_W];
+    entry.valid = words[TCM_DATA_VALID_BIT];
+    return entry;
+  endfunction
+
   function automatic logic [MAINT_DATA_W-1:0] words_from_tcm_entry(input tcm_entry_t entry);
     logic [MAINT_DATA_W-1:0] words;
     words                            = '0;
@@ -262,6 +283,15 @@ package mi_stage_pkg;
     words[TCM_DATA_MASK_LSB+:KEY_W]  = entry.mask;
     words[TCM_DATA_VALID_BIT]        = entry.valid;
     return words;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic tcm_result_t tcm_result_from_words(input logic [MAINT_DATA_W-1:0] words);
+    /* verilator lint_on UNUSEDSIGNAL */
+    tcm_result_t result;
+    result.data   = words[TCM_DATA_ADATA_LSB+:ACT_DATA_W];
+    result.action = words[TCM_DATA_ACTION_LSB+:ACT_NUM_W];
+    return result;
   endfunction
 
   function automatic logic [MAINT_DATA_W-1:0] words_from_tcm_result(input tcm_result_t result);

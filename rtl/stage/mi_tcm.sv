@@ -58,11 +58,7 @@ module mi_tcm
   assign entry_write  = entry_maint && (i_maint.op == MOP_WRITE);
   assign maint_index  = i_maint.index[TCM_IDX_W-1:0];
 
-  always_comb begin
-    maint_entry.value = i_maint.data[TCM_DATA_VALUE_LSB+:KEY_W];
-    maint_entry.mask  = i_maint.data[TCM_DATA_MASK_LSB+:KEY_W];
-    maint_entry.valid = i_maint.data[TCM_DATA_VALID_BIT];
-  end
+  assign maint_entry  = tcm_entry_from_words(i_maint.data);
 
   // ===========================================================================
   // Ternary entries
@@ -212,12 +208,7 @@ module mi_tcm
     end else begin
       ram_addr = winner;
     end
-    if (scrub_back) begin
-      enc_result = result_r;
-    end else begin
-      enc_result.action = maint_r[2].data[TCM_DATA_ACTION_LSB+:ACT_NUM_W];
-      enc_result.data   = maint_r[2].data[TCM_DATA_ADATA_LSB+:ACT_DATA_W];
-    end
+    enc_result = scrub_back ? result_r : tcm_result_from_words(maint_r[2].data);
   end
 
   assign ram_wdata = sweep_write ? '0 : enc_code;
