@@ -624,9 +624,10 @@ package mi_pkg;
   localparam int PRS_LAT   = 27;
   localparam int STAGE_LAT = 8;
   localparam int TMD_LAT   = 5;
+  localparam int FW_LAT    = 6;
   localparam int DEP_LAT   = 9;
   localparam int TIME_SAMPLE_LAT = RX_LAT + PRS_LAT + NUM_STAGES * STAGE_LAT;
-  localparam int HP_LAT    = TIME_SAMPLE_LAT + TMD_LAT;
+  localparam int HP_LAT    = TIME_SAMPLE_LAT + FW_LAT;
 
   // Registered reset copies between i_rst_n and every unit
   localparam int RST_LAT = 2;

@@ -70,7 +70,7 @@ module mi_top
   localparam int DL_USED_W = $clog2(DL_BEATS + 1);
   localparam int HRF_USED_W = $clog2(HRF_DEPTH + 1);
   localparam int SIDE_USED_W = $clog2(SIDE_DEPTH + 1);
-  localparam int SIDE_LAT = NUM_STAGES * STAGE_LAT + TMD_LAT;
+  localparam int SIDE_LAT = NUM_STAGES * STAGE_LAT + FW_LAT;
 
   sideband_t                           s_sb;
 
@@ -122,11 +122,14 @@ module mi_top
   // The control word ends its life in mi_fw, beside mi_tmd
   /* verilator lint_off UNUSEDSIGNAL */
   hp_slot_t                            tmd_slot;
+  hp_slot_t                            tail_slot_r;
   /* verilator lint_on UNUSEDSIGNAL */
+  slot_kind_e                          tail_kind_r;
   tel_result_t                         tmd_tel;
+  tel_result_t                         tail_tel_r;
   logic                                fw_report;
-  logic           [              7:0]  fw_reasons;
-  logic           [              1:0]  fw_collector;
+  logic           [         RSN_W-1:0] fw_reasons;
+  logic           [        COLL_W-1:0] fw_collector;
   maint_t                              fw_maint;
   logic           [             31:0]  node_id;
 
@@ -358,6 +361,24 @@ module mi_top
   );
 
   // ===========================================================================
+  // End of header path
+  // ===========================================================================
+  // mi_fw takes one cycle more than mi_tmd, so the mi_tmd result waits for
+  // it here
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_kind_r <= SLOT_EMPTY;
+    end else begin
+      tail_kind_r <= tmd_slot.kind;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tail_slot_r <= tmd_slot;
+    tail_tel_r  <= tmd_tel;
+  end
+
+  // ===========================================================================
   // Side fields
   // ===========================================================================
   // The container locations leave the header path at mi_prs and wait here.
@@ -381,26 +402,26 @@ module mi_top
   );
 
   // ===========================================================================
-  // End of header path
+  // Header result
   // ===========================================================================
   always_comb begin
     hrf_push_entry           = '0;
-    hrf_push_entry.hv        = tmd_slot.body.hv[NUM_CONT-1:0];
-    hrf_push_entry.dirty     = tmd_slot.dirty;
+    hrf_push_entry.hv        = tail_slot_r.body.hv[NUM_CONT-1:0];
+    hrf_push_entry.dirty     = tail_slot_r.dirty;
     hrf_push_entry.loc       = side_head.loc;
-    hrf_push_entry.meta      = tmd_slot.meta;
-    hrf_push_entry.tel       = tmd_tel;
+    hrf_push_entry.meta      = tail_slot_r.meta;
+    hrf_push_entry.tel       = tail_tel_r;
     hrf_push_entry.tel.report    = fw_report;
     hrf_push_entry.tel.reasons   = fw_reasons;
     hrf_push_entry.tel.collector = fw_collector;
   end
 
-  assign hrf_push   = (tmd_slot.kind == SLOT_FRAME);
-  assign maint_done = (tmd_slot.kind == SLOT_MAINT);
+  assign hrf_push   = (tail_kind_r == SLOT_FRAME);
+  assign maint_done = (tail_kind_r == SLOT_MAINT);
 
   always_comb begin
-    maint_result = tmd_slot.body.maint.req;
-    if (tmd_slot.body.maint.req.table_id inside {TBL_FW_REC, TBL_FW_QUEUE}) begin
+    maint_result = tail_slot_r.body.maint.req;
+    if (tail_slot_r.body.maint.req.table_id inside {TBL_FW_REC, TBL_FW_QUEUE}) begin
       maint_result = fw_maint;
     end
   end
@@ -504,6 +525,10 @@ module mi_top
     $error("mi_top: SIDE_DEPTH is below the header-path frames in flight");
   end
 
+  if (FW_LAT != TMD_LAT + 1) begin : g_tail_check
+    $error("mi_top: the end of the header path waits one cycle for mi_fw");
+  end
+
 `ifndef SYNTHESIS
   logic [15:0] hrf_tag_expected;
   logic [NUM_STAGES-1:0] rsp_stage_acks;
@@ -548,7 +573,7 @@ module mi_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(side_used) <= SIDE_LAT);
   a_side_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hrf_push |-> side_valid && side_head.tag == tmd_slot.meta.tag);
+      hrf_push |-> side_valid && side_head.tag == tail_slot_r.meta.tag);
   // Every result has its frame in the delay line
   a_join_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

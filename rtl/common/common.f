@@ -1,9 +1,10 @@
 // =============================================================================
-// common.f : shared RAM wrappers, FIFO, slice, SECDED and register slave
+// common.f : shared RAM wrappers, FIFO, slice, SECDED, CRC and register slave
 // =============================================================================
 rtl/common/mi_secded_pkg.sv
 rtl/common/mi_secded_enc.sv
 rtl/common/mi_secded_dec.sv
+rtl/common/mi_crc.sv
 rtl/common/mi_ram_pkg.sv
 rtl/common/mi_ram_tiles.sv
 rtl/common/mi_ram_1p.sv

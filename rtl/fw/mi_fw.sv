@@ -6,44 +6,41 @@ module mi_fw
   import mi_pkg::*;
   import mi_fw_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic       [TIME_W-1:0] i_time_ns,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic       [      TIME_W-1:0] i_time_ns,
     // Only the hashed containers, the frame flags, the sideband and the
     // maintenance fields are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hp_slot_t                i_slot,
+    input  hp_slot_t                      i_slot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                    i_fw_enable,
-    output logic                    o_report,
-    output logic       [       7:0] o_reasons,
-    output logic       [       1:0] o_collector,
-    output maint_t                  o_maint,
-    input  rb_req_t                 i_rb_req,
-    output rb_rsp_t                 o_rb_rsp,
-    input  logic                    i_sweep_active,
-    input  logic       [      13:0] i_sweep_addr,
-    output ecc_event_t              o_ecc
+    input  logic                          i_fw_enable,
+    output logic                          o_report,
+    output logic       [       RSN_W-1:0] o_reasons,
+    output logic       [      COLL_W-1:0] o_collector,
+    output maint_t                        o_maint,
+    input  rb_req_t                       i_rb_req,
+    output rb_rsp_t                       o_rb_rsp,
+    input  logic                          i_sweep_active,
+    input  logic       [SWEEP_ADDR_W-1:0] i_sweep_addr,
+    output ecc_event_t                    o_ecc
 );
 
   localparam int LAT_W = 32;
-  localparam int LAT_SHIFT_W = 6;
-  localparam int DEPTH_SHIFT_W = 5;
-  localparam int TIME_SHIFT_W = 5;
-  localparam int TABLE_WORDS = 3;
-  localparam int WORD_LO = 0;
-  localparam int WORD_HI = 1;
-  localparam int WORD_CTRL = 2;
   localparam int BUCKET_MAX = (1 << FW_BUCKET_W) - 1;
   localparam int HYST_DELAY = FW_CYC_EXEC - FW_CYC_DECODE - 1;
 
-  typedef logic [TABLE_WORDS-1:0][31:0] table_data_t;
+  typedef logic [FW_TABLE_WORDS-1:0][31:0] table_data_t;
+
+  // Accesses of each table
+  typedef struct packed {
+    fw_access_e record;
+    fw_access_e hyst;
+  } access_t;
 
   // Slot fields carried along the pipeline
   typedef struct packed {
-    fw_access_e             record;
-    fw_access_e             hyst;
-    logic [1:0]             collector;
+    logic [COLL_W-1:0]      collector;
     logic [QID_W-1:0]       qid;
     logic [DEPTH_W-1:0]     deq_depth;
     maint_op_e              op;
@@ -56,37 +53,28 @@ module mi_fw
   // ===========================================================================
   // Registers
   // ===========================================================================
-  logic [ FW_HASH_CONT-1:0]                 hash_valid;
-  logic [ FW_HASH_CONT-1:0][CONT_IDX_W-1:0] hash_cont;
-  logic [  LAT_SHIFT_W-1:0]                 lat_shift;
-  logic [DEPTH_SHIFT_W-1:0]                 depth_shift;
-  logic [  FW_BUCKET_W-1:0]                 lat_delta;
-  logic [  FW_BUCKET_W-1:0]                 depth_delta;
-  logic [   FW_STAMP_W-1:0]                 refresh;
-  logic [ TIME_SHIFT_W-1:0]                 time_shift;
+  logic       [FW_HASH_CONT-1:0]                 hash_valid;
+  logic       [FW_HASH_CONT-1:0][CONT_IDX_W-1:0] hash_cont;
+  fw_config_t                                    fw_config;
 
   mi_fw_regs u_regs (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_rb_req     (i_rb_req),
-      .o_rb_rsp     (o_rb_rsp),
-      .o_hash_valid (hash_valid),
-      .o_hash_cont  (hash_cont),
-      .o_lat_shift  (lat_shift),
-      .o_depth_shift(depth_shift),
-      .o_lat_delta  (lat_delta),
-      .o_depth_delta(depth_delta),
-      .o_refresh    (refresh),
-      .o_time_shift (time_shift)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rb_req    (i_rb_req),
+      .o_rb_rsp    (o_rb_rsp),
+      .o_hash_valid(hash_valid),
+      .o_hash_cont (hash_cont),
+      .o_config    (fw_config)
   );
 
   // ===========================================================================
   // Input classification
   // ===========================================================================
-  logic   frame_in;
-  logic   watched_in;
-  logic   maint_in;
-  carry_t carry_in;
+  logic    frame_in;
+  logic    watched_in;
+  logic    maint_in;
+  access_t access_in;
+  carry_t  carry_in;
 
   assign frame_in = (i_slot.kind == SLOT_FRAME);
   assign watched_in = frame_in && (i_slot.meta.rx == '0) && !i_slot.meta.prs.truncated &&
@@ -94,9 +82,28 @@ module mi_fw
   assign maint_in = (i_slot.kind == SLOT_MAINT);
 
   always_comb begin
-    carry_in           = '0;
-    carry_in.record    = FW_ACC_NONE;
-    carry_in.hyst      = FW_ACC_NONE;
+    access_in.record = FW_ACC_NONE;
+    access_in.hyst   = FW_ACC_NONE;
+    if (watched_in) begin
+      access_in.record = FW_ACC_FRAME;
+      access_in.hyst   = FW_ACC_FRAME;
+    end else if (maint_in && (i_slot.body.maint.req.table_id == TBL_FW_REC)) begin
+      case (i_slot.body.maint.req.op)
+        MOP_READ:  access_in.record = FW_ACC_READ;
+        MOP_WRITE: access_in.record = FW_ACC_WRITE;
+        MOP_SCRUB: access_in.record = FW_ACC_SCRUB;
+        default:   access_in.record = FW_ACC_NONE;
+      endcase
+    end else if (maint_in && (i_slot.body.maint.req.table_id == TBL_FW_QUEUE)) begin
+      case (i_slot.body.maint.req.op)
+        MOP_READ:  access_in.hyst = FW_ACC_READ;
+        MOP_WRITE: access_in.hyst = FW_ACC_WRITE;
+        default:   access_in.hyst = FW_ACC_NONE;
+      endcase
+    end
+  end
+
+  always_comb begin
     carry_in.collector = i_slot.ctrl.collector;
     carry_in.qid       = i_slot.meta.sb.qid;
     carry_in.deq_depth = i_slot.meta.sb.deq_depth;
@@ -104,45 +111,37 @@ module mi_fw
     carry_in.table_id  = i_slot.body.maint.req.table_id;
     carry_in.stage     = i_slot.body.maint.req.stage;
     carry_in.index     = i_slot.body.maint.req.index;
-    carry_in.data      = i_slot.body.maint.req.data[TABLE_WORDS*32-1:0];
-    if (watched_in) begin
-      carry_in.record = FW_ACC_FRAME;
-      carry_in.hyst   = FW_ACC_FRAME;
-    end else if (maint_in && (i_slot.body.maint.req.table_id == TBL_FW_REC)) begin
-      case (i_slot.body.maint.req.op)
-        MOP_READ:  carry_in.record = FW_ACC_READ;
-        MOP_WRITE: carry_in.record = FW_ACC_WRITE;
-        MOP_SCRUB: carry_in.record = FW_ACC_SCRUB;
-        default:   carry_in.record = FW_ACC_NONE;
-      endcase
-    end else if (maint_in && (i_slot.body.maint.req.table_id == TBL_FW_QUEUE)) begin
-      case (i_slot.body.maint.req.op)
-        MOP_READ:  carry_in.hyst = FW_ACC_READ;
-        MOP_WRITE: carry_in.hyst = FW_ACC_WRITE;
-        default:   carry_in.hyst = FW_ACC_NONE;
-      endcase
-    end
+    carry_in.data      = i_slot.body.maint.req.data[FW_TABLE_WORDS*32-1:0];
   end
 
   // ===========================================================================
   // Pipeline of slot fields
   // ===========================================================================
-  // carry_r[n] holds the slot n + 1 cycles after it was on i_slot. Only the
-  // access kinds are reset.
-  carry_t [FW_CYC_EXEC-1:0] carry_r;
-  logic   [ TIME_W-1:0]   time_r;
-  logic   [   TS_W-1:0]   ig_ts_r;
+  // access_r[n] and carry_r[n] hold the slot n + 1 cycles after it was on
+  // i_slot. Only the accesses are reset.
+  access_t [FW_CYC_EXEC-1:0] access_r;
+  carry_t  [FW_CYC_EXEC-1:0] carry_r;
+  logic    [     TIME_W-1:0] time_r;
+  logic    [       TS_W-1:0] ig_ts_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < FW_CYC_EXEC; s++) begin
+        access_r[s].record <= FW_ACC_NONE;
+        access_r[s].hyst   <= FW_ACC_NONE;
+      end
+    end else begin
+      access_r[0] <= access_in;
+      for (int s = 1; s < FW_CYC_EXEC; s++) begin
+        access_r[s] <= access_r[s-1];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     carry_r[0] <= carry_in;
     for (int s = 1; s < FW_CYC_EXEC; s++) begin
       carry_r[s] <= carry_r[s-1];
-    end
-    if (!i_rst_n) begin
-      for (int s = 0; s < FW_CYC_EXEC; s++) begin
-        carry_r[s].record <= FW_ACC_NONE;
-        carry_r[s].hyst   <= FW_ACC_NONE;
-      end
     end
   end
 
@@ -155,10 +154,12 @@ module mi_fw
   // ===========================================================================
   // Hash, cycle 0
   // ===========================================================================
-  // The record read starts in the cycle of the slot, with the hash of a
-  // watched frame or the index of a table command as its index.
+  // The record index is registered before the RAM, so the hash and the
+  // group select of the tiles fall in different cycles. The index is the
+  // hash of a watched frame or the index of a table command.
   logic [FW_CRC_W-1:0] crc;
   logic [FW_IDX_W-1:0] record_index;
+  logic [FW_IDX_W-1:0] record_index_r;
   logic [FW_SIG_W-1:0] signature_crc_r;
 
   mi_fw_hash u_hash (
@@ -173,6 +174,7 @@ module mi_fw
   assign record_index = watched_in ? crc[FW_IDX_W-1:0] : carry_in.index[FW_IDX_W-1:0];
 
   always_ff @(posedge i_clk) begin
+    record_index_r  <= record_index;
     signature_crc_r <= crc[FW_CRC_W-1:FW_CRC_W-FW_SIG_W];
   end
 
@@ -194,7 +196,7 @@ module mi_fw
       .o_latency_wide(latency_wide)
   );
 
-  assign time_units = time_r >> time_shift;
+  assign time_units = time_r >> fw_config.time_shift;
 
   always_ff @(posedge i_clk) begin
     signature_r    <= signature_crc_r;
@@ -204,8 +206,24 @@ module mi_fw
   end
 
   // ===========================================================================
-  // Buckets and hysteresis, cycle 2
+  // Wait for the record read, cycle 2
   // ===========================================================================
+  logic [   FW_SIG_W-1:0] signature_wait_r;
+  logic [      LAT_W-1:0] latency_wait_r;
+  logic [FW_THRESH_W-1:0] latency_wide_wait_r;
+  logic [ FW_STAMP_W-1:0] stamp_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    signature_wait_r    <= signature_r;
+    latency_wait_r      <= latency_r;
+    latency_wide_wait_r <= latency_wide_r;
+    stamp_wait_r        <= stamp_r;
+  end
+
+  // ===========================================================================
+  // Buckets and hysteresis, cycle 3
+  // ===========================================================================
+  access_t                    access_decode;
   carry_t                     at_decode;
   logic     [      LAT_W-1:0] lat_shifted;
   logic     [    DEPTH_W-1:0] depth_shifted;
@@ -217,25 +235,26 @@ module mi_fw
   logic                       hyst_down;
   fw_hyst_t                   hyst_entry;
 
+  assign access_decode = access_r[FW_CYC_DECODE-1];
   assign at_decode     = carry_r[FW_CYC_DECODE-1];
-  assign lat_shifted   = latency_r >> lat_shift;
-  assign depth_shifted = at_decode.deq_depth >> depth_shift;
+  assign lat_shifted   = latency_wait_r >> fw_config.lat_shift;
+  assign depth_shifted = at_decode.deq_depth >> fw_config.depth_shift;
 
   always_ff @(posedge i_clk) begin
     lat_bucket_r    <= (lat_shifted > LAT_W'(BUCKET_MAX)) ? FW_BUCKET_W'(BUCKET_MAX) :
         lat_shifted[FW_BUCKET_W-1:0];
     depth_bucket_r  <= (depth_shifted > DEPTH_W'(BUCKET_MAX)) ? FW_BUCKET_W'(BUCKET_MAX) :
         depth_shifted[FW_BUCKET_W-1:0];
-    signature_sel_r <= signature_r;
-    stamp_sel_r <= stamp_r;
+    signature_sel_r <= signature_wait_r;
+    stamp_sel_r <= stamp_wait_r;
   end
 
   mi_fw_hyst u_hyst (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_kind   (at_decode.hyst),
-      .i_queue  ((at_decode.hyst == FW_ACC_FRAME) ? at_decode.qid : at_decode.index[QID_W-1:0]),
-      .i_latency(latency_wide_r),
+      .i_kind   (access_decode.hyst),
+      .i_queue  ((access_decode.hyst == FW_ACC_FRAME) ? at_decode.qid : at_decode.index[QID_W-1:0]),
+      .i_latency(latency_wide_wait_r),
       .i_depth  (at_decode.deq_depth),
       .i_wdata  (at_decode.data),
       .o_up     (hyst_up),
@@ -244,7 +263,7 @@ module mi_fw
   );
 
   // ===========================================================================
-  // Records, cycles 0 to 4
+  // Records, cycles 1 to 5
   // ===========================================================================
   carry_t          at_select;
   fw_rec_reasons_t rec_reasons;
@@ -257,16 +276,16 @@ module mi_fw
   mi_fw_rec u_rec (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_kind        (carry_in.record),
-      .i_index       (record_index),
+      .i_kind        (access_r[FW_CYC_ACCESS-1].record),
+      .i_index       (record_index_r),
       .i_signature   (signature_sel_r),
       .i_lat_bucket  (lat_bucket_r),
       .i_depth_bucket(depth_bucket_r),
       .i_stamp       (stamp_sel_r),
-      .i_wdata       ({at_select.data[WORD_HI], at_select.data[WORD_LO]}),
-      .i_lat_delta   (lat_delta),
-      .i_depth_delta (depth_delta),
-      .i_refresh     (refresh),
+      .i_wdata       ({at_select.data[FWR_WORD_HI], at_select.data[FWR_WORD_LO]}),
+      .i_lat_delta   (fw_config.lat_delta),
+      .i_depth_delta (fw_config.depth_delta),
+      .i_refresh     (fw_config.refresh),
       .o_reasons     (rec_reasons),
       .o_record      (rec_read),
       .o_ecc_single  (rec_ecc_single),
@@ -293,15 +312,17 @@ module mi_fw
   end
 
   // ===========================================================================
-  // Result, cycle 4 to the output register
+  // Result, cycle 5 to the output register
   // ===========================================================================
-  carry_t         at_exec;
-  logic           hyst_up_exec;
-  logic           hyst_down_exec;
-  fw_hyst_t       hyst_exec;
-  logic     [7:0] reasons;
-  maint_t         maint_nxt;
+  access_t              access_exec;
+  carry_t               at_exec;
+  logic                 hyst_up_exec;
+  logic                 hyst_down_exec;
+  fw_hyst_t             hyst_exec;
+  logic     [RSN_W-1:0] reasons;
+  maint_t               maint_nxt;
 
+  assign access_exec    = access_r[FW_CYC_EXEC-1];
   assign at_exec        = carry_r[FW_CYC_EXEC-1];
   assign hyst_up_exec   = hyst_up_r[HYST_DELAY-1];
   assign hyst_down_exec = hyst_down_r[HYST_DELAY-1];
@@ -320,20 +341,20 @@ module mi_fw
 
   // Words past the table's own read as zero
   always_comb begin
-    maint_nxt                          = '0;
-    maint_nxt.op                       = at_exec.op;
-    maint_nxt.table_id                 = at_exec.table_id;
-    maint_nxt.stage                    = at_exec.stage;
-    maint_nxt.index                    = at_exec.index;
-    maint_nxt.data[TABLE_WORDS*32-1:0] = at_exec.data;
-    case (at_exec.record)
+    maint_nxt                             = '0;
+    maint_nxt.op                          = at_exec.op;
+    maint_nxt.table_id                    = at_exec.table_id;
+    maint_nxt.stage                       = at_exec.stage;
+    maint_nxt.index                       = at_exec.index;
+    maint_nxt.data[FW_TABLE_WORDS*32-1:0] = at_exec.data;
+    case (access_exec.record)
       FW_ACC_READ: begin
-        maint_nxt.done                 = 1'b1;
-        maint_nxt.data                 = '0;
-        maint_nxt.data[WORD_LO*32+:32] = rec_read[31:0];
-        maint_nxt.data[WORD_HI*32+:32] = rec_read[63:32];
-        maint_nxt.ecc_single           = rec_ecc_single;
-        maint_nxt.ecc_double           = rec_ecc_double;
+        maint_nxt.done                     = 1'b1;
+        maint_nxt.data                     = '0;
+        maint_nxt.data[FWR_WORD_LO*32+:32] = rec_read[31:0];
+        maint_nxt.data[FWR_WORD_HI*32+:32] = rec_read[63:32];
+        maint_nxt.ecc_single               = rec_ecc_single;
+        maint_nxt.ecc_double               = rec_ecc_double;
       end
       FW_ACC_WRITE: begin
         maint_nxt.done = 1'b1;
@@ -346,17 +367,17 @@ module mi_fw
       default: begin
       end
     endcase
-    case (at_exec.hyst)
+    case (access_exec.hyst)
       FW_ACC_READ: begin
         maint_nxt.done = 1'b1;
         maint_nxt.data = '0;
-        maint_nxt.data[WORD_LO*32+:32] = hyst_exec.high[31:0];
-        maint_nxt.data[WORD_HI*32+:32] = hyst_exec.low[31:0];
-        maint_nxt.data[WORD_CTRL*32+FWQ_HIGH32] = hyst_exec.high[32];
-        maint_nxt.data[WORD_CTRL*32+FWQ_LOW32] = hyst_exec.low[32];
-        maint_nxt.data[WORD_CTRL*32+FWQ_DEPTH] = hyst_exec.depth_metric;
-        maint_nxt.data[WORD_CTRL*32+FWQ_ENABLE] = hyst_exec.enable;
-        maint_nxt.data[WORD_CTRL*32+FWQ_STATE] = hyst_exec.state;
+        maint_nxt.data[FWQ_WORD_HIGH*32+:32] = hyst_exec.high[31:0];
+        maint_nxt.data[FWQ_WORD_LOW*32+:32] = hyst_exec.low[31:0];
+        maint_nxt.data[FWQ_WORD_CTRL*32+FWQ_HIGH32] = hyst_exec.high[32];
+        maint_nxt.data[FWQ_WORD_CTRL*32+FWQ_LOW32] = hyst_exec.low[32];
+        maint_nxt.data[FWQ_WORD_CTRL*32+FWQ_DEPTH] = hyst_exec.depth_metric;
+        maint_nxt.data[FWQ_WORD_CTRL*32+FWQ_ENABLE] = hyst_exec.enable;
+        maint_nxt.data[FWQ_WORD_CTRL*32+FWQ_STATE] = hyst_exec.state;
       end
       FW_ACC_WRITE: begin
         maint_nxt.done = 1'b1;
@@ -373,8 +394,8 @@ module mi_fw
       o_collector <= '0;
       o_maint     <= '0;
     end else begin
-      o_report    <= (at_exec.record == FW_ACC_FRAME) && (reasons != '0);
-      o_reasons   <= (at_exec.record == FW_ACC_FRAME) ? reasons : '0;
+      o_report    <= (access_exec.record == FW_ACC_FRAME) && (reasons != '0);
+      o_reasons   <= (access_exec.record == FW_ACC_FRAME) ? reasons : '0;
       o_collector <= at_exec.collector;
       o_maint     <= maint_nxt;
     end
@@ -382,7 +403,7 @@ module mi_fw
 
   // Slot fields that each stage leaves to another
   logic unused_fields;
-  assign unused_fields = ^{time_units, crc, at_decode, at_select, at_exec};
+  assign unused_fields = ^{time_units, crc, access_decode, at_decode, at_select, at_exec};
 
   // ===========================================================================
   // Assertions
@@ -401,7 +422,7 @@ module mi_fw
 
   a_one_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (carry_in.record == FW_ACC_NONE) || (carry_in.hyst == FW_ACC_NONE) || watched_in)
+      (access_in.record == FW_ACC_NONE) || (access_in.hyst == FW_ACC_NONE) || watched_in)
   else $error("mi_fw: slot routed to both tables");
 
   a_queue_range :

@@ -15,8 +15,6 @@ module mi_fw_hash
     output logic [    FW_CRC_W-1:0]                 o_crc
 );
 
-  localparam logic [FW_CRC_W-1:0][FW_HASH_BITS-1:0] ROWS = fw_crc_rows();
-
   // ===========================================================================
   // Container select
   // ===========================================================================
@@ -37,14 +35,16 @@ module mi_fw_hash
   // ===========================================================================
   // Remainder
   // ===========================================================================
-  // Each remainder bit is the parity of the string bits its row selects. The
-  // caller registers the result within the cycle: the record read takes it
-  // to the RAM ports, so the hash has no register of its own.
-  always_comb begin
-    for (int b = 0; b < FW_CRC_W; b++) begin
-      o_crc[b] = ^(string_bits & ROWS[b]);
-    end
-  end
+  // The caller registers the result within the cycle, so the hash has no
+  // register of its own.
+  mi_crc #(
+      .CRC_W(FW_CRC_W),
+      .POLY (FW_POLY),
+      .IN_W (FW_HASH_BITS)
+  ) u_crc (
+      .i_data(string_bits),
+      .o_crc (o_crc)
+  );
 
   // ===========================================================================
   // Assertions

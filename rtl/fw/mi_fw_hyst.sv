@@ -5,25 +5,19 @@
 module mi_fw_hyst
   import mi_pkg::*;
   import mi_fw_pkg::*;
-#(
-    localparam int TABLE_WORDS = 3
-) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  fw_access_e                         i_kind,
-    input  logic       [      QID_W-1:0]       i_queue,
-    input  logic       [FW_THRESH_W-1:0]       i_latency,
-    input  logic       [    DEPTH_W-1:0]       i_depth,
-    input  logic       [TABLE_WORDS-1:0][31:0] i_wdata,
+(
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  fw_access_e                            i_kind,
+    input  logic       [         QID_W-1:0]       i_queue,
+    input  logic       [   FW_THRESH_W-1:0]       i_latency,
+    input  logic       [       DEPTH_W-1:0]       i_depth,
+    input  logic       [FW_TABLE_WORDS-1:0][31:0] i_wdata,
     // One cycle after the access
-    output logic                               o_up,
-    output logic                               o_down,
-    output fw_hyst_t                           o_entry
+    output logic                                  o_up,
+    output logic                                  o_down,
+    output fw_hyst_t                              o_entry
 );
-
-  localparam int WORD_HIGH = 0;
-  localparam int WORD_LOW = 1;
-  localparam int WORD_CTRL = 2;
 
   // ===========================================================================
   // Entries
@@ -49,11 +43,11 @@ module mi_fw_hyst
   assign down = (i_kind == FW_ACC_FRAME) && current.enable && current.state && reach_low;
 
   always_comb begin
-    written.high         = {i_wdata[WORD_CTRL][FWQ_HIGH32], i_wdata[WORD_HIGH]};
-    written.low          = {i_wdata[WORD_CTRL][FWQ_LOW32], i_wdata[WORD_LOW]};
-    written.depth_metric = i_wdata[WORD_CTRL][FWQ_DEPTH];
-    written.enable       = i_wdata[WORD_CTRL][FWQ_ENABLE];
-    written.state        = i_wdata[WORD_CTRL][FWQ_STATE];
+    written.high         = {i_wdata[FWQ_WORD_CTRL][FWQ_HIGH32], i_wdata[FWQ_WORD_HIGH]};
+    written.low          = {i_wdata[FWQ_WORD_CTRL][FWQ_LOW32], i_wdata[FWQ_WORD_LOW]};
+    written.depth_metric = i_wdata[FWQ_WORD_CTRL][FWQ_DEPTH];
+    written.enable       = i_wdata[FWQ_WORD_CTRL][FWQ_ENABLE];
+    written.state        = i_wdata[FWQ_WORD_CTRL][FWQ_STATE];
   end
 
   always_comb begin

@@ -1,5 +1,5 @@
 // =============================================================================
-// mi_fw_pkg.sv : flow watch records, timing and hash table
+// mi_fw_pkg.sv : flow watch records, timing and fields
 // =============================================================================
 
 package mi_fw_pkg;
@@ -9,10 +9,21 @@ package mi_fw_pkg;
   // ===========================================================================
   // Timing (cycles after the slot is on i_slot)
   // ===========================================================================
-  localparam int FW_CYC_DECODE = 2;
-  localparam int FW_CYC_SELECT = 3;
-  localparam int FW_CYC_EXEC = 4;
-  localparam int FW_CYC_OUT = TMD_LAT;
+  localparam int FW_CYC_ACCESS = 1;
+  localparam int FW_CYC_DECODE = 3;
+  localparam int FW_CYC_SELECT = 4;
+  localparam int FW_CYC_EXEC = 5;
+  localparam int FW_CYC_OUT = FW_LAT;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+  localparam int FW_LAT_SHIFT_W = 6;
+  localparam int FW_DEPTH_SHIFT_W = 5;
+  localparam int FW_TIME_SHIFT_W = 5;
+
+  // FW_HASH_SEL valid bit, above the container number
+  localparam int FW_SEL_VALID_BIT = 31;
 
   // ===========================================================================
   // Records
@@ -38,6 +49,21 @@ package mi_fw_pkg;
   } fw_record_t;
 
   typedef fw_record_t [FW_PER_WORD-1:0] fw_word_t;
+
+  // Table data words that a command carries, and those of a record
+  localparam int FW_TABLE_WORDS = 3;
+  localparam int FWR_WORD_LO = 0;
+  localparam int FWR_WORD_HI = 1;
+
+  // Configuration registers other than the hash selection
+  typedef struct packed {
+    logic [FW_LAT_SHIFT_W-1:0]   lat_shift;
+    logic [FW_DEPTH_SHIFT_W-1:0] depth_shift;
+    logic [FW_BUCKET_W-1:0]      lat_delta;
+    logic [FW_BUCKET_W-1:0]      depth_delta;
+    logic [FW_STAMP_W-1:0]       refresh;
+    logic [FW_TIME_SHIFT_W-1:0]  time_shift;
+  } fw_config_t;
 
   // Accesses of the record pipeline
   typedef enum logic [2:0] {
@@ -70,40 +96,14 @@ package mi_fw_pkg;
     logic [FW_THRESH_W-1:0] high;
   } fw_hyst_t;
 
-  // Table data word 2 of a hysteresis entry
+  // Table data words of a hysteresis entry, and the bits of word 2
+  localparam int FWQ_WORD_HIGH = 0;
+  localparam int FWQ_WORD_LOW = 1;
+  localparam int FWQ_WORD_CTRL = 2;
   localparam int FWQ_HIGH32 = 0;
   localparam int FWQ_LOW32 = 1;
   localparam int FWQ_DEPTH = 2;
   localparam int FWQ_ENABLE = 3;
   localparam int FWQ_STATE = 4;
-
-  // ===========================================================================
-  // Hash
-  // ===========================================================================
-  // Column i is the CRC of the 384-bit string with only bit i set, bit 0
-  // being the last bit shifted in.
-  function automatic logic [FW_HASH_BITS-1:0][FW_CRC_W-1:0] fw_crc_columns();
-    logic [FW_HASH_BITS-1:0][FW_CRC_W-1:0] columns;
-    logic [    FW_CRC_W-1:0]               column;
-    column = FW_POLY;
-    for (int i = 0; i < FW_HASH_BITS; i++) begin
-      columns[i] = column;
-      column = {column[FW_CRC_W-2:0], 1'b0} ^ (column[FW_CRC_W-1] ? FW_POLY : '0);
-    end
-    return columns;
-  endfunction
-
-  // Row b selects the input bits that feed CRC bit b
-  function automatic logic [FW_CRC_W-1:0][FW_HASH_BITS-1:0] fw_crc_rows();
-    logic [FW_HASH_BITS-1:0][    FW_CRC_W-1:0] columns;
-    logic [    FW_CRC_W-1:0][FW_HASH_BITS-1:0] rows;
-    columns = fw_crc_columns();
-    for (int b = 0; b < FW_CRC_W; b++) begin
-      for (int i = 0; i < FW_HASH_BITS; i++) begin
-        rows[b][i] = columns[i][b];
-      end
-    end
-    return rows;
-  endfunction
 
 endpackage

@@ -14,30 +14,30 @@ module mi_fw_rec
     localparam int IDX_W    = $clog2(RECORDS),
     localparam int REC_W    = 2 + SIG_W + 2 * BUCKET_W + STAMP_W
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
     // Access, cycle R
-    input  fw_access_e                     i_kind,
-    input  logic            [   IDX_W-1:0] i_index,
+    input  fw_access_e                         i_kind,
+    input  logic            [       IDX_W-1:0] i_index,
     // Operands of that access, cycle R + 3
-    input  logic            [   SIG_W-1:0] i_signature,
-    input  logic            [BUCKET_W-1:0] i_lat_bucket,
-    input  logic            [BUCKET_W-1:0] i_depth_bucket,
-    input  logic            [ STAMP_W-1:0] i_stamp,
-    input  logic            [   REC_W-1:0] i_wdata,
+    input  logic            [       SIG_W-1:0] i_signature,
+    input  logic            [    BUCKET_W-1:0] i_lat_bucket,
+    input  logic            [    BUCKET_W-1:0] i_depth_bucket,
+    input  logic            [     STAMP_W-1:0] i_stamp,
+    input  logic            [       REC_W-1:0] i_wdata,
     // Configuration
-    input  logic            [BUCKET_W-1:0] i_lat_delta,
-    input  logic            [BUCKET_W-1:0] i_depth_delta,
-    input  logic            [ STAMP_W-1:0] i_refresh,
+    input  logic            [    BUCKET_W-1:0] i_lat_delta,
+    input  logic            [    BUCKET_W-1:0] i_depth_delta,
+    input  logic            [     STAMP_W-1:0] i_refresh,
     // Result, cycle R + 4, before its register
-    output fw_rec_reasons_t                o_reasons,
-    output logic            [   REC_W-1:0] o_record,
-    output logic                           o_ecc_single,
-    output logic                           o_ecc_double,
+    output fw_rec_reasons_t                    o_reasons,
+    output logic            [       REC_W-1:0] o_record,
+    output logic                               o_ecc_single,
+    output logic                               o_ecc_double,
     // Reset sweep and errors
-    input  logic                           i_sweep_active,
-    input  logic            [        13:0] i_sweep_addr,
-    output ecc_event_t                     o_ecc
+    input  logic                               i_sweep_active,
+    input  logic            [SWEEP_ADDR_W-1:0] i_sweep_addr,
+    output ecc_event_t                         o_ecc
 );
 
   localparam int WORDS = RECORDS / FW_PER_WORD;
@@ -352,10 +352,12 @@ module mi_fw_rec
     end
   end
 
-  // Errors count only where the RAM word is used
+  // Errors count only where the RAM word is used. The syndrome is that of
+  // the first uncorrectable record, or else of the first corrected one.
   always_comb begin
-    logic use_ram;
-    logic found;
+    logic  use_ram;
+    logic  found;
+    mask_t syndrome_pick;
     use_ram             = (sel_kind != FW_ACC_NONE) && sel_from_ram && !sel_forward;
     ecc_single_seen     = use_ram ? fetch.single : '0;
     ecc_double_seen     = use_ram ? fetch.double_error : '0;
@@ -364,15 +366,10 @@ module mi_fw_rec
     ecc_nxt.corrected   = |ecc_single_seen;
     ecc_nxt.uncorrected = |ecc_double_seen;
     ecc_nxt.addr        = ECC_ADDR_W'(sel_addr);
+    syndrome_pick       = (ecc_double_seen != '0) ? ecc_double_seen : ecc_single_seen;
     found               = 1'b0;
     for (int k = 0; k < FW_PER_WORD; k++) begin
-      if (ecc_double_seen[k] && !found) begin
-        ecc_nxt.syndrome = ECC_SYNDROME_W'(fetch.syndrome[k]);
-        found            = 1'b1;
-      end
-    end
-    for (int k = 0; k < FW_PER_WORD; k++) begin
-      if (ecc_single_seen[k] && !found) begin
+      if (syndrome_pick[k] && !found) begin
         ecc_nxt.syndrome = ECC_SYNDROME_W'(fetch.syndrome[k]);
         found            = 1'b1;
       end

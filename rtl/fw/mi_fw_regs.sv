@@ -5,24 +5,15 @@
 module mi_fw_regs
   import mi_pkg::*;
   import mi_fw_pkg::*;
-#(
-    localparam int LAT_SHIFT_W   = 6,
-    localparam int DEPTH_SHIFT_W = 5,
-    localparam int TIME_SHIFT_W  = 5
-) (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
-    input  rb_req_t                                     i_rb_req,
-    output rb_rsp_t                                     o_rb_rsp,
+(
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  rb_req_t                                       i_rb_req,
+    output rb_rsp_t                                       o_rb_rsp,
     // Hash words right-aligned in the CRC input, in register order
-    output logic    [ FW_HASH_CONT-1:0]                 o_hash_valid,
-    output logic    [ FW_HASH_CONT-1:0][CONT_IDX_W-1:0] o_hash_cont,
-    output logic    [  LAT_SHIFT_W-1:0]                 o_lat_shift,
-    output logic    [DEPTH_SHIFT_W-1:0]                 o_depth_shift,
-    output logic    [  FW_BUCKET_W-1:0]                 o_lat_delta,
-    output logic    [  FW_BUCKET_W-1:0]                 o_depth_delta,
-    output logic    [   FW_STAMP_W-1:0]                 o_refresh,
-    output logic    [ TIME_SHIFT_W-1:0]                 o_time_shift
+    output logic       [FW_HASH_CONT-1:0]                 o_hash_valid,
+    output logic       [FW_HASH_CONT-1:0][CONT_IDX_W-1:0] o_hash_cont,
+    output fw_config_t                                    o_config
 );
 
   // ===========================================================================
@@ -33,7 +24,6 @@ module mi_fw_regs
   localparam int NUM_REGS = FW_HASH_CONT + 6;
   localparam int INDEX_W = $clog2(NUM_REGS);
   localparam int REG_STRIDE = 4;
-  localparam int SEL_VALID_BIT = 31;
   localparam int SEL_INDEX_W = $clog2(FW_HASH_CONT);
   localparam int COUNT_W = $clog2(FW_HASH_CONT + 1);
 
@@ -57,12 +47,7 @@ module mi_fw_regs
   typedef struct packed {
     logic [FW_HASH_CONT-1:0]                 sel_valid;
     logic [FW_HASH_CONT-1:0][CONT_IDX_W-1:0] sel_cont;
-    logic [LAT_SHIFT_W-1:0]                  lat_shift;
-    logic [DEPTH_SHIFT_W-1:0]                depth_shift;
-    logic [FW_BUCKET_W-1:0]                  lat_delta;
-    logic [FW_BUCKET_W-1:0]                  depth_delta;
-    logic [FW_STAMP_W-1:0]                   refresh;
-    logic [TIME_SHIFT_W-1:0]                 time_shift;
+    fw_config_t                              config_fields;
   } regs_t;
 
   // ===========================================================================
@@ -115,16 +100,16 @@ module mi_fw_regs
     regs_nxt = regs_r;
     if (write) begin
       if (write_sel) begin
-        regs_nxt.sel_valid[write_reg[SEL_INDEX_W-1:0]] = write_data[SEL_VALID_BIT];
+        regs_nxt.sel_valid[write_reg[SEL_INDEX_W-1:0]] = write_data[FW_SEL_VALID_BIT];
         regs_nxt.sel_cont[write_reg[SEL_INDEX_W-1:0]]  = write_data[CONT_IDX_W-1:0];
       end else begin
         case (write_reg)
-          REG_LAT_SHIFT:   regs_nxt.lat_shift = write_data[LAT_SHIFT_W-1:0];
-          REG_DEPTH_SHIFT: regs_nxt.depth_shift = write_data[DEPTH_SHIFT_W-1:0];
-          REG_LAT_DELTA:   regs_nxt.lat_delta = write_data[FW_BUCKET_W-1:0];
-          REG_DEPTH_DELTA: regs_nxt.depth_delta = write_data[FW_BUCKET_W-1:0];
-          REG_REFRESH:     regs_nxt.refresh = write_data[FW_STAMP_W-1:0];
-          REG_TIME_SHIFT:  regs_nxt.time_shift = write_data[TIME_SHIFT_W-1:0];
+          REG_LAT_SHIFT:   regs_nxt.config_fields.lat_shift = write_data[FW_LAT_SHIFT_W-1:0];
+          REG_DEPTH_SHIFT: regs_nxt.config_fields.depth_shift = write_data[FW_DEPTH_SHIFT_W-1:0];
+          REG_LAT_DELTA:   regs_nxt.config_fields.lat_delta = write_data[FW_BUCKET_W-1:0];
+          REG_DEPTH_DELTA: regs_nxt.config_fields.depth_delta = write_data[FW_BUCKET_W-1:0];
+          REG_REFRESH:     regs_nxt.config_fields.refresh = write_data[FW_STAMP_W-1:0];
+          REG_TIME_SHIFT:  regs_nxt.config_fields.time_shift = write_data[FW_TIME_SHIFT_W-1:0];
           default:         regs_nxt = regs_r;
         endcase
       end
@@ -135,16 +120,16 @@ module mi_fw_regs
   always_comb begin
     read_data = '0;
     if (request_sel) begin
-      read_data[SEL_VALID_BIT]  = regs_nxt.sel_valid[request_reg[SEL_INDEX_W-1:0]];
-      read_data[CONT_IDX_W-1:0] = regs_nxt.sel_cont[request_reg[SEL_INDEX_W-1:0]];
+      read_data[FW_SEL_VALID_BIT] = regs_nxt.sel_valid[request_reg[SEL_INDEX_W-1:0]];
+      read_data[CONT_IDX_W-1:0]   = regs_nxt.sel_cont[request_reg[SEL_INDEX_W-1:0]];
     end else begin
       case (request_reg)
-        REG_LAT_SHIFT:   read_data = 32'(regs_nxt.lat_shift);
-        REG_DEPTH_SHIFT: read_data = 32'(regs_nxt.depth_shift);
-        REG_LAT_DELTA:   read_data = 32'(regs_nxt.lat_delta);
-        REG_DEPTH_DELTA: read_data = 32'(regs_nxt.depth_delta);
-        REG_REFRESH:     read_data = 32'(regs_nxt.refresh);
-        REG_TIME_SHIFT:  read_data = 32'(regs_nxt.time_shift);
+        REG_LAT_SHIFT:   read_data = 32'(regs_nxt.config_fields.lat_shift);
+        REG_DEPTH_SHIFT: read_data = 32'(regs_nxt.config_fields.depth_shift);
+        REG_LAT_DELTA:   read_data = 32'(regs_nxt.config_fields.lat_delta);
+        REG_DEPTH_DELTA: read_data = 32'(regs_nxt.config_fields.depth_delta);
+        REG_REFRESH:     read_data = 32'(regs_nxt.config_fields.refresh);
+        REG_TIME_SHIFT:  read_data = 32'(regs_nxt.config_fields.time_shift);
         default:         read_data = '0;
       endcase
     end
@@ -188,14 +173,9 @@ module mi_fw_regs
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign o_hash_valid  = hash_valid_r;
-  assign o_hash_cont   = hash_cont_r;
-  assign o_lat_shift   = regs_r.lat_shift;
-  assign o_depth_shift = regs_r.depth_shift;
-  assign o_lat_delta   = regs_r.lat_delta;
-  assign o_depth_delta = regs_r.depth_delta;
-  assign o_refresh     = regs_r.refresh;
-  assign o_time_shift  = regs_r.time_shift;
+  assign o_hash_valid = hash_valid_r;
+  assign o_hash_cont  = hash_cont_r;
+  assign o_config     = regs_r.config_fields;
 
   // ===========================================================================
   // Assertions

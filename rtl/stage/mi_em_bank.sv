@@ -57,7 +57,7 @@ module mi_em_bank
   logic [         3:1][   WAY_W-1:0] way_r;
   logic [ EM_WAYS-1:0]               single_r;
 
-  mi_em_crc #(
+  mi_crc #(
       .POLY (POLY),
       .IN_W (KEY_W),
       .OUT_W(EM_ROW_W)

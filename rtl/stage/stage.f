@@ -1,5 +1,4 @@
 rtl/stage/mi_stage_pkg.sv
-rtl/stage/mi_em_crc.sv
 rtl/stage/mi_em_bank.sv
 rtl/stage/mi_em.sv
 rtl/stage/mi_tcm.sv

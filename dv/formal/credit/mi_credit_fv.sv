@@ -6,7 +6,7 @@ module mi_credit_fv
   import mi_pkg::*;
 #(
     parameter int SIDE_AT = PRS_LAT,
-    parameter int HP_LEN  = PRS_LAT + NUM_STAGES * STAGE_LAT + TMD_LAT
+    parameter int HP_LEN  = PRS_LAT + NUM_STAGES * STAGE_LAT + FW_LAT
 ) (
     input logic                   i_clk,
     input logic                   i_rst_n,

@@ -2,7 +2,7 @@
 # build.mk : exact-match unit testbench
 # =============================================================================
 
-EM_RTL := rtl/mi_pkg.sv -f $(COMMON_LIST) rtl/stage/mi_stage_pkg.sv rtl/stage/mi_em_crc.sv \
+EM_RTL := rtl/mi_pkg.sv -f $(COMMON_LIST) rtl/stage/mi_stage_pkg.sv \
           rtl/stage/mi_em_bank.sv rtl/stage/mi_em.sv
 
 EM_TB_SOURCES := dv/unit/em/tb_em.vlt $(EM_RTL) -I$(TB_COMMON) $(TB_COMMON)/mi_tb_pkg.sv \

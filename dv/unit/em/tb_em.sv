@@ -64,7 +64,7 @@ module tb_em;
   logic [     31:0] crc_parallel0;
   logic [     31:0] crc_parallel1;
 
-  mi_em_crc #(
+  mi_crc #(
       .POLY (EM_POLY0),
       .IN_W (KEY_W),
       .OUT_W(32)
@@ -73,7 +73,7 @@ module tb_em;
       .o_crc (crc_parallel0)
   );
 
-  mi_em_crc #(
+  mi_crc #(
       .POLY (EM_POLY1),
       .IN_W (KEY_W),
       .OUT_W(32)

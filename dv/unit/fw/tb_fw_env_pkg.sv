@@ -8,7 +8,7 @@ package tb_fw_env_pkg;
   import mi_tb_pkg::*;
   import mi_fw_ref_pkg::*;
 
-  localparam int LAT = TMD_LAT;
+  localparam int LAT = FW_LAT;
   localparam int IDLE_FLIGHT = LAT + 3;
   localparam int HOT_FLOWS = 24;
   localparam int HOT_QUEUES = 4;
