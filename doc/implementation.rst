@@ -557,9 +557,9 @@ select is one indexed multiplexer per word, and the same path fails by
 65.9 ps at WC after detailed placement (total -5,973.0 ps). Its 34 cells,
 11 of them buffers, are the input buffers (556 to 1,023 ps), the container
 select and CRC (to 2,165 ps), and the group select and the load enable of
-the address registers (to 2,823.6 ps). The changes left are to register the
-record index before the group select, or to load the group address
-registers without an enable.
+the address registers (to 2,823.6 ps). mi_fw now registers the record index
+before the group select (Microarchitecture, section 7), so this path ends
+at the index register and the unit takes one cycle more (FW_LAT).
 
 The run of 7d9253b took 4:24 for the flow's synthesis, 3:00 for the
 floorplan, 4:24 for global placement without I/O, 27:59 for global

@@ -68,10 +68,11 @@ zero, and an operation or a stateful ALU output that names one writes
 nothing.
 
 SIDE_DEPTH is the number of frames whose header locations, found by the
-parser for the deparser, can wait while their slots pass the stages and
-the telemetry unit. One slot enters that part of the header path per cycle
-and each takes a fixed number of cycles there, so at most 53 frames (13 in
-the reduced configuration) wait at once and the entries never run out.
+parser for the deparser, can wait while their slots pass the stages, the
+telemetry unit and the flow watch. One slot enters that part of the header
+path per cycle and each takes a fixed number of cycles there, so at most 54
+frames (14 in the reduced configuration) wait at once and the entries never
+run out.
 SIDE_DEPTH therefore sets no limit that is seen at the ports. It never
 holds the input off and does not bound the frames in flight, which are
 bounded by DL_BEATS and HRF_DEPTH (section 3.5).

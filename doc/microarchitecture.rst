@@ -43,7 +43,7 @@ mi_fw      rtl/fw/                           Flow records and report reasons
 mi_dep     rtl/dep/                          Writeback, insertion, lengths, checksums
 mi_rpt     rtl/rpt/                          Report build, token buckets, report FIFO
 mi_csr     rtl/csr/                          AXI4-Lite, registers, table commands, sweep
-common     rtl/common/                       RAM wrappers, FIFO, register slice, SECDED
+common     rtl/common/                       RAM wrappers, FIFO, register slice, SECDED, CRC
 =========  ================================  =================================================
 
 2. Header Path Timing
@@ -61,7 +61,9 @@ RX_LAT              2      Deciding beat accepted in cycle *A* to slot at mi_prs
                            input in cycle *A* + 2
 PRS_LAT             27     mi_prs input to output
 STAGE_LAT           8      mi_stage input to output
-TMD_LAT             5      mi_tmd and mi_fw input to output
+TMD_LAT             5      mi_tmd input to output
+FW_LAT              6      mi_fw input to output, and mi_tmd input to the end of the
+                           header path
 TIME_SAMPLE_LAT     77     *A* to the cycle in which mi_tmd and mi_fw sample time
 DEP_LAT             9      Header-result entry at mi_dep to first output beat
 ==================  =====  ==========================================================
@@ -126,13 +128,13 @@ The container locations (``hp_side_t.loc``) are produced by mi_prs and
 used only by mi_dep. mi_prs hands them out on ``o_side`` in the cycle its
 frame slot leaves, together with a copy of the tag, and mi_top pushes them
 into the side FIFO (``u_side``, mi_fifo_dw of SIDE_DEPTH entries). When the
-frame slot leaves mi_tmd, mi_top pops the head entry and places its
-locations in the header-result entry. The header path has a fixed length
-and never drops or reorders a slot, so the head entry always belongs to
-the frame that leaves. Assertions in mi_top check that the FIFO never
+frame slot leaves the header path, one cycle after it leaves mi_tmd, mi_top
+pops the head entry and places its locations in the header-result entry.
+The header path has a fixed length and never drops or reorders a slot, so
+the head entry always belongs to the frame that leaves. Assertions in mi_top check that the FIFO never
 fills, that it is never empty when a frame leaves and that the tags match.
 
-At most NUM_STAGES x STAGE_LAT + TMD_LAT frames (53) are between the two
+At most NUM_STAGES x STAGE_LAT + FW_LAT frames (54) are between the two
 ends, so SIDE_DEPTH is 64 at full size and 16 in the reduced
 configuration, and an elaboration check fails below that bound. A reset
 empties the FIFO and the header path together. Maintenance slots push
@@ -325,9 +327,11 @@ zero), the register bus, ``o_node_id`` for mi_rpt, the output-beat inputs
 
 mi_fw has ``i_time_ns``, ``i_slot`` (the same slot as mi_tmd), the global
 ``i_fw_enable``, ``o_report``, ``o_reasons``, ``o_collector`` and
-``o_maint`` (TMD_LAT later, beside mi_tmd's output), the register bus, the
-sweep inputs and ``o_ecc``. mi_top takes the report fields from mi_fw and
-the maintenance slot from mi_fw when its table is a flow-watch table.
+``o_maint`` (FW_LAT later), the register bus, the sweep inputs and
+``o_ecc``. mi_top holds the ``o_slot`` and ``o_tel`` of mi_tmd for one
+cycle, so that they meet the mi_fw result of the same slot, then takes the
+report fields from mi_fw and the maintenance slot from mi_fw when its table
+is a flow-watch table.
 
 6.5 mi_dep
 ----------
@@ -396,7 +400,9 @@ than two cycles (as in the stage), and then has one fetch register fewer, so
 its latency does not change. The flow record takes both stages, because its
 row select spans 128 tile rows at full size, and its read takes three
 cycles. mi_fw computes the flow hash in the cycle in which the slot arrives
-and starts the read there, so TMD_LAT still holds. The
+and registers the record index, so that the hash and the group select of
+the input stage fall in different cycles. The read starts in the next
+cycle, which makes FW_LAT one cycle longer than TMD_LAT. The
 delay line, the side FIFO and the header-result FIFO are mi_fifo_dw, a FIFO on one
 one-port RAM of twice the entry width that writes two entries on one cycle
 and reads two on another. The window, body and result FIFOs of mi_dep and
