@@ -418,7 +418,8 @@ also has a late receive error (section 3.2).
 
 The frame has a telemetry block when the parse records a header of class
 shim and, as the next recorded header, a header of class telemetry that
-starts exactly 4 bytes behind the shim. The first such pair counts. A shim
+starts exactly 4 bytes behind the shim and is at least 8 bytes long. The
+first such pair counts. A shim
 that is not followed in this way does not start a block, and a later pair
 can still count. The parser keeps the offset of the block's shim as it
 parses, so headers recorded later in the instances of the shim or the
@@ -428,7 +429,8 @@ header words are read at the block's offset, and the deparser writes the
 new shim word there and the new telemetry header word 0 four bytes behind
 it, inserts the metadata 12 bytes behind it, and adds to the lengths of the
 headers in front of it (section 7). A program that parses the shim as a
-header of another length than 4 bytes gives its frames no telemetry block.
+header of another length than 4 bytes, or the telemetry header as a
+header shorter than 8 bytes, gives its frames no telemetry block.
 
 The header classes are listed in the following table.
 

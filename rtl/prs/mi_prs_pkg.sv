@@ -318,7 +318,8 @@ package mi_prs_pkg;
     dscp_v6 = {ctx_in.rec_dscp[9:6], ctx_in.rec_dscp[5:4]};
     is_ip = (ctx_in.rec_class == HC_IPV4) || (ctx_in.rec_class == HC_IPV6);
     tel_follows = ctx_in.tel_expect && (ctx_in.rec_class == HC_TEL) &&
-        (ctx_in.offset == HOFF_W'(ctx_in.result.shim_offset) + HOFF_W'(SHIM_BYTES));
+        (ctx_in.offset == HOFF_W'(ctx_in.result.shim_offset) + HOFF_W'(SHIM_BYTES)) &&
+        (hdr_end >= HEND_W'(ctx_in.offset) + HEND_W'(TEL_BYTES));
 
     if (active && ctx_in.rec_valid) begin
       if (past_frame) begin
@@ -344,8 +345,8 @@ package mi_prs_pkg;
           end
         end
 
-        // Telemetry block, the first shim with the telemetry header as the
-        // next header recorded, 4 bytes behind it
+        // Telemetry block, the first shim with a telemetry header of at
+        // least 8 bytes as the next header recorded, 4 bytes behind it
         if (!ctx_in.result.shim_found) begin
           walk.ctx.result.shim_found = tel_follows;
           walk.ctx.tel_expect        = (ctx_in.rec_class == HC_SHIM);

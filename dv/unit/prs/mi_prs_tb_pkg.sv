@@ -138,6 +138,7 @@ package mi_prs_tb_pkg;
     int unsigned       ip_offset;
     int unsigned       rec_class  [$];
     int unsigned       rec_offset [$];
+    int unsigned       rec_length [$];
 
     out           = '0;
     side          = '0;
@@ -252,6 +253,7 @@ package mi_prs_tb_pkg;
         end
         rec_class.push_back(hclass);
         rec_offset.push_back(offset);
+        rec_length.push_back(hdr_len);
 
         state   = 32'(next_word[7:0]);
         key_off = 32'(next_word[15:8]);
@@ -286,10 +288,11 @@ package mi_prs_tb_pkg;
     // Telemetry block and header-path length
     // -------------------------------------------------------------------------
     // The first recorded shim whose next recorded header is a telemetry
-    // header 4 bytes behind it, whatever was recorded later
+    // header of at least 8 bytes, 4 bytes behind it, whatever was recorded
+    // later
     for (int r = 0; r + 1 < rec_class.size(); r++) begin
       if (rec_class[r] == 32'(HC_SHIM) && rec_class[r+1] == 32'(HC_TEL) &&
-          rec_offset[r+1] == rec_offset[r] + SHIM_BYTES) begin
+          rec_offset[r+1] == rec_offset[r] + SHIM_BYTES && rec_length[r+1] >= TEL_BYTES) begin
         out.meta.prs.shim_found = 1;
         out.meta.shim_off       = WIN_OFF_W'(rec_offset[r]);
         out.meta.shim           = view_word(view, rec_offset[r]);
