@@ -89,7 +89,7 @@ package ``mi_pkg`` names with their full-size values.
 Port                   Dir    Width  Description
 =====================  =====  =====  ============================================
 i_clk                  in     1      Clock, 360 MHz
-i_rst_n                in     1      Synchronous reset, active low
+i_rst_n                in     1      Synchronous reset, active low (section 12)
 i_time_ns              in     64     Current time in nanoseconds
 i_s_tvalid             in     1      Frame in: valid
 o_s_tready             out    1      Frame in: ready
@@ -148,7 +148,10 @@ o_irq                  out    1      Interrupt, level, active high
 Cycles are counted by rising edges of ``i_clk``. A beat is accepted in
 cycle *c* when its ``tvalid`` and ``tready`` are both high at the rising
 edge that ends cycle *c*. Every output of the block is driven from a
-register.
+register, except that the handshake outputs and ``o_irq`` are each a
+register gated with ``i_rst_n`` and with a register of the reset tree
+(section 12.1). These outputs therefore have one gate on a path from the
+input ``i_rst_n``.
 
 3. Frame Streams
 ================
@@ -175,8 +178,8 @@ setting of GIANT_LIMIT, because it is longer than the largest good frame
 that the register can name. A frame whose received length is zero is
 discarded whole and counted in RX_RUNT only.
 
-``o_s_tready`` is low while ``i_rst_n`` is low, during the reset sweep
-(section 12), and while the delay line or the header-result FIFO is full
+``o_s_tready`` is low while the ports are closed by a reset, during the
+reset sweep (section 12), and while the delay line or the header-result FIFO is full
 (section 3.5). It can also be low for up to four cycles to make room for a
 maintenance slot (section 10.3), and for one cycle after a one-beat frame
 is aborted by a one-beat frame, to make room for the second header slot.
@@ -1083,24 +1086,97 @@ in ECC_INFO is the low 10 bits of the code word's syndrome.
 12. Reset
 =========
 
+12.1 Reset tree
+---------------
+
 A reset clears the whole block: every register returns to its reset value,
 every counter and status bit is cleared, the FIFOs are emptied and frames in
-flight are lost. Every output except ``o_s_tready`` is a register, so the
-reset reaches the outputs at the first rising edge at which ``i_rst_n`` is
-sampled low. ``o_s_tready`` is a register gated by ``i_rst_n``, so it falls
-in the cycle in which ``i_rst_n`` falls. From
-then until reset ends, ``o_s_tready``,
-``o_axil_awready``, ``o_axil_wready`` and ``o_axil_arready`` are low and
-``o_m_tvalid``, ``o_r_tvalid``, ``o_axil_bvalid``, ``o_axil_rvalid`` and
-``o_irq`` are low. The AXI4-Lite master must share the reset, so a
-transaction outstanding at reset receives no response.
+flight are lost. ``i_rst_n`` is registered once at a root and once more for
+every unit, so each unit enters and leaves reset RST_LAT (2) cycles after
+``i_rst_n`` falls or rises.
 
-After reset the reset sweep writes every table RAM with zero data and valid
-check bits, all RAMs together, in 16,384 cycles. STATUS.sweep_busy is high
-and ``o_s_tready`` is low until it ends. The ternary entries and the parse
-banks are cleared by the reset itself. Registers accept accesses from the
-first cycle after reset. A table command issued during the sweep waits
-until the sweep ends.
+The ports are closed from the first cycle in which ``i_rst_n`` is low until
+the units have left reset. While they are closed, the handshake outputs
+(``o_s_tready``, ``o_m_tvalid``, ``o_r_tvalid``, ``o_axil_awready``,
+``o_axil_wready``, ``o_axil_bvalid``, ``o_axil_arready`` and
+``o_axil_rvalid``) and ``o_irq`` are low, and the handshake inputs
+(``i_s_tvalid``, ``i_m_tready``, ``i_r_tready``, ``i_axil_awvalid``,
+``i_axil_wvalid``, ``i_axil_bready``, ``i_axil_arvalid`` and
+``i_axil_rready``) are ignored, so no transfer takes place at any port. The
+other outputs are not gated and carry no meaning while their valid is low.
+A reset of any length, one cycle included, closes the ports for its own
+cycles and for RST_LAT cycles after it.
+
+12.2 Reset assertion
+--------------------
+
+Cycle *A* is the first cycle in which ``i_rst_n`` is low. The ports close
+in cycle *A*, without a register between ``i_rst_n`` and the handshake
+outputs. The units go on in cycles *A* and *A* + 1 with no transfer at any
+port, and take the reset at the end of cycle *A* + 2. The effect at each
+port is given in the following table.
+
+==============  ===================================================================
+Port            At reset assertion
+==============  ===================================================================
+s_axis          ``o_s_tready`` is low from cycle *A*. A frame whose last beat was
+                not accepted by cycle *A* - 1 is lost, and so is every frame that
+                was accepted but has not left on m_axis. After reset, mi_rx
+                discards beats until the first beat with ``i_s_sof`` high
+                (section 3.1).
+m_axis          ``o_m_tvalid`` is low from cycle *A*. A frame whose last beat was
+                not accepted by cycle *A* - 1 is cut (section 3.3).
+r_axis          ``o_r_tvalid`` is low from cycle *A*. A report whose last beat was
+                not accepted by cycle *A* - 1 is cut, and queued reports are
+                lost.
+AW, W, AR       ``o_axil_awready``, ``o_axil_wready`` and ``o_axil_arready`` are
+                low from cycle *A*.
+B, R            ``o_axil_bvalid`` and ``o_axil_rvalid`` are low from cycle *A*. An
+                access whose response was not accepted by cycle *A* - 1 receives
+                no response, whether or not it was performed.
+``o_irq``       Low from cycle *A*.
+==============  ===================================================================
+
+The AXI4-Lite master must share the reset and treat every access
+outstanding at cycle *A* as lost.
+
+12.3 Reset release
+------------------
+
+Cycle *R* is the first cycle in which ``i_rst_n`` is high after a reset.
+The units leave reset in cycle *R* + 2, which this document calls the first
+cycle after reset. The ports open in that cycle, with every handshake
+output still at its reset value (low). The reset sweep then writes every
+table RAM with zero data and valid check bits, all RAMs together, in the
+16,384 cycles from cycle *R* + 2 on. STATUS.sweep_busy is high and
+``o_s_tready`` is low until it ends. The ternary entries and the parse
+banks are cleared by the reset itself. A table command issued during the
+sweep waits until the sweep ends.
+
+The first cycle in which each port can accept or offer a transfer, counted
+from cycle *R*, is given in the following table. A handshake input that is
+presented before that cycle waits for it.
+
+==============  =======================  =============================================
+Port            First cycle              Condition
+==============  =======================  =============================================
+AW, W, AR       *R* + 3                  None
+B               *R* + 9                  AW and W accepted in *R* + 3. With no read
+                                         on the register bus, the response is offered
+                                         6 cycles after the later of the two is
+                                         accepted.
+R               *R* + 9                  AR accepted in *R* + 3 with no write ready.
+                                         A write ready in the same cycle is performed
+                                         first (section 14.1), and the read response
+                                         is then offered 4 cycles after the write
+                                         response (*R* + 13).
+s_axis          *R* + 16,387             The end of the reset sweep
+m_axis          *R* + 16,387 + latency   A frame accepted in *R* + 16,387. Its first
+                                         beat is offered at its latency (section 13.1)
+                                         after that cycle.
+r_axis          After the frame          A report is offered only for a frame
+                                         accepted after reset (section 9).
+==============  =======================  =============================================
 
 13. Performance
 ===============

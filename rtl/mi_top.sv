@@ -4,6 +4,7 @@
 
 module mi_top
   import mi_pkg::*;
+  import mi_csr_pkg::*;
 (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
@@ -39,27 +40,27 @@ module mi_top
     output logic [    KEEP_W-1:0] o_r_tkeep,
     output logic                  o_r_tlast,
     output logic                  o_r_sof,
-    output logic [           1:0] o_r_collector,
+    output logic [    COLL_W-1:0] o_r_collector,
     // Programming
     input  logic                  i_axil_awvalid,
     output logic                  o_axil_awready,
     input  logic [ RB_ADDR_W-1:0] i_axil_awaddr,
-    input  logic [           2:0] i_axil_awprot,
+    input  logic [AXI_PROT_W-1:0] i_axil_awprot,
     input  logic                  i_axil_wvalid,
     output logic                  o_axil_wready,
-    input  logic [          31:0] i_axil_wdata,
-    input  logic [           3:0] i_axil_wstrb,
+    input  logic [AXI_DATA_W-1:0] i_axil_wdata,
+    input  logic [AXI_STRB_W-1:0] i_axil_wstrb,
     output logic                  o_axil_bvalid,
     input  logic                  i_axil_bready,
-    output logic [           1:0] o_axil_bresp,
+    output logic [AXI_RESP_W-1:0] o_axil_bresp,
     input  logic                  i_axil_arvalid,
     output logic                  o_axil_arready,
     input  logic [ RB_ADDR_W-1:0] i_axil_araddr,
-    input  logic [           2:0] i_axil_arprot,
+    input  logic [AXI_PROT_W-1:0] i_axil_arprot,
     output logic                  o_axil_rvalid,
     input  logic                  i_axil_rready,
-    output logic [          31:0] o_axil_rdata,
-    output logic [           1:0] o_axil_rresp,
+    output logic [AXI_DATA_W-1:0] o_axil_rdata,
+    output logic [AXI_RESP_W-1:0] o_axil_rresp,
     // Interrupt
     output logic                  o_irq
 );
@@ -72,9 +73,48 @@ module mi_top
   localparam int SIDE_USED_W = $clog2(SIDE_DEPTH + 1);
   localparam int SIDE_LAT = NUM_STAGES * STAGE_LAT + TMD_LAT;
 
+  // Reset copies, one per unit instance and one for the glue of this level
+  localparam int RST_CSR = 0;
+  localparam int RST_RX = 1;
+  localparam int RST_DL = 2;
+  localparam int RST_PRS = 3;
+  localparam int RST_TMD = 4;
+  localparam int RST_FW = 5;
+  localparam int RST_SIDE = 6;
+  localparam int RST_HRF = 7;
+  localparam int RST_DEP = 8;
+  localparam int RST_RPT = 9;
+  localparam int RST_GLUE = 10;
+  localparam int RST_STAGE = 11;
+  localparam int RST_COPIES = RST_STAGE + NUM_STAGES;
+
+  logic                                root_rst_n_r;
+  logic           [   RST_COPIES-1:0]  unit_rst_n_r;
+  logic                                glue_rst_n;
+  logic                                ports_open_r;
+  logic                                ports_open;
+
+  // Handshakes as the units see them
+  logic                                unit_s_tvalid;
+  logic                                unit_s_tready;
+  logic                                unit_m_tvalid;
+  logic                                unit_m_tready;
+  logic                                unit_r_tvalid;
+  logic                                unit_r_tready;
+  logic                                unit_awvalid;
+  logic                                unit_awready;
+  logic                                unit_wvalid;
+  logic                                unit_wready;
+  logic                                unit_bvalid;
+  logic                                unit_bready;
+  logic                                unit_arvalid;
+  logic                                unit_arready;
+  logic                                unit_rvalid;
+  logic                                unit_rready;
+  logic                                unit_irq;
+
   sideband_t                           s_sb;
 
-  logic                                rx_tready;
   rb_req_t                             rb_req;
   rb_req_t                             rb_req_r;
   rb_rsp_t                             rb_rsp;
@@ -91,7 +131,7 @@ module mi_top
   global_ctrl_t                        global_ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                sweep_active;
-  logic           [             13:0]  sweep_addr;
+  logic           [ SWEEP_ADDR_W-1:0]  sweep_addr;
 
   logic                                maint_valid;
   maint_t                              maint_req;
@@ -125,10 +165,10 @@ module mi_top
   /* verilator lint_on UNUSEDSIGNAL */
   tel_result_t                         tmd_tel;
   logic                                fw_report;
-  logic           [              7:0]  fw_reasons;
-  logic           [              1:0]  fw_collector;
+  logic           [        RSN_W-1:0]  fw_reasons;
+  logic           [       COLL_W-1:0]  fw_collector;
   maint_t                              fw_maint;
-  logic           [             31:0]  node_id;
+  logic           [       CONT_W-1:0]  node_id;
 
   logic                                dl_push;
   dl_beat_t                            dl_push_beat;
@@ -155,10 +195,74 @@ module mi_top
   logic                                tx_beat;
   logic           [      LPORT_W-1:0]  tx_lport;
   logic           [      LPORT_W-1:0]  tx_lport_r;
-  logic           [              7:0]  tx_bytes;
+  logic           [   KEEP_CNT_W-1:0]  tx_bytes;
 
   logic                                rpt_valid;
   rpt_req_t                            rpt_req;
+
+  // ===========================================================================
+  // Reset tree
+  // ===========================================================================
+  // i_rst_n is registered once at a root and once more for every unit
+  // instance, so every reset path is timed and each copy can be placed with
+  // its unit. The copies are equal, and keep stops synthesis from merging
+  // them back into one register.
+  always_ff @(posedge i_clk) begin
+    root_rst_n_r <= i_rst_n;
+  end
+
+  for (genvar u = 0; u < RST_COPIES; u++) begin : g_rst_copy
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      unit_rst_n_r[u] <= root_rst_n_r;
+    end
+  end
+
+  assign glue_rst_n = unit_rst_n_r[RST_GLUE];
+
+  // ===========================================================================
+  // Port gates
+  // ===========================================================================
+  // The units leave reset RST_LAT cycles after i_rst_n rises and enter it
+  // RST_LAT cycles after it falls. Every handshake of the ports is closed by
+  // i_rst_n itself from its first low cycle, and by ports_open_r until the
+  // units leave reset, so no transfer takes place at a port while a unit
+  // behind it is in reset or about to be. The units see the same gated
+  // handshakes as the ports.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ports_open_r <= 1'b0;
+    end else begin
+      ports_open_r <= root_rst_n_r;
+    end
+  end
+
+  assign ports_open = i_rst_n & ports_open_r;
+
+  // Frame in
+  assign unit_s_tvalid = i_s_tvalid & ports_open;
+  assign o_s_tready = unit_s_tready & ports_open;
+
+  // Frame out
+  assign o_m_tvalid = unit_m_tvalid & ports_open;
+  assign unit_m_tready = i_m_tready & ports_open;
+
+  // Report out
+  assign o_r_tvalid = unit_r_tvalid & ports_open;
+  assign unit_r_tready = i_r_tready & ports_open;
+
+  // Programming
+  assign unit_awvalid = i_axil_awvalid & ports_open;
+  assign o_axil_awready = unit_awready & ports_open;
+  assign unit_wvalid = i_axil_wvalid & ports_open;
+  assign o_axil_wready = unit_wready & ports_open;
+  assign o_axil_bvalid = unit_bvalid & ports_open;
+  assign unit_bready = i_axil_bready & ports_open;
+  assign unit_arvalid = i_axil_arvalid & ports_open;
+  assign o_axil_arready = unit_arready & ports_open;
+  assign o_axil_rvalid = unit_rvalid & ports_open;
+  assign unit_rready = i_axil_rready & ports_open;
+  assign o_irq = unit_irq & ports_open;
 
   // ===========================================================================
   // Configuration
@@ -176,7 +280,7 @@ module mi_top
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!glue_rst_n) begin
       rb_req_r <= '0;
       rb_rsp_r <= '0;
     end else begin
@@ -189,24 +293,24 @@ module mi_top
 
   mi_csr u_csr (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_axil_awvalid  (i_axil_awvalid),
-      .o_axil_awready  (o_axil_awready),
+      .i_rst_n         (unit_rst_n_r[RST_CSR]),
+      .i_axil_awvalid  (unit_awvalid),
+      .o_axil_awready  (unit_awready),
       .i_axil_awaddr   (i_axil_awaddr),
       .i_axil_awprot   (i_axil_awprot),
-      .i_axil_wvalid   (i_axil_wvalid),
-      .o_axil_wready   (o_axil_wready),
+      .i_axil_wvalid   (unit_wvalid),
+      .o_axil_wready   (unit_wready),
       .i_axil_wdata    (i_axil_wdata),
       .i_axil_wstrb    (i_axil_wstrb),
-      .o_axil_bvalid   (o_axil_bvalid),
-      .i_axil_bready   (i_axil_bready),
+      .o_axil_bvalid   (unit_bvalid),
+      .i_axil_bready   (unit_bready),
       .o_axil_bresp    (o_axil_bresp),
-      .i_axil_arvalid  (i_axil_arvalid),
-      .o_axil_arready  (o_axil_arready),
+      .i_axil_arvalid  (unit_arvalid),
+      .o_axil_arready  (unit_arready),
       .i_axil_araddr   (i_axil_araddr),
       .i_axil_arprot   (i_axil_arprot),
-      .o_axil_rvalid   (o_axil_rvalid),
-      .i_axil_rready   (i_axil_rready),
+      .o_axil_rvalid   (unit_rvalid),
+      .i_axil_rready   (unit_rready),
       .o_axil_rdata    (o_axil_rdata),
       .o_axil_rresp    (o_axil_rresp),
       .o_rb_req        (rb_req),
@@ -228,7 +332,7 @@ module mi_top
       .i_tcm_miss      (tcm_miss),
       .i_ecc           (ecc_events),
       .o_ctrl          (global_ctrl),
-      .o_irq           (o_irq)
+      .o_irq           (unit_irq)
   );
 
   // ===========================================================================
@@ -244,16 +348,11 @@ module mi_top
           err: i_s_err
       };
 
-  // The input ready is low in every cycle of reset, the first included,
-  // which the register in mi_rx cannot give. The gate sits at the block port,
-  // so no path runs from an input of mi_rx to one of its outputs.
-  assign o_s_tready = rx_tready & i_rst_n;
-
   mi_rx u_rx (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_s_tvalid    (i_s_tvalid),
-      .o_s_tready    (rx_tready),
+      .i_rst_n       (unit_rst_n_r[RST_RX]),
+      .i_s_tvalid    (unit_s_tvalid),
+      .o_s_tready    (unit_s_tready),
       .i_s_tdata     (i_s_tdata),
       .i_s_tkeep     (i_s_tkeep),
       .i_s_tlast     (i_s_tlast),
@@ -279,7 +378,7 @@ module mi_top
       .WIDTH($bits(dl_beat_t))
   ) u_delay_line (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (unit_rst_n_r[RST_DL]),
       .i_push_valid(dl_push),
       .o_push_ready(dl_push_ready),
       .i_push_data (dl_push_beat),
@@ -294,7 +393,7 @@ module mi_top
   // ===========================================================================
   mi_prs u_prs (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (unit_rst_n_r[RST_PRS]),
       .i_slot          (rx_slot),
       .o_slot          (stage_slot[0]),
       .o_side          (prs_side),
@@ -309,7 +408,7 @@ module mi_top
         .STAGE(s)
     ) u_stage (
         .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
+        .i_rst_n       (unit_rst_n_r[RST_STAGE+s]),
         .i_slot        (stage_slot[s]),
         .o_slot        (stage_slot[s+1]),
         .i_rb_req      (rb_req_r),
@@ -326,7 +425,7 @@ module mi_top
 
   mi_tmd u_tmd (
       .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_rst_n   (unit_rst_n_r[RST_TMD]),
       .i_time_ns (i_time_ns),
       .i_slot    (stage_slot[NUM_STAGES]),
       .o_slot    (tmd_slot),
@@ -342,7 +441,7 @@ module mi_top
 
   mi_fw u_fw (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (unit_rst_n_r[RST_FW]),
       .i_time_ns     (i_time_ns),
       .i_slot        (stage_slot[NUM_STAGES]),
       .i_fw_enable   (global_ctrl.fw_enable),
@@ -370,7 +469,7 @@ module mi_top
       .WIDTH($bits(hp_side_t))
   ) u_side (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (unit_rst_n_r[RST_SIDE]),
       .i_push_valid(side_push),
       .o_push_ready(side_push_ready),
       .i_push_data (prs_side),
@@ -409,7 +508,7 @@ module mi_top
   // decode above drives the select of the whole request word. A table
   // command completes one cycle later for it.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!glue_rst_n) begin
       maint_done_r <= 1'b0;
     end else begin
       maint_done_r <= maint_done;
@@ -425,7 +524,7 @@ module mi_top
       .WIDTH($bits(hrf_entry_t))
   ) u_hrf (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (unit_rst_n_r[RST_HRF]),
       .i_push_valid(hrf_push),
       .o_push_ready(hrf_push_ready),
       .i_push_data (hrf_push_entry),
@@ -440,15 +539,15 @@ module mi_top
   // ===========================================================================
   mi_dep u_dep (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n    (unit_rst_n_r[RST_DEP]),
       .i_hrf_valid(hrf_pop_valid),
       .i_hrf      (hrf_pop_entry),
       .o_hrf_ready(hrf_pop_ready),
       .i_dl_valid (dl_pop_valid),
       .i_dl_beat  (dl_pop_beat),
       .o_dl_ready (dl_pop_ready),
-      .o_m_tvalid (o_m_tvalid),
-      .i_m_tready (i_m_tready),
+      .o_m_tvalid (unit_m_tvalid),
+      .i_m_tready (unit_m_tready),
       .o_m_tdata  (o_m_tdata),
       .o_m_tkeep  (o_m_tkeep),
       .o_m_tlast  (o_m_tlast),
@@ -463,11 +562,11 @@ module mi_top
   );
 
   // Output bytes per local port, for utilization
-  assign tx_beat  = o_m_tvalid && i_m_tready;
+  assign tx_beat  = unit_m_tvalid && unit_m_tready;
   assign tx_lport = o_m_sof ? o_m_eg_port[LPORT_W-1:0] : tx_lport_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!glue_rst_n) begin
       tx_lport_r <= '0;
     end else if (tx_beat && o_m_sof) begin
       tx_lport_r <= o_m_eg_port[LPORT_W-1:0];
@@ -479,12 +578,12 @@ module mi_top
   // ===========================================================================
   mi_rpt u_rpt (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (unit_rst_n_r[RST_RPT]),
       .i_time_ns    (i_time_ns),
       .i_req_valid  (rpt_valid),
       .i_req        (rpt_req),
-      .o_r_tvalid   (o_r_tvalid),
-      .i_r_tready   (i_r_tready),
+      .o_r_tvalid   (unit_r_tvalid),
+      .i_r_tready   (unit_r_tready),
       .o_r_tdata    (o_r_tdata),
       .o_r_tkeep    (o_r_tkeep),
       .o_r_tlast    (o_r_tlast),
@@ -504,9 +603,16 @@ module mi_top
     $error("mi_top: SIDE_DEPTH is below the header-path frames in flight");
   end
 
+  if (RST_LAT != 2) begin : g_rst_lat_check
+    $error("mi_top: the reset tree is two registers deep, RST_LAT must match");
+  end
+
 `ifndef SYNTHESIS
-  logic [15:0] hrf_tag_expected;
+  localparam int RB_UNITS = NUM_STAGES + 5;
+
+  logic [     TAG_W-1:0] hrf_tag_expected;
   logic [NUM_STAGES-1:0] rsp_stage_acks;
+  logic [  RB_UNITS-1:0] rb_acks;
 
   always_comb begin
     for (int s = 0; s < NUM_STAGES; s++) begin
@@ -514,45 +620,82 @@ module mi_top
     end
   end
 
+  assign rb_acks = {rsp_rx.ack, rsp_prs.ack, rsp_tmd.ack, rsp_fw.ack, rsp_rpt.ack, rsp_stage_acks};
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!glue_rst_n) begin
       hrf_tag_expected <= '0;
     end else if (hrf_pop_valid && hrf_pop_ready) begin
-      hrf_tag_expected <= hrf_tag_expected + 16'd1;
+      hrf_tag_expected <= hrf_tag_expected + 1'b1;
     end
   end
 
+  // The reset copies hold their power-on values until i_rst_n has passed the
+  // tree, so assertions start only once a held reset reaches the units
+  initial begin
+    $assertoff;
+    repeat (RST_LAT) @(posedge i_clk);
+    @(negedge i_clk);
+    $asserton;
+  end
+
+  // Reset tree and port gates
+  a_rst_copies_equal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      unit_rst_n_r == {RST_COPIES{unit_rst_n_r[0]}})
+  else $error("mi_top: reset copies differ");
+
+  a_ports_closed_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ports_open |-> &unit_rst_n_r)
+  else $error("mi_top: port open while a unit is in reset");
+
   // Register bus: one unit answers, exactly one cycle after the request
   // register, and nothing answers without a request
-  logic [NUM_STAGES+4:0] rb_acks;
-  assign rb_acks = {rsp_rx.ack, rsp_prs.ack, rsp_tmd.ack, rsp_fw.ack, rsp_rpt.ack, rsp_stage_acks};
-
   a_rb_one_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rb_acks));
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n) $onehot0(rb_acks))
+  else $error("mi_top: more than one unit answered on the register bus");
+
   a_rb_answer_timed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rb_rsp != '0 |-> $past(rb_req_r.valid));
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n) rb_rsp != '0 |-> $past(rb_req_r.valid))
+  else $error("mi_top: register bus answer without a request the cycle before");
+
   a_rb_request_staged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rb_req_r.valid |-> $past(rb_req.valid));
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n) rb_req_r.valid |-> $past(rb_req.valid))
+  else $error("mi_top: register bus request register set without a request");
 
   // Credits keep both FIFOs from overflowing
   a_dl_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dl_push |-> dl_push_ready);
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n) dl_push |-> dl_push_ready)
+  else $error("mi_top: delay line push while full");
+
   a_hrf_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hrf_push |-> hrf_push_ready);
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n) hrf_push |-> hrf_push_ready)
+  else $error("mi_top: header-result push while full");
+
   a_hrf_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hrf_used <= HRF_USED_W'(HRF_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n) hrf_used <= HRF_USED_W'(HRF_DEPTH))
+  else $error("mi_top: header-result count %0d out of range", hrf_used);
+
   // The side FIFO is never empty when a frame leaves the header path
   a_side_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) side_push |-> side_push_ready);
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n) side_push |-> side_push_ready)
+  else $error("mi_top: side FIFO push while full");
+
   a_side_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(side_used) <= SIDE_LAT);
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n) 32'(side_used) <= SIDE_LAT)
+  else $error("mi_top: side FIFO count %0d above the header-path frames", side_used);
+
   a_side_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hrf_push |-> side_valid && side_head.tag == tmd_slot.meta.tag);
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n)
+      hrf_push |-> side_valid && side_head.tag == tmd_slot.meta.tag)
+  else $error("mi_top: side FIFO head does not belong to the frame at the header-result FIFO");
+
   // Every result has its frame in the delay line
   a_join_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hrf_pop_valid && hrf_pop_ready |-> hrf_pop_entry.meta.tag == hrf_tag_expected);
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n)
+      hrf_pop_valid && hrf_pop_ready |-> hrf_pop_entry.meta.tag == hrf_tag_expected)
+  else $error("mi_top: header result %0h out of order, %0h expected", hrf_pop_entry.meta.tag,
+              hrf_tag_expected);
 `endif
 
 endmodule
