@@ -19,11 +19,11 @@ figure is before placement and without wire load. The worst slack is given
 after buffering of high fan-out nets for slew and capacitance only, and
 also before that buffering.
 
-The one timing exception is a false path from ``i_rst_n``, because the
-reset is not buffered before placement. Unit ports are timed against the
-port budget of the layouts (section 2.1), with inputs arriving 556 ps after
-the edge and outputs required by 556 ps, so a port path past the budget
-has negative slack in its unit's own report. One stage stands for the six,
+There is no timing exception. ``i_rst_n`` is timed as any other input,
+because mi_top registers it for every unit (section 1.5). Unit ports are
+timed against the port budget of the layouts (section 2.1), with inputs
+arriving 556 ps after the edge and outputs required by 556 ps, so a port
+path past the budget has negative slack in its unit's own report. One stage stands for the six,
 which differ only in the STAGE constant (the register page base and the
 stage number that a maintenance slot is compared with).
 
@@ -101,7 +101,6 @@ timing is listed with one of these reasons:
 * No arc in the unit's model (an input the unit does not use, or an output
   it drives from a constant)
 * No timed start point before it
-* Only the reset before it
 * No check after it
 
 ``syn/synth/report.py`` fails on a pin untimed for any other reason, on a
@@ -122,6 +121,31 @@ budget does not hold inside mi_stage (section 4.3). An exact-match address
 net now reaches no more than one way's 18 tiles. The bank 0 address net
 had -1,503.7 ps before buffering and now has +2,479.8 ps.
 
+1.5 Reset Tree
+--------------
+
+mi_top registers ``i_rst_n`` once at a root register and once more for each
+unit instance (the six stages, the three FIFOs of mi_top and its own glue
+included), which makes 17 copies at full size, each two registers from the
+input (RST_LAT). A copy drives only its own unit, so it can be placed with
+that unit and its fan-out tree is the unit's own. The copies are equal, and
+Yosys merges registers of equal input (opt_merge), so each copy is written
+in its own process with the ``keep`` attribute, which slang puts on the
+register cell. In a small Yosys run with the generic steps of
+``synth.tcl``, three copies without the attribute became one register, and
+three with it stayed three. The synthesis of mi_top by ``synth.tcl`` with
+the units as boxes (RTL commit e1dbd0a) keeps all 17 copies, the root and
+the port register as 19 flops.
+
+The handshake outputs of the block and ``o_irq`` are gated by ``i_rst_n``
+itself (Datasheet, section 12.2), so ``i_rst_n`` has a path of one gate to
+nine outputs. Under the port budget it arrives at 556 ps and the outputs
+are required by 556 ps, so these paths cannot meet it. A timing run of the
+glue netlist above in OpenSTA at the slow corner, with the units as black
+boxes, gives them -135.9 ps (two buffers of the reset net and an AND3). No
+budget is given for this gate, so these paths have negative slack in the
+top run of ``make synth``.
+
 2. Unit Boundaries
 ==================
 
@@ -136,6 +160,10 @@ but the clock has its own minimum and maximum delay at 360 MHz, taken from
 the clock arrival at one register of the unit. The partner flop of a port
 is a register of a neighbouring unit on the one balanced clock tree of
 mi_top, so it sees the same insertion delay within the skew of that tree.
+Both SDC files name the clock ``core_clock``, drive every input with a
+BUFx2_ASAP7_75t_R and load every output with 0.577 fF, the pin A
+capacitance of that cell in the platform Liberty at the fast corner (0.507
+fF at the slow corner), so that each boundary is one buffer on each side.
 The port delays are listed in the following table.
 
 =========  ==================================  ==================================

@@ -432,10 +432,13 @@ registered in mi_top or moved into the unit that takes it.
 The register bus (section 5.1), the returning maintenance slot (section
 5.3) and the byte count of an output beat (section 6.5) are registered for
 this rule. The header path needs no register, because every header-path
-output is a register. The input ready of mi_rx is its ``tready_r``
-register, and mi_top gates it with ``i_rst_n`` at the block port, so that
-the ready is low in the first cycle of reset without a path from an input
-of mi_rx to one of its outputs.
+output is a register. Each unit takes its reset from a register of its own
+in mi_top, two registers from ``i_rst_n`` (RST_LAT). The input ready of
+mi_rx is its ``tready_r`` register, and mi_top gates it at the block port
+with ``i_rst_n`` and a register of the reset tree, as it gates every other
+handshake of the block ports (Datasheet, section 12). The ports thus close
+in the first cycle of reset without a path from an input of a unit to one
+of its outputs, and the units see the gated handshakes.
 
 8.2 Exceptions
 --------------

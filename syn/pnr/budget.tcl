@@ -79,7 +79,7 @@ if {$corner eq "WC"} {
   write_verilog $out_dir/repaired.v
 }
 
-set period      [get_property [get_clocks clk] period]
+set period      [get_property [get_clocks core_clock] period]
 set data_inputs [delete_from_list [all_inputs] [get_ports $skipped]]
 
 # =============================================================================
@@ -154,15 +154,15 @@ proc top_port_name {port} {
 # when it is written. The WC run also gives the delay from an input through
 # to each output that has such a path, the worst bit of the port.
 if {$mode eq "block"} {
-  set_input_delay 0.0 -clock clk $data_inputs
-  set_output_delay 0.0 -clock clk [all_outputs]
+  set_input_delay 0.0 -clock core_clock $data_inputs
+  set_output_delay 0.0 -clock core_clock [all_outputs]
   write_timing_model -library_name ${design}_$corner -cell_name $design $out_dir/model_$corner.lib
   if {$corner eq "BC"} {
     exit
   }
 
   set through [dict create]
-  set_input_delay $offset -clock clk $data_inputs
+  set_input_delay $offset -clock core_clock $data_inputs
   foreach port [all_outputs] {
     set arrival [pin_arrival [sta::get_port_pin $port] max]
     if {$arrival ne "" && $arrival > $offset / 2} {
@@ -209,8 +209,8 @@ if {$corner eq "WC"} {
   set values [dict create]
   foreach pass {registers ports} {
     set delay [dict get $far $pass]
-    set_input_delay -max $delay -clock clk $data_inputs
-    set_output_delay -max $delay -clock clk [all_outputs]
+    set_input_delay -max $delay -clock core_clock $data_inputs
+    set_output_delay -max $delay -clock core_clock [all_outputs]
     dict for {block pins} $block_pins {
       foreach pin $pins {
         set key $block,[port_name $pin]
@@ -242,8 +242,8 @@ if {$corner eq "WC"} {
   # required time at an input, and the arrival at an output. Where a path
   # runs through a block from an input to an output, these hold the rest of
   # that path, so both of its ports split the whole path in proportion.
-  set_input_delay -max $input_limit -clock clk $data_inputs
-  set_output_delay -max [expr {$period - $port_budget}] -clock clk [all_outputs]
+  set_input_delay -max $input_limit -clock core_clock $data_inputs
+  set_output_delay -max [expr {$period - $port_budget}] -clock core_clock [all_outputs]
   dict for {block pins} $block_pins {
     foreach pin $pins {
       set key $block,[port_name $pin]

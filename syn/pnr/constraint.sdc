@@ -152,5 +152,10 @@ if {[dict exists $block_budgets $design]} {
 # =============================================================================
 # Port drive and load
 # =============================================================================
+# Every input is driven by a BUFx2 and every output drives the input of one
+# BUFx2, the pin A capacitance of BUFx2_ASAP7_75t_R in the platform Liberty
+# (0.5065 fF at SS, 0.5770 fF at FF, asap7sc7p5t_INVBUF_RVT_*_nldm_220122),
+# the larger of the two corners. The same load is set by the SDC of unit
+# synthesis.
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
-set_load 2.0 $data_outputs
+set_load 0.577 $data_outputs

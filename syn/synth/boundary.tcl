@@ -10,9 +10,9 @@
 # an input pin must see its arrival by 556 ps and an output pin its required
 # time no earlier than 556 ps
 set port_budget   556.0
-set clock_period  [get_property [get_clocks clk] period]
+set clock_period  [get_property [get_clocks core_clock] period]
 set output_limit  $port_budget
-set skipped_ports {i_clk i_rst_n}
+set skipped_ports {i_clk}
 
 # Moves the top ports out of reach in the second pass (ps)
 set port_offset   100000.0
@@ -76,12 +76,12 @@ proc has_cell_arc {pin} {
 }
 
 # Why a pin has no timing: no net to another pin, a constant, no arc of the
-# unit model on it, no timed start point before it (or only the reset), or
-# no check after an output that has an arrival. Any other pin is untimed
+# unit model on it, no timed start point before it, or no check after an
+# output that has an arrival. Any other pin is untimed
 # for no known reason. The fan-in and fan-out searches are flat, stop at
 # start and end points, and do not pass constants (OpenSTA's all_fanin and
 # all_fanout are not in OpenROAD).
-proc untimed_reason {pin skipped_ports} {
+proc untimed_reason {pin} {
   set net [$pin net]
   if {$net eq "NULL" || [llength [get_pins -quiet -of_objects $net]] + \
       [llength [get_ports -quiet -of_objects $net]] < 2} {
@@ -94,15 +94,12 @@ proc untimed_reason {pin skipped_ports} {
     return no_model_arc
   }
   if {[pin_arrival $pin] eq ""} {
-    set reason no_source
     foreach start [sta::find_fanin_pins [list $pin] 1 1 0 0 0 0] {
-      if {[$start is_top_level_port] && [get_full_name $start] in $skipped_ports} {
-        set reason reset
-      } elseif {[pin_arrival $start] ne ""} {
+      if {[pin_arrival $start] ne ""} {
         return unknown
       }
     }
-    return $reason
+    return no_source
   }
   foreach end [sta::find_fanout_pins [list $pin] 1 1 0 0 0 0] {
     if {[$end is_top_level_port] || ([get_property $end direction] eq "input" && [has_cell_arc $end])} {
@@ -140,8 +137,8 @@ foreach pass {all internal} {
   puts "boundary: pass $pass at [clock format [clock seconds] -format %T]"
   if {$pass eq "internal"} {
     set top_inputs [delete_from_list [all_inputs] [get_ports $skipped_ports]]
-    set_input_delay [expr {-$port_offset}] -clock clk $top_inputs
-    set_output_delay [expr {-$port_offset}] -clock clk [all_outputs]
+    set_input_delay [expr {-$port_offset}] -clock core_clock $top_inputs
+    set_output_delay [expr {-$port_offset}] -clock core_clock [all_outputs]
   }
   foreach {cell pins} $cells {
     foreach pin $pins {
@@ -162,7 +159,7 @@ puts "boundary: report at [clock format [clock seconds] -format %T]"
 set report [open $out_dir/boundary.txt w]
 puts $report "clock period $clock_period port budget $port_budget output limit $output_limit"
 set counts [dict create]
-set reasons {unconnected constant no_model_arc no_source reset no_check unknown}
+set reasons {unconnected constant no_model_arc no_source no_check unknown}
 foreach name [concat {late_all late_internal early_all early_internal} $reasons] {
   dict set counts $name 0
 }
@@ -176,7 +173,7 @@ foreach {cell pins} $cells {
     set direction [expr {[get_property $pin direction] eq "input" ? "in" : "out"}]
     dict incr worst count_$direction
     if {[dict get $values all $name] eq ""} {
-      set reason [untimed_reason $pin $skipped_ports]
+      set reason [untimed_reason $pin]
       dict incr counts $reason
       if {$reason ne "unconnected"} {
         lappend untimed_pins "$reason $name"

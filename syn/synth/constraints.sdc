@@ -5,8 +5,9 @@
 # =============================================================================
 # Clock
 # =============================================================================
+set clock_name   core_clock
 set clock_period 2778.0
-create_clock -name clk -period $clock_period [get_ports i_clk]
+create_clock -name $clock_name -period $clock_period [get_ports i_clk]
 
 # =============================================================================
 # Ports
@@ -21,18 +22,20 @@ set input_delay_min  30.0
 set output_delay_max [expr {$clock_period - $port_budget}]
 set output_delay_min 0.0
 
-set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
-set_input_delay  -max $input_delay_max  -clock clk $data_inputs
-set_input_delay  -min $input_delay_min  -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
-set_load 3.898 [all_outputs]
+# The reset is timed as any other input. mi_top registers it for each unit,
+# so a unit's i_rst_n comes from a register of the reset tree.
+set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
+set_input_delay  -max $input_delay_max  -clock $clock_name $data_inputs
+set_input_delay  -min $input_delay_min  -clock $clock_name $data_inputs
+set_output_delay -max $output_delay_max -clock $clock_name [all_outputs]
+set_output_delay -min $output_delay_min -clock $clock_name [all_outputs]
 
 # =============================================================================
-# Exceptions
+# Port drive and load
 # =============================================================================
-# The synchronous reset is not buffered before placement, so its fan-out tree
-# has no real delay yet. Only data pins are timed here, and the reset tree is
-# left to placement and clock-tree synthesis.
-set_false_path -from [get_ports i_rst_n]
+# Every input is driven by a BUFx2 and every output drives the input of one
+# BUFx2, the pin A capacitance of BUFx2_ASAP7_75t_R in the platform Liberty
+# (0.5065 fF at SS, 0.5770 fF at FF, asap7sc7p5t_INVBUF_RVT_*_nldm_220122),
+# the larger of the two corners. Wire load is left to the layouts.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 0.577 [all_outputs]

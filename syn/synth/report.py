@@ -44,7 +44,7 @@ BOUNDARY_CELL = re.compile(r"^instance (\S+) unit (\S+) inputs (\d+) arrival (\S
                            r"outputs (\d+) required (\S+) at (\S+) internal (\S+) at (\S+)$")
 BOUNDARY_COUNTS = ["inputs later than budget", "inputs later than budget from units and glue",
                    "outputs required before limit", "outputs required before limit from units and glue"]
-UNTIMED_REASONS = ["unconnected", "constant", "no_model_arc", "no_source", "reset", "no_check", "unknown"]
+UNTIMED_REASONS = ["unconnected", "constant", "no_model_arc", "no_source", "no_check", "unknown"]
 BOUNDARY_COUNT = re.compile(r"^(" + "|".join(BOUNDARY_COUNTS) + r") (\d+)$")
 UNTIMED_COUNT = re.compile(r"^pins untimed (" + "|".join(UNTIMED_REASONS) + r") (\d+)$")
 UNTIMED_LINE = re.compile(r"^untimed (" + "|".join(UNTIMED_REASONS[1:]) + r") (\S+)$")

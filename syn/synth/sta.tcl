@@ -99,8 +99,8 @@ report_checks -path_delay max -to [all_outputs] -group_path_count 1000000 -endpo
 # The model holds the unit's own delays only, so the port delays of the SDC
 # are set to zero before it is written, or the top would count them twice
 if {$models eq ""} {
-  set_input_delay 0.0 -clock clk [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
-  set_output_delay 0.0 -clock clk [all_outputs]
+  set_input_delay 0.0 -clock core_clock [delete_from_list [all_inputs] [get_ports i_clk]]
+  set_output_delay 0.0 -clock core_clock [all_outputs]
   write_timing_model -library_name ${unit}_model -cell_name $unit $out_dir/model.lib
 } else {
   source [file join [file dirname [info script]] boundary.tcl]
