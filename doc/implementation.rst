@@ -131,11 +131,10 @@ input (RST_LAT). A copy drives only its own unit, so it can be placed with
 that unit and its fan-out tree is the unit's own. The copies are equal, and
 Yosys merges registers of equal input (opt_merge), so each copy is written
 in its own process with the ``keep`` attribute, which slang puts on the
-register cell. In a small Yosys run with the generic steps of
-``synth.tcl``, three copies without the attribute became one register, and
-three with it stayed three. The synthesis of mi_top by ``synth.tcl`` with
-the units as boxes (RTL commit e1dbd0a) keeps all 17 copies, the root and
-the port register as 19 flops.
+register cell. The synthesis of mi_top by ``synth.tcl`` with the units as
+boxes (RTL commit e1dbd0a) keeps all 17 copies, the root and the port
+register of the Datasheet, section 12.1, as 19 flops. The same run with the
+attribute removed merged the 17 copies into one flop.
 
 The handshake outputs of the block and ``o_irq`` are gated by ``i_rst_n``
 itself (Datasheet, section 12.2), so ``i_rst_n`` has a path of one gate to
@@ -681,6 +680,26 @@ mi_stage and mi_fw). mi_prs and mi_dep are built by parts, whose netlists
 hold modules of the same names as the RTL, so they are not offered by these
 targets, and they and the glue of mi_top have not run as netlists at the
 top level.
+
+The reset check of the top also counts the cycles in which a macro model
+takes an unknown access enable (a chip enable, or a write enable with the
+chip enable high), sampled half a cycle ahead of the edge. The units take
+the reset RST_LAT edges after the block, so their first reset edge is edge
+3 of the check, and an enable still unknown there lets a macro access an
+unknown address in the first reset cycle of its unit. The check fails on
+an unknown enable at edge 3 or later.
+
+On RTL commit e1dbd0a with mi_fw as the netlist (``make
+gate-unit-reset-mi_fw``), every control output was known from the first
+reset edge, and the check failed on the macro enables. They were unknown
+in 30 macro cycles, the last at edge 3, and known from edge 4 on. The
+flow-record array of mi_fw has the input stage of mi_ram_tiles, whose row
+enables come from the group enable registers without a gate by the reset,
+so the macros take the power-on value of these registers at the first
+reset edge. The Yosys elaboration took 1.3 minutes and 1.24 GB, the Icarus
+compile 18.7 minutes and 1.26 GB on a machine shared with four full-size
+testbench builds and a layout, and the run 30 s and 0.39 GB. The synthesis
+of the netlist took 1.9 minutes and 0.24 GB.
 
 Icarus does not read the RTL (concurrent assertions and packed array
 parameters), so in the reset check the other units are the RTL as

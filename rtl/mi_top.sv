@@ -74,18 +74,18 @@ module mi_top
   localparam int SIDE_LAT = NUM_STAGES * STAGE_LAT + TMD_LAT;
 
   // Reset copies, one per unit instance and one for the glue of this level
-  localparam int RST_CSR = 0;
-  localparam int RST_RX = 1;
-  localparam int RST_DL = 2;
-  localparam int RST_PRS = 3;
-  localparam int RST_TMD = 4;
-  localparam int RST_FW = 5;
-  localparam int RST_SIDE = 6;
-  localparam int RST_HRF = 7;
-  localparam int RST_DEP = 8;
-  localparam int RST_RPT = 9;
-  localparam int RST_GLUE = 10;
-  localparam int RST_STAGE = 11;
+  localparam int RST_CSR    = 0;
+  localparam int RST_RX     = 1;
+  localparam int RST_DL     = 2;
+  localparam int RST_PRS    = 3;
+  localparam int RST_TMD    = 4;
+  localparam int RST_FW     = 5;
+  localparam int RST_SIDE   = 6;
+  localparam int RST_HRF    = 7;
+  localparam int RST_DEP    = 8;
+  localparam int RST_RPT    = 9;
+  localparam int RST_GLUE   = 10;
+  localparam int RST_STAGE  = 11;
   localparam int RST_COPIES = RST_STAGE + NUM_STAGES;
 
   logic                                root_rst_n_r;
@@ -241,28 +241,28 @@ module mi_top
 
   // Frame in
   assign unit_s_tvalid = i_s_tvalid & ports_open;
-  assign o_s_tready = unit_s_tready & ports_open;
+  assign o_s_tready    = unit_s_tready & ports_open;
 
   // Frame out
-  assign o_m_tvalid = unit_m_tvalid & ports_open;
+  assign o_m_tvalid    = unit_m_tvalid & ports_open;
   assign unit_m_tready = i_m_tready & ports_open;
 
   // Report out
-  assign o_r_tvalid = unit_r_tvalid & ports_open;
+  assign o_r_tvalid    = unit_r_tvalid & ports_open;
   assign unit_r_tready = i_r_tready & ports_open;
 
   // Programming
-  assign unit_awvalid = i_axil_awvalid & ports_open;
+  assign unit_awvalid   = i_axil_awvalid & ports_open;
   assign o_axil_awready = unit_awready & ports_open;
-  assign unit_wvalid = i_axil_wvalid & ports_open;
-  assign o_axil_wready = unit_wready & ports_open;
-  assign o_axil_bvalid = unit_bvalid & ports_open;
-  assign unit_bready = i_axil_bready & ports_open;
-  assign unit_arvalid = i_axil_arvalid & ports_open;
+  assign unit_wvalid    = i_axil_wvalid & ports_open;
+  assign o_axil_wready  = unit_wready & ports_open;
+  assign o_axil_bvalid  = unit_bvalid & ports_open;
+  assign unit_bready    = i_axil_bready & ports_open;
+  assign unit_arvalid   = i_axil_arvalid & ports_open;
   assign o_axil_arready = unit_arready & ports_open;
-  assign o_axil_rvalid = unit_rvalid & ports_open;
-  assign unit_rready = i_axil_rready & ports_open;
-  assign o_irq = unit_irq & ports_open;
+  assign o_axil_rvalid  = unit_rvalid & ports_open;
+  assign unit_rready    = i_axil_rready & ports_open;
+  assign o_irq          = unit_irq & ports_open;
 
   // ===========================================================================
   // Configuration

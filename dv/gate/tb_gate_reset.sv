@@ -15,6 +15,9 @@ module tb_gate_reset;
   logic i_rst_n;
   logic control_known;
   int   errors;
+  int   enable_errors;
+  int   edge_count;
+  int   last_unknown_edge;
 
   // ===========================================================================
   // Design under test
@@ -239,6 +242,32 @@ module tb_gate_reset;
   assign qualified_known[3] = !o_axil_rvalid || !$isunknown(o_axil_rresp);
   assign control_known = !$isunknown(control_flags) && (&qualified_known === 1'b1);
 
+  // Macro enables. The units take the reset RST_LAT edges after the block,
+  // so the enables of their macros are known from edge RST_LAT + 1 on, and
+  // an enable that is still unknown at that edge would let a macro access an
+  // unknown address in the first reset cycle of its unit.
+  import mi_macro_model_pkg::unknown_enable_edges;
+
+  int unknown_seen;
+
+  initial begin
+    edge_count        = 0;
+    last_unknown_edge = 0;
+    unknown_seen      = 0;
+    enable_errors     = 0;
+    forever begin
+      @(posedge i_clk);
+      edge_count++;
+      if (unknown_enable_edges != unknown_seen) begin
+        unknown_seen      = unknown_enable_edges;
+        last_unknown_edge = edge_count;
+        if (edge_count > RST_LAT) begin
+          enable_errors++;
+        end
+      end
+    end
+  end
+
 `else
   assign control_known = 1'b0;
   initial $fatal(1, "no design selected, define MI_GATE_<design>");
@@ -276,10 +305,18 @@ module tb_gate_reset;
       end
     end
 
+`ifdef MI_GATE_MI_TOP
+    $display("macro enables: %0d unknown in all, the last at edge %0d, the units see reset from edge %0d",
+             unknown_enable_edges, last_unknown_edge, RST_LAT + 1);
+    if (enable_errors > 0) begin
+      $display("ERROR: a macro enable is unknown at or after edge %0d", RST_LAT + 1);
+      errors += enable_errors;
+    end
+`endif
     if (errors == 0) begin
       $display("PASS: control outputs known from the first reset edge on");
     end else begin
-      $display("FAIL: %0d cycles with an unknown control output", errors);
+      $display("FAIL: %0d cycles with an unknown control output or macro enable", errors);
     end
     $finish;
   end

@@ -23,4 +23,14 @@ package mi_macro_model_pkg;
     return count;
   endfunction
 
+  // Cycles in which a macro saw an unknown access enable, counted for the
+  // gate-level reset check
+  int unknown_enable_edges = 0;
+
+  function automatic void check_enables(input logic [1:0] enables);
+    if ($isunknown(enables)) begin
+      unknown_enable_edges++;
+    end
+  endfunction
+
 endpackage

@@ -39,6 +39,14 @@ module mi_model_ram_1p #(
 
   initial register_instance(NAME);
 
+  // The enables are sampled half a cycle ahead of the edge that takes them,
+  // clear of the zero-delay cell models of a netlist
+`ifdef MI_GATE_MI_TOP
+  import mi_macro_model_pkg::check_enables;
+
+  always @(negedge clk) check_enables({ce_in, ce_in & we_in});
+`endif
+
   always_ff @(posedge clk) begin
     if (ce_in && we_in) begin
       mem[addr_in] <= wd_in;
@@ -86,6 +94,13 @@ module mi_model_regfile #(
   import mi_macro_model_pkg::register_instance;
 
   initial register_instance(NAME);
+
+`ifdef MI_GATE_MI_TOP
+  import mi_macro_model_pkg::check_enables;
+
+  always @(negedge wclk) check_enables({1'b0, wen_in});
+  always @(negedge rclk) check_enables({1'b0, ren_in});
+`endif
 
   always_ff @(posedge wclk) begin
     if (wen_in) begin
