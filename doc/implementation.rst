@@ -19,11 +19,11 @@ figure is before placement and without wire load. The worst slack is given
 after buffering of high fan-out nets for slew and capacitance only, and
 also before that buffering.
 
-The one timing exception is a false path from ``i_rst_n``, because the
-reset is not buffered before placement. Unit ports are timed against the
-port budget of the layouts (section 2.1), with inputs arriving 556 ps after
-the edge and outputs required by 556 ps, so a port path past the budget
-has negative slack in its unit's own report. One stage stands for the six,
+There is no timing exception. ``i_rst_n`` is timed as any other input,
+because mi_top registers it for every unit (section 1.5). Unit ports are
+timed against the port budget of the layouts (section 2.1), with inputs
+arriving 556 ps after the edge and outputs required by 556 ps, so a port
+path past the budget has negative slack in its unit's own report. One stage stands for the six,
 which differ only in the STAGE constant (the register page base and the
 stage number that a maintenance slot is compared with).
 
@@ -101,7 +101,6 @@ timing is listed with one of these reasons:
 * No arc in the unit's model (an input the unit does not use, or an output
   it drives from a constant)
 * No timed start point before it
-* Only the reset before it
 * No check after it
 
 ``syn/synth/report.py`` fails on a pin untimed for any other reason, on a
@@ -122,6 +121,30 @@ budget does not hold inside mi_stage (section 4.3). An exact-match address
 net now reaches no more than one way's 18 tiles. The bank 0 address net
 had -1,503.7 ps before buffering and now has +2,479.8 ps.
 
+1.5 Reset Tree
+--------------
+
+mi_top registers ``i_rst_n`` once at a root register and once more for each
+unit instance (the six stages, the three FIFOs of mi_top and its own glue
+included), which makes 17 copies at full size, each two registers from the
+input (RST_LAT). A copy drives only its own unit, so it can be placed with
+that unit and its fan-out tree is the unit's own. The copies are equal, and
+Yosys merges registers of equal input (opt_merge), so each copy is written
+in its own process with the ``keep`` attribute, which slang puts on the
+register cell. The synthesis of mi_top by ``synth.tcl`` with the units as
+boxes (RTL commit e1dbd0a) keeps all 17 copies, the root and the port
+register of the Datasheet, section 12.1, as 19 flops. The same run with the
+attribute removed merged the 17 copies into one flop.
+
+The handshake outputs of the block and ``o_irq`` are gated by ``i_rst_n``
+itself (Datasheet, section 12.2), so ``i_rst_n`` has a path of one gate to
+nine outputs. Under the port budget it arrives at 556 ps and the outputs
+are required by 556 ps, so these paths cannot meet it. A timing run of the
+glue netlist above in OpenSTA at the slow corner, with the units as black
+boxes, gives them -135.9 ps (two buffers of the reset net and an AND3). No
+budget is given for this gate, so these paths have negative slack in the
+top run of ``make synth``.
+
 2. Unit Boundaries
 ==================
 
@@ -136,6 +159,10 @@ but the clock has its own minimum and maximum delay at 360 MHz, taken from
 the clock arrival at one register of the unit. The partner flop of a port
 is a register of a neighbouring unit on the one balanced clock tree of
 mi_top, so it sees the same insertion delay within the skew of that tree.
+Both SDC files name the clock ``core_clock``, drive every input with a
+BUFx2_ASAP7_75t_R and load every output with 0.577 fF, the pin A
+capacitance of that cell in the platform Liberty at the fast corner (0.507
+fF at the slow corner), so that each boundary is one buffer on each side.
 The port delays are listed in the following table.
 
 =========  ==================================  ==================================
@@ -653,6 +680,26 @@ mi_stage and mi_fw). mi_prs and mi_dep are built by parts, whose netlists
 hold modules of the same names as the RTL, so they are not offered by these
 targets, and they and the glue of mi_top have not run as netlists at the
 top level.
+
+The reset check of the top also counts the cycles in which a macro model
+takes an unknown access enable (a chip enable, or a write enable with the
+chip enable high), sampled half a cycle ahead of the edge. The units take
+the reset RST_LAT edges after the block, so their first reset edge is edge
+3 of the check, and an enable still unknown there lets a macro access an
+unknown address in the first reset cycle of its unit. The check fails on
+an unknown enable at edge 3 or later.
+
+On RTL commit e1dbd0a with mi_fw as the netlist (``make
+gate-unit-reset-mi_fw``), every control output was known from the first
+reset edge, and the check failed on the macro enables. They were unknown
+in 30 macro cycles, the last at edge 3, and known from edge 4 on. The
+flow-record array of mi_fw has the input stage of mi_ram_tiles, whose row
+enables come from the group enable registers without a gate by the reset,
+so the macros take the power-on value of these registers at the first
+reset edge. The Yosys elaboration took 1.3 minutes and 1.24 GB, the Icarus
+compile 18.7 minutes and 1.26 GB on a machine shared with four full-size
+testbench builds and a layout, and the run 30 s and 0.39 GB. The synthesis
+of the netlist took 1.9 minutes and 0.24 GB.
 
 Icarus does not read the RTL (concurrent assertions and packed array
 parameters), so in the reset check the other units are the RTL as

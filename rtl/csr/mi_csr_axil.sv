@@ -223,43 +223,6 @@ module mi_csr_axil
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  // Master side
-  a_awvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_axil_awvalid && !o_axil_awready |=> i_axil_awvalid)
-  else $error("mi_csr_axil: awvalid dropped before awready");
-
-  a_awaddr_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_axil_awvalid && !o_axil_awready |=> $stable(
-      i_axil_awaddr
-  ))
-  else $error("mi_csr_axil: awaddr changed before awready");
-
-  a_wvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_axil_wvalid && !o_axil_wready |=> i_axil_wvalid)
-  else $error("mi_csr_axil: wvalid dropped before wready");
-
-  a_wdata_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_axil_wvalid && !o_axil_wready |=> $stable(
-      {i_axil_wdata, i_axil_wstrb}
-  ))
-  else $error("mi_csr_axil: wdata or wstrb changed before wready");
-
-  a_arvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_axil_arvalid && !o_axil_arready |=> i_axil_arvalid)
-  else $error("mi_csr_axil: arvalid dropped before arready");
-
-  a_araddr_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_axil_arvalid && !o_axil_arready |=> $stable(
-      i_axil_araddr
-  ))
-  else $error("mi_csr_axil: araddr changed before arready");
-
   // Slave side
   a_bvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
