@@ -1222,7 +1222,7 @@ module tb_prs;
         send_block('{'h51, 'h61, 'h13}, 14, "later header in the telemetry instance");
         send_block('{'h51, 'h61, 'h53, 'h61}, 14, "two pairs");
         send_block('{'h61, 'h51}, -1, "telemetry header ahead of the shim");
-        send_block('{'h51, 'h62}, 14, "4-byte telemetry header");
+        send_block('{'h51, 'h62}, -1, "4-byte telemetry header");
         send_block('{'h51, 'h14, 'h61}, -1, "header between shim and telemetry header");
         send_block('{'h53, 'h12, 'h51, 'h61}, 22, "shim instance reused before the pair");
       end
