@@ -181,9 +181,12 @@ typedef struct {
   int      dirty;
 } mi_cont_t;
 
+/* shim_off is the offset of the telemetry block's shim, or -1 without a
+ * block */
 typedef struct {
   mi_hdr_t  hdr[16];
   mi_cont_t cont[64];
+  int       shim_off;
   int       tel_edit;
   uint32_t  shim_new;
   uint32_t  tel0_new;

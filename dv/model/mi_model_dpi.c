@@ -333,7 +333,13 @@ void mi_dpi_edit_clear(void)
 {
   memset(&edit, 0, sizeof(edit));
   memset(edit_in, 0, sizeof(edit_in));
-  edit_len = 0;
+  edit.shim_off = -1;
+  edit_len      = 0;
+}
+
+void mi_dpi_edit_block(int shim_off)
+{
+  edit.shim_off = shim_off < 0 ? -1 : shim_off;
 }
 
 void mi_dpi_edit_hdr(int index, int valid, int hclass, int offset)

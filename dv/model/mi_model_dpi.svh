@@ -139,6 +139,7 @@ import "DPI-C" function int mi_dpi_model_errors();
 
 // Deparser edit: load the descriptor, then run on a frame pushed bytewise
 import "DPI-C" function void mi_dpi_edit_clear();
+import "DPI-C" function void mi_dpi_edit_block(input int shim_off);
 import "DPI-C" function void mi_dpi_edit_hdr(
   input int index,
   input int valid,

@@ -5,8 +5,6 @@
 
 #include "mi_model_int.h"
 
-#define SHIM_BYTES 4
-
 typedef struct {
   const uint8_t *before;
   uint8_t       *after;
@@ -183,18 +181,10 @@ int mi_model_edit(const uint8_t *in, int len, const mi_edit_t *e, uint8_t *out)
   f.after  = after;
   f.len    = len;
 
-  /* Shim of the lowest offset among the instances, with the telemetry
-   * header taken to follow it directly. The parse decided the block from
-   * the step order, so the two differ when a later header replaced the
-   * shim's instance. */
-  for (h = 0; h < MI_HDRS; h++) {
-    if (e->hdr[h].valid && e->hdr[h].hclass == MI_CLASS_SHIM &&
-        (shim_off < 0 || e->hdr[h].offset < shim_off)) {
-      shim_off = e->hdr[h].offset;
-    }
-  }
-  if (shim_off >= 0) {
-    tel_off = shim_off + SHIM_BYTES;
+  /* telemetry block as the parse found it */
+  if (e->shim_off >= 0) {
+    shim_off = e->shim_off;
+    tel_off  = shim_off + MI_SHIM_BYTES;
   }
   if (e->insert && tel_off >= 0) {
     words = e->words < 0 ? 0 : (e->words > MI_MAX_MD ? MI_MAX_MD : e->words);

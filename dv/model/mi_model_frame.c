@@ -303,18 +303,19 @@ static uint32_t window_word(const uint8_t *window, int offset)
   return word;
 }
 
+/* Zero for a frame whose length is unknown, and saturated to MD_LENGTH */
 static int header_path_length(const mi_rx_t *rx, const mi_parse_t *p, const uint8_t *window)
 {
+  int length = 0;
+
   if (rx->ended) {
-    return rx->len & 0x3FFF;
+    length = rx->len;
+  } else if (p->ip_off >= 0 && p->ip_class == MI_CLASS_IPV4) {
+    length = p->ip_off + (int)(window_word(window, p->ip_off) & 0xFFFFu);
+  } else if (p->ip_off >= 0 && p->ip_class == MI_CLASS_IPV6) {
+    length = p->ip_off + 40 + (int)(window_word(window, p->ip_off + 4) >> 16);
   }
-  if (p->ip_off >= 0 && p->ip_class == MI_CLASS_IPV4) {
-    return (int)((p->ip_off + (window_word(window, p->ip_off) & 0xFFFFu)) & 0x3FFFu);
-  }
-  if (p->ip_off >= 0 && p->ip_class == MI_CLASS_IPV6) {
-    return (int)((p->ip_off + 40 + (window_word(window, p->ip_off + 4) >> 16)) & 0x3FFFu);
-  }
-  return 0;
+  return length > MI_MAX_LENGTH ? MI_MAX_LENGTH : length;
 }
 
 static void pass_unchanged(const mi_frame_in_t *in, const mi_rx_t *rx, mi_frame_out_t *out)
@@ -341,6 +342,7 @@ void mi_model_frame(const mi_frame_in_t *in, mi_frame_out_t *out)
   uint32_t    bitmap;
   uint32_t    reasons = 0;
   int         hdr_len;
+  int         len_unknown;
   int         words;
   int         tel_processed = 0;
   int         util_ok       = 1;
@@ -429,6 +431,7 @@ void mi_model_frame(const mi_frame_in_t *in, mi_frame_out_t *out)
     return;
   }
   hdr_len      = header_path_length(&rx, &p, window);
+  len_unknown  = !rx.ended && p.ip_off < 0;
   out->hdr_len = hdr_len;
 
   /* header vector */
@@ -446,7 +449,7 @@ void mi_model_frame(const mi_frame_in_t *in, mi_frame_out_t *out)
   hv.md[MI_MD_LENGTH - MI_MD_BASE]    = (uint32_t)hdr_len;
   hv.md[MI_MD_STATUS - MI_MD_BASE] =
       (uint32_t)p.truncated << 3 | (uint32_t)p.parse_err << 4 | (uint32_t)p.tel_found << 5 |
-      (uint32_t)(!rx.ended && p.ip_off >= 0) << 6 | (uint32_t)(!rx.ended && p.ip_off < 0) << 7 |
+      (uint32_t)(!rx.ended && p.ip_off >= 0) << 6 | (uint32_t)len_unknown << 7 |
       ((uint32_t)p.final_state & 0xFFu) << 8 | (uint32_t)p.bank << 16;
   for (i = 0; i < MI_HDRS; i++) {
     if (p.hdr_valid[i]) {
@@ -500,7 +503,8 @@ void mi_model_frame(const mi_frame_in_t *in, mi_frame_out_t *out)
       edit.tel_edit = 1;
       edit.shim_new = shim;
       edit.tel0_new = tel0 | (1u << 25);
-    } else if ((uint32_t)hdr_len + 4u * (uint32_t)words > mtu || shim_len + (uint32_t)words > 255u) {
+    } else if (len_unknown || (uint32_t)hdr_len + 4u * (uint32_t)words > mtu ||
+               shim_len + (uint32_t)words > 255u) {
       mi_model_count(MI_CNT_MTU_EXCEEDED);
       out->cover.tel_case = MI_TEL_MTU;
       edit.tel_edit = 1;
@@ -543,6 +547,7 @@ void mi_model_frame(const mi_frame_in_t *in, mi_frame_out_t *out)
   }
 
   /* edits */
+  edit.shim_off = p.tel_found ? p.shim_off : -1;
   for (i = 0; i < MI_HDRS; i++) {
     edit.hdr[i].valid  = p.hdr_valid[i];
     edit.hdr[i].hclass = p.hdr_class[i];

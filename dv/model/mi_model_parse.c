@@ -83,16 +83,17 @@ void mi_rx_classify(const mi_frame_in_t *in, mi_rx_t *rx)
   }
   /* Only the length saturates: every byte of a longer frame leaves */
   rx->bytes = rx->len;
-  if (rx->len > 16383) {
-    rx->len = 16383;
+  if (rx->len > MI_MAX_LENGTH) {
+    rx->len = MI_MAX_LENGTH;
   }
   if (rx->len == 0) {
     rx->discarded = 1;
     return;
   }
 
+  /* A saturated length is past any GIANT_LIMIT, 16,383 included */
   rx->runt    = rx->len < (int)m->runt_limit;
-  rx->giant   = rx->len > (int)m->giant_limit;
+  rx->giant   = rx->len > (int)m->giant_limit || rx->bytes > MI_MAX_LENGTH;
   rx->errored = rx->sb_err || rx->runt || rx->giant || rx->bad_keep || rx->aborted;
 
   /* The slot leaves at the second beat, so only a frame complete by then
@@ -279,14 +280,14 @@ void mi_parse(const uint8_t *window, int ended, int len, mi_parse_t *p)
   p->final_state = (int)state;
   p->steps       = steps;
 
-  /* telemetry block: the first shim, then a telemetry header */
-  for (i = 0; i < steps; i++) {
-    if (step_class[i] == MI_CLASS_SHIM) {
-      if (i + 1 < steps && step_class[i + 1] == MI_CLASS_TEL) {
-        p->tel_found = 1;
-        p->shim_off  = step_off[i];
-        p->tel_off   = step_off[i + 1];
-      }
+  /* telemetry block: the first shim whose next recorded header is a
+   * telemetry header 4 bytes behind it, whatever the instances hold later */
+  for (i = 0; i + 1 < steps; i++) {
+    if (step_class[i] == MI_CLASS_SHIM && step_class[i + 1] == MI_CLASS_TEL &&
+        step_off[i + 1] == step_off[i] + MI_SHIM_BYTES) {
+      p->tel_found = 1;
+      p->shim_off  = step_off[i];
+      p->tel_off   = step_off[i + 1];
       break;
     }
   }

@@ -154,6 +154,7 @@ static void test_checksum(void)
   /* RFC 1624 example: HC 0xDD2F, m 0x5555 to m' 0x3285 gives 0x0000 */
   memset(in, 0, sizeof(in));
   memset(&edit, 0, sizeof(edit));
+  edit.shim_off = -1;
   in[0]  = 0x45;
   in[4]  = 0x55;
   in[5]  = 0x55;
@@ -219,6 +220,7 @@ static uint16_t form_after(int hclass, int inner, int field_off, uint16_t input,
 
   memset(in, 0, sizeof(in));
   memset(&edit, 0, sizeof(edit));
+  edit.shim_off = -1;
   in[0] = 0x45;
   in[9] = inner ? 17 : (uint8_t)(hclass == MI_CLASS_UDP ? 17 : 6);
   edit.hdr[0].valid  = 1;
@@ -464,12 +466,256 @@ static void test_oversize(void)
   check("oversize giant", (uint64_t)frame_out.err, 1);
   check("oversize last byte", frame_out.bytes[16999], (uint8_t)(16999 * 13));
 
+  /* a saturated length is a late giant at GIANT_LIMIT 16,383 as well */
   set(MI_REG_GIANT_LIMIT, 16383);
+  frame_start();
+  frame_bytes(bytes, 16383);
+  mi_model_frame(&frame_in, &frame_out);
+  check("16,383 bytes at the giant limit", (uint64_t)frame_out.err, 0);
+  check("RX_GIANT before saturation", reg(MI_REG_COUNTERS + 4u * MI_CNT_RX_GIANT), 1);
   frame_start();
   frame_bytes(bytes, 16384);
   mi_model_frame(&frame_in, &frame_out);
   check("16,384 bytes length", (uint64_t)frame_out.len, 16384);
-  check("16,384 bytes at the giant limit", (uint64_t)frame_out.err, 0);
+  check("16,384 bytes at the giant limit", (uint64_t)frame_out.err, 1);
+  check("16,384 bytes late", (uint64_t)frame_out.bypass, 0);
+  check("RX_GIANT after saturation", reg(MI_REG_COUNTERS + 4u * MI_CNT_RX_GIANT), 2);
+}
+
+/* IP lengths past MD_LENGTH saturate to 16,383 */
+static void test_length_saturation(void)
+{
+  static const struct {
+    uint16_t ip_len;
+    int      hdr_len;
+  } cases[] = {{16369, 16383}, {16370, 16383}, {0xFFFF, 16383}, {16000, 16014}};
+  char what[64];
+  int  i;
+
+  default_program();
+  for (i = 0; i < (int)(sizeof(cases) / sizeof(cases[0])); i++) {
+    jumbo_frame();
+    mi_put_be16(&frame_in.data[16], cases[i].ip_len);
+    mi_model_frame(&frame_in, &frame_out);
+    snprintf(what, sizeof(what), "IPv4 length %u header-path length", cases[i].ip_len);
+    check(what, (uint64_t)frame_out.hdr_len, (uint64_t)cases[i].hdr_len);
+    snprintf(what, sizeof(what), "IPv4 length %u M bit", cases[i].ip_len);
+    check(what, mi_be32(&frame_out.bytes[46]), 0x11000105u);
+  }
+
+  /* IPv6 payload length 0xFFFF and 16,329, which reaches 16,383 exactly */
+  for (i = 0; i < 2; i++) {
+    static uint8_t bytes[400];
+    int            len = hex_bytes("02000000000102000000000286dd6000000000001111"
+                                   "20010db8000000000000000000000001"
+                                   "20010db8000000000000000000000002"
+                                   "04d21388000000001003123410000105f0000042",
+                                   bytes);
+
+    memset(&bytes[len], 0x5A, sizeof(bytes) - (size_t)len);
+    mi_put_be16(&bytes[18], i == 0 ? 0xFFFF : 16329);
+    frame_start();
+    frame_bytes(bytes, (int)sizeof(bytes));
+    mi_model_frame(&frame_in, &frame_out);
+    check(i == 0 ? "IPv6 payload 0xFFFF header-path length" : "IPv6 payload 16,329",
+          (uint64_t)frame_out.hdr_len, 16383);
+  }
+}
+
+/* ========================================================================= */
+/* Telemetry block                                                           */
+/* ========================================================================= */
+
+static int entry_of_class(int hclass)
+{
+  int e;
+
+  for (e = 0; e < MI_PG_ENTRIES; e++) {
+    const mi_pg_entry_t *entry = &mi_model->bank[1].pg[e];
+
+    if (((entry->keyx >> 31) & 1u) && (int)((entry->next >> 28) & 7u) == hclass) {
+      return e;
+    }
+  }
+  return -1;
+}
+
+/* An entry of state, taking any key, to next state, instance, class and a
+ * fixed header length */
+static void any_entry(int e, uint32_t state, uint32_t next, int instance, int hclass, int len)
+{
+  mi_pg_entry_t *entry = &mi_model->bank[1].pg[e];
+
+  entry->key   = 0;
+  entry->keyx  = 0x80000000u | state;
+  entry->mask  = 0;
+  entry->maskx = 0xFFu;
+  entry->next  = next | ((uint32_t)instance << 24) | ((uint32_t)hclass << 28);
+  entry->len   = (uint32_t)len;
+}
+
+/* IPv4 and UDP to port 5000 with a bytes-long prefix of other bytes in front
+ * of the shim, a 4-word bitmap and rhc 5, 80 bytes in all */
+static void block_frame(int prefix)
+{
+  static uint8_t bytes[80];
+  int            len = hex_bytes("02000000000102000000000208004500004200010000401100000a0000010a000002"
+                                 "04d21388002e0000",
+                                 bytes);
+  int            i;
+
+  for (i = 0; i < prefix; i += 4) {
+    mi_put_be32(&bytes[len + i], i == 0 ? 0x10031234u : 0xDEADBEEFu);
+  }
+  len += prefix;
+  mi_put_be32(&bytes[len], 0x10031234u);
+  mi_put_be32(&bytes[len + 4], 0x10000405u);
+  mi_put_be32(&bytes[len + 8], 0xF0000042u);
+  for (i = len + 12; i < 80; i++) {
+    bytes[i] = (uint8_t)(0xA0 + i);
+  }
+  frame_start();
+  frame_bytes(bytes, 80);
+}
+
+/* Frame edited at the shim at shim_off, or left as received */
+static void check_block(const char *name, int shim_off)
+{
+  char what[80];
+
+  mi_model_frame(&frame_in, &frame_out);
+  if (shim_off < 0) {
+    snprintf(what, sizeof(what), "%s unchanged", name);
+    check(what, (uint64_t)(frame_out.len == 80 && memcmp(frame_out.bytes, frame_in.data, 80) == 0),
+          1);
+    return;
+  }
+  snprintf(what, sizeof(what), "%s length", name);
+  check(what, (uint64_t)frame_out.len, 96);
+  snprintf(what, sizeof(what), "%s shim", name);
+  check(what, mi_be32(&frame_out.bytes[shim_off]), 0x10071234u);
+  snprintf(what, sizeof(what), "%s telemetry word 0", name);
+  check(what, mi_be32(&frame_out.bytes[shim_off + 4]), 0x10000404u);
+  snprintf(what, sizeof(what), "%s node word", name);
+  check(what, mi_be32(&frame_out.bytes[shim_off + 12]), 0x11223344u);
+  snprintf(what, sizeof(what), "%s IPv4 length", name);
+  check(what, mi_be16(&frame_out.bytes[16]), 0x52);
+  snprintf(what, sizeof(what), "%s UDP length", name);
+  check(what, mi_be16(&frame_out.bytes[38]), 0x3E);
+  snprintf(what, sizeof(what), "%s bytes in front", name);
+  check(what, (uint64_t)memcmp(&frame_out.bytes[42], &frame_in.data[42], (size_t)(shim_off - 42)),
+        0);
+}
+
+static void test_block(void)
+{
+  uint32_t shim_state;
+  uint32_t tel_state;
+  uint32_t inserted;
+  int      shim_entry;
+  int      tel_entry;
+  int      free_entry;
+
+  default_program();
+  set(MI_REG_NODE_ID, 0x11223344u);
+  shim_entry = entry_of_class(MI_CLASS_SHIM);
+  tel_entry  = entry_of_class(MI_CLASS_TEL);
+  free_entry = mi_drv_default_edges();
+  shim_state = mi_model->bank[1].pg[shim_entry].keyx & 0xFFu;
+  tel_state  = mi_model->bank[1].pg[tel_entry].keyx & 0xFFu;
+
+  /* the default program edits at the shim */
+  block_frame(0);
+  check_block("block", 42);
+  inserted = reg(MI_REG_COUNTERS + 4u * MI_CNT_INSERTED);
+  check("block INSERTED", inserted, 1);
+
+  /* a header behind the telemetry header in the instance of the telemetry
+   * header, then of the shim, leaves the block where it was */
+  any_entry(tel_entry, tel_state, 0x40, MI_DRV_INST_TEL, MI_CLASS_TEL, 8);
+  any_entry(free_entry, 0x40, 0, MI_DRV_INST_TEL, MI_CLASS_OTHER, 4);
+  block_frame(0);
+  check_block("telemetry instance reused", 42);
+  any_entry(free_entry, 0x40, 0, MI_DRV_INST_SHIM, MI_CLASS_OTHER, 4);
+  block_frame(0);
+  check_block("shim instance reused", 42);
+  check("reused INSERTED", reg(MI_REG_COUNTERS + 4u * MI_CNT_INSERTED), inserted + 2);
+  any_entry(tel_entry, tel_state, 0, MI_DRV_INST_TEL, MI_CLASS_TEL, 8);
+
+  /* a shim parsed at 8 bytes gives no block and no count */
+  any_entry(shim_entry, shim_state, tel_state, MI_DRV_INST_SHIM, MI_CLASS_SHIM, 8);
+  block_frame(0);
+  check_block("shim of 8 bytes", -1);
+
+  /* behind it, a shim of 4 bytes and its telemetry header are the block */
+  any_entry(shim_entry, shim_state, 0x40, MI_DRV_INST_SHIM, MI_CLASS_SHIM, 8);
+  any_entry(free_entry, 0x40, tel_state, 13, MI_CLASS_SHIM, 4);
+  block_frame(8);
+  check_block("second shim", 50);
+  check("shim of 8 bytes INSERTED", reg(MI_REG_COUNTERS + 4u * MI_CNT_INSERTED), inserted + 3);
+
+  /* a header of no bytes between the shim and the telemetry header: the
+   * telemetry header starts 4 bytes behind the shim but is not the next
+   * recorded header */
+  any_entry(shim_entry, shim_state, 0x40, MI_DRV_INST_SHIM, MI_CLASS_SHIM, 4);
+  any_entry(free_entry, 0x40, tel_state, 13, MI_CLASS_OTHER, 0);
+  block_frame(0);
+  check_block("empty header between", -1);
+  check("no block INSERTED", reg(MI_REG_COUNTERS + 4u * MI_CNT_INSERTED), inserted + 3);
+  check("no block TEL_MISMATCH", reg(MI_REG_COUNTERS + 4u * MI_CNT_TEL_MISMATCH), 0);
+  check("no block MTU_EXCEEDED", reg(MI_REG_COUNTERS + 4u * MI_CNT_MTU_EXCEEDED), 0);
+}
+
+/* A shim behind a header that is not IP: the length is known only for a
+ * frame complete at its slot */
+static void test_length_unknown(void)
+{
+  static uint8_t bytes[600];
+  int            eth_any = -1;
+  int            len;
+  int            e;
+
+  default_program();
+  set(MI_REG_NODE_ID, 0x11223344u);
+  for (e = 0; e < MI_PG_ENTRIES; e++) {
+    const mi_pg_entry_t *entry = &mi_model->bank[1].pg[e];
+
+    if ((entry->keyx & 0x800000FFu) == (0x80000000u | MI_DRV_ST_ETH) && entry->mask == 0) {
+      eth_any = e;
+      break;
+    }
+  }
+  check("Ethernet entry for any type", (uint64_t)(eth_any >= 0), 1);
+  if (eth_any < 0) {
+    return;
+  }
+  any_entry(mi_drv_default_edges(), MI_DRV_ST_ETH, 0, MI_DRV_INST_ETH, MI_CLASS_OTHER, 14);
+  any_entry(eth_any, MI_DRV_ST_ETH, MI_DRV_ST_SHIM, MI_DRV_INST_ETH, MI_CLASS_OTHER, 14);
+  mi_model->bank[1].pg[eth_any].key  = 0x88B50000u;
+  mi_model->bank[1].pg[eth_any].mask = 0xFFFF0000u;
+
+  len = hex_bytes("02000000000102000000000288b51003123410000405f0000042", bytes);
+  for (e = len; e < (int)sizeof(bytes); e++) {
+    bytes[e] = (uint8_t)e;
+  }
+
+  /* complete at its slot: the received length passes the MTU */
+  frame_start();
+  frame_bytes(bytes, 200);
+  mi_model_frame(&frame_in, &frame_out);
+  check("known length header-path length", (uint64_t)frame_out.hdr_len, 200);
+  check("known length inserted", (uint64_t)frame_out.len, 216);
+  check("known length shim", mi_be32(&frame_out.bytes[14]), 0x10071234u);
+
+  /* past two beats the length is unknown: M, no insertion */
+  frame_start();
+  frame_bytes(bytes, 600);
+  mi_model_frame(&frame_in, &frame_out);
+  check("unknown length header-path length", (uint64_t)frame_out.hdr_len, 0);
+  check("unknown length not inserted", (uint64_t)frame_out.len, 600);
+  check("unknown length M bit", mi_be32(&frame_out.bytes[18]), 0x11000405u);
+  check("unknown length MTU_EXCEEDED", reg(MI_REG_COUNTERS + 4u * MI_CNT_MTU_EXCEEDED), 1);
+  check("unknown length INSERTED", reg(MI_REG_COUNTERS + 4u * MI_CNT_INSERTED), 1);
 }
 
 /* Shim behind TCP, found by the DSCP of the IPv4 header */
@@ -1501,6 +1747,9 @@ int main(void)
   test_reduced_program();
   test_jumbo();
   test_oversize();
+  test_length_saturation();
+  test_block();
+  test_length_unknown();
   test_dscp();
   test_stage();
   test_em_row();

@@ -216,6 +216,7 @@ module tb_dep;
     int         out_len;
     entry = frame.entry;
     mi_dpi_edit_clear();
+    mi_dpi_edit_block(frame.shim_off);
     for (int i = 0; i < NUM_INST; i++) begin
       mi_dpi_edit_hdr(i, int'(entry.meta.hdr[i].valid), int'(entry.meta.hdr[i].hclass),
                       int'(entry.meta.hdr[i].offset));
