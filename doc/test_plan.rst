@@ -648,12 +648,29 @@ each used as the User word and as the flow hash word, and checks that the
 first writes nothing. At full size the six-bit field always names a
 container that exists.
 
-The test ``shim_reuse_reduced`` (seed 74) loads a parse program in which a
-header behind the telemetry header is recorded first in the instance of
-the telemetry header and then in that of the shim, and checks the frames,
-the INSERTED counter and the reports against the model, which follows the
-rule of the specification (section 4.3) that such a frame is counted and
-not edited.
+Three tests rewrite the shim, telemetry header and free entries of the
+reduced parse program, and check every frame and, after each program, every
+counter against the model, which takes the telemetry block as the first
+shim whose next recorded header is a telemetry header 4 bytes behind it
+(section 4.3). ``shim_reuse_reduced`` (seed 74) records a header behind
+the telemetry header first in the instance of the telemetry header and then
+in that of the shim. Both leave the block where the parse found it, so the
+frames are edited and counted as without the later header.
+``shim_length_reduced`` (seed 80) sends every frame under four programs:
+the shim parsed at 4 bytes, at 8 bytes, at 8 bytes followed by a shim of 4
+bytes in a spare instance and the telemetry header, and at 4 bytes
+followed by a header of no bytes in a spare instance and the telemetry
+header. Half of its telemetry frames carry a shim word and one other word
+in front of the block, laid out so that a telemetry header taken 8 bytes
+behind the front shim would be processed. Only the first and third
+programs give a block. ``shim_unknown_reduced`` (seed 81) takes the local
+Ethernet type (0x88B5) to the shim, and sends such frames and IPv4 frames
+of 150 to 9,000 bytes around MTUs of 200 and 2,000. Frames of more than
+two beats behind the local type have no known header-path length and must
+take the MTU case whatever their length (sections 3.4 and 6.4), with rhc
+0, a hop_ml mismatch, a bitmap of no word and a shim length of 243 beside
+them. The three tests fail on the RTL before the shim offset was carried
+in the frame metadata and the unknown length was checked.
 
 Four tests check register access rules and table commands against the
 model, and also hold the model's own responses to the ones the datasheet
@@ -693,11 +710,15 @@ ends, and the entry must then read back as written (section 12).
 17,000 bytes, around the limit at which the received length saturates,
 first under the reset GIANT_LIMIT and then under a limit of 16,383. The
 model takes frames of up to 144 beats, and every byte of each frame must
-leave, with ``o_m_err`` from the saturated length (sections 3.1 and 3.3).
-The test first failed against an earlier wording of the datasheet, under
-which a longer frame was cut to the saturated length. The datasheet now
-gives what the block does, and the model follows it. No frame past 16,383
-bytes with an IP header or a telemetry block is sent. ``out_fields_reduced`` (seed 79)
+leave. A frame whose received length saturates is a giant under both
+limits, so it leaves with ``o_m_err`` and is counted in RX_GIANT (sections
+3.1 and 3.3). The same run sends frames of 400 and 600 bytes whose IPv4
+total length or IPv6 payload length gives a header-path length of 1,014,
+exactly 16,383, and past 16,383, one of them with a telemetry block. A
+program copies MD_LENGTH and MD_STATUS over the destination address, so
+the saturated MD_LENGTH of 16,383 and the length flags leave in the frame
+(section 3.4), and the telemetry frame takes the MTU case. No frame past
+16,383 bytes with an IP header or a telemetry block is sent. ``out_fields_reduced`` (seed 79)
 sends the frames of ``rx_errors`` twice, first with input gaps and output
 backpressure, and checks on every output beat that the data bytes outside
 ``o_m_tkeep``, ``o_m_eg_port`` and ``o_m_qid`` after the first beat and
@@ -753,8 +774,14 @@ above 4 or a row past the bank refused, and no way
 changed
 Stateful ALU output past the container count          sal_range_reduced
 writing nothing
-Shim instance reused by a later header: counted,      shim_reuse_reduced
-frame not edited
+Shim or telemetry header instance reused by a later  shim_reuse_reduced
+header: block kept, frame edited at the block
+Shim parsed at 8 bytes: no block, and a later shim    shim_length_reduced
+of 4 bytes with its telemetry header is the block
+A header of no bytes between the shim and the         shim_length_reduced
+telemetry header: no block
+Unknown header-path length: MTU case below and past   shim_unknown_reduced
+the MTU, no insertion
 Every refused table command, with no access, and      tbl_errors_reduced
 TBL_RDATA kept
 Unaligned addresses, read-only writes, write-only     reg_rules_reduced
@@ -763,8 +790,9 @@ A read and a write of one register completing in      reg_meet_reduced
 one cycle, the write performed first
 A table write during the reset sweep, busy until      sweep_command_reduced
 the sweep ends and not wiped by it
-Frames past 16,383 bytes leaving whole, giant and     oversize_reduced
-not giant
+Frames past 16,383 bytes leaving whole, giant at     oversize_reduced
+GIANT_LIMIT 9,216 and 16,383
+IP length past 16,383 saturated in MD_LENGTH          oversize_reduced
 Output bytes outside the keep, and the egress port,   out_fields_reduced
 queue and error flag outside their beat, zero
 Discarded beats alone set no receive error bit        reg_rules_reduced

@@ -472,13 +472,24 @@ def late_giant(f):
 
 def oversize(f):
     """Frames with no IP header around the 16,383-byte limit of the received
-    length. The testbench sends them under the reset giant limit and again
-    under the largest one."""
+    length, then frames whose IP header gives a length at or past 16,383. The
+    testbench sends them under the reset giant limit and again under the
+    largest one."""
     f.settings.update(giant_limit=16383)
     for length in (16256, 16383, 16384, 16385, 16511, 16512, 17000):
         packet = f.ether()
         packet.type = LOCAL_ETHERTYPE
         f.add(Frames.fill(packet, length, f.rng))
+    # The IP lengths disagree with the frames, so tshark leaves them out
+    for ip_len in (1000, 16369, 16370, 0xFFFF):
+        packet = f.ether() / IP(src="10.0.0.1", dst="10.0.0.2", proto=253, len=ip_len)
+        f.add(Frames.fill(packet, 400, f.rng), exclude=1)
+    for payload in (16329, 16330, 0xFFFF):
+        packet = f.ether() / IPv6(src="2001:db8::1", dst="2001:db8::2", nh=59, plen=payload)
+        f.add(Frames.fill(packet, 400, f.rng), exclude=1)
+    packet = (f.ether() / IP(src="10.0.0.1", dst="10.0.0.3", len=0xFFFF) /
+              UDP(sport=SOURCE_PORT, dport=SHIM_PORT, len=0xFFEB) / Raw(f.tel(0xF000)))
+    f.add(Frames.fill(packet, 600, f.rng), exclude=1)
 
 
 def throughput_random(f):
@@ -1346,6 +1357,50 @@ def shim_reuse(f):
 
 
 TESTS.update({"shim_reuse": shim_reuse})
+
+
+def shim_length(f):
+    """Telemetry frames, and frames with a shim word and one other word in
+    front of the telemetry block, for programs that parse the shim at 4 and
+    8 bytes. In the latter the shim's next field reads as a telemetry header
+    word 0 of version 1, hop_ml 1 and rhc 5, and the telemetry header word 0
+    as a bitmap of one word, so a telemetry header taken 8 bytes behind the
+    front shim would be processed."""
+    for bitmap in (0xF000, 0xFFFF, 0x8040, 0x0000):
+        f.add(f.udp(f.rng.randint(100, 300), tel=f.tel(bitmap, rhc=4)))
+        f.add(f.udp(180, ipv6=True, tel=f.tel(bitmap, stack=2)))
+        f.add(f.tcp(200, tel=f.tel(bitmap)))
+        front = f.tel(bitmap)[:4] + f.random_bytes(4)
+        f.add(f.udp(f.rng.randint(100, 300),
+                    tel=front + f.tel(bitmap, rhc=6, next_field=0x0105)))
+        f.add(f.tcp(220, tel=front + f.tel(bitmap, stack=1, next_field=0x0105)))
+    f.add(f.udp(200, tel=f.tel(0xF000, rhc=0)))
+    f.add(f.udp(120, dport=OTHER_PORT))
+
+
+def shim_unknown(f):
+    """The telemetry block directly behind an Ethernet header of the local
+    type, so the header-path length is unknown past two beats, around the
+    MTU of three ports, with IPv4 frames of the same lengths beside them."""
+    f.settings.update(mtu1=200, mtu2=2000)
+
+    def local(length, **tel_args):
+        packet = f.ether()
+        packet.type = LOCAL_ETHERTYPE
+        return Frames.fill(packet / Raw(f.tel(**tel_args)), length, f.rng)
+
+    for length, port in ((150, 1), (190, 1), (256, 2), (257, 2), (600, 2), (1990, 2),
+                         (3000, 2), (9000, 3)):
+        f.add(local(length, bitmap=0xF000), eg_port=port)
+        f.add(f.udp(length, tel=f.tel(0xF000)), eg_port=port)
+    f.add(local(600, bitmap=0xF000, rhc=0), eg_port=2)
+    f.add(local(600, bitmap=0xF000, hop_ml=3), eg_port=2)
+    f.add(local(600, bitmap=0x0000), eg_port=2)
+    f.add(local(1200, bitmap=0xFFFF, stack=240), eg_port=3)
+    f.add(local(120, bitmap=0xFFFF), eg_port=3)
+
+
+TESTS.update({"shim_length": shim_length, "shim_unknown": shim_unknown})
 
 
 def main():

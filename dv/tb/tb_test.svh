@@ -92,6 +92,8 @@ class tb_test;
       "tbl_index":        test_tbl_index();
       "sal_range":        test_sal_range();
       "shim_reuse":       test_shim_reuse();
+      "shim_length":      test_shim_length();
+      "shim_unknown":     test_shim_unknown();
       "tbl_errors":       test_tbl_errors();
       "reg_rules":        test_reg_rules();
       "reg_meet":         test_reg_meet();

@@ -72,11 +72,31 @@
   // Frames past the received-length limit
   // ==========================================================================
   // The received length saturates at 16,383 bytes and the output follows
-  // it (datasheet, sections 3.1 and 3.3). The frames carry no IP header, so
-  // their header-path length is 0. They are giants under the reset limit
-  // and good frames under a limit of 16,383.
+  // it (Datasheet, sections 3.1 and 3.3). A saturated frame is a giant under
+  // the reset limit and under a limit of 16,383. The first frames carry no
+  // IP header, so their header-path length is unknown. The others have an
+  // IP length at or past 16,383, which saturates in MD_LENGTH (section 3.4).
+  // A program copies MD_LENGTH and MD_STATUS over the destination address,
+  // so both leave in the frame.
+  localparam int LENGTH_PROGRAM = 1;
+
+  task length_program();
+    int unsigned ops [16];
+    int unsigned data[ 4];
+    tb_prog_clear();
+    tb_prog_stage_enable(0, 1);
+    foreach (ops[k]) ops[k] = 0;
+    ops[0] = tb_prog_op(2, 0, tb_prog_opnd(0, int'(mi_pkg::MD_LENGTH)), tb_prog_opnd(3, 0), 0);
+    ops[1] = tb_prog_op(2, 1, tb_prog_opnd(0, int'(mi_pkg::MD_STATUS)), tb_prog_opnd(3, 0), 0);
+    tb_prog_program(0, LENGTH_PROGRAM, ops, 0, 0);
+    data = '{0, 0, 0, 0};
+    tb_prog_stage_default(0, LENGTH_PROGRAM, data);
+    send_program();
+  endtask
+
   task test_oversize();
     standard_setup("oversize");
+    length_program();
     send_frames(0, frame_count);
     wait_quiet();
     reg_write(REG_GIANT_LIMIT, 32'(tb_meta(-1, "giant_limit", 16383)));
