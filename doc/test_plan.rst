@@ -688,10 +688,10 @@ frames are edited and counted as without the later header.
 the shim parsed at 4 bytes, at 8 bytes, at 8 bytes followed by a shim of 4
 bytes in a spare instance and the telemetry header, and at 4 bytes
 followed by a header of no bytes in a spare instance and the telemetry
-header. Half of its telemetry frames carry a shim word and one other word
-in front of the block, laid out so that a telemetry header taken 8 bytes
-behind the front shim would be processed. Only the first and third
-programs give a block. ``shim_unknown_reduced`` (seed 81) takes the local
+header. Eight of its frames carry a shim word and one other word in front
+of the block, laid out so that a telemetry header taken 8 bytes behind the
+front shim would be processed. Only the first and third programs give a
+block. ``shim_unknown_reduced`` (seed 81) takes the local
 Ethernet type (0x88B5) to the shim, and sends such frames and IPv4 frames
 of 150 to 9,000 bytes around MTUs of 200 and 2,000. Frames of more than
 two beats behind the local type have no known header-path length and must
