@@ -23,6 +23,9 @@ class tb_axil_req;
   bit     [31:0] tbl_wdata    [17];
   longint        finish_cycle;
   longint        perform_cycle;
+  longint        aw_cycle;
+  longint        w_cycle;
+  longint        offer_cycle;
 endclass
 
 class tb_axil;
@@ -45,6 +48,7 @@ class tb_axil;
   int                delay_max;
   int                ready_pct;
   int                outstanding;
+  bit                start_into_reset;
 
   // Bus values for the next cycle
   bit                awvalid;
@@ -124,8 +128,15 @@ class tb_axil;
                      bit [1:0] bresp, bit arready, bit rvalid, bit [31:0] rdata, bit [1:0] rresp);
     // Handshakes
     if (rst_n) begin
+      if (bvalid && write_flight.size() > 0 && write_flight[0].offer_cycle == 0) begin
+        write_flight[0].offer_cycle = c;
+      end
+      if (rvalid && read_flight.size() > 0 && read_flight[0].offer_cycle == 0) begin
+        read_flight[0].offer_cycle = c;
+      end
       if (awvalid && awready) begin
         aw_current.aw_done = 1'b1;
+        aw_current.aw_cycle = c;
         if (aw_current.w_done) aw_current.perform_cycle = c;
         aw_current         = null;
         awvalid            = 1'b0;
@@ -133,6 +144,7 @@ class tb_axil;
       end
       if (wvalid && wready) begin
         w_current.w_done = 1'b1;
+        w_current.w_cycle = c;
         if (w_current.aw_done) w_current.perform_cycle = c;
         w_current        = null;
         wvalid           = 1'b0;
@@ -185,7 +197,9 @@ class tb_axil;
     prev_rdata  = rdata;
     prev_rresp  = rresp;
 
-    if (rst_next) begin
+    // A master sharing the reset can still raise a valid in the first reset
+    // cycle, which it decides before it sees the reset
+    if (rst_next || (start_into_reset && rst_n)) begin
       start_requests(c);
     end
     bready = (ready_pct >= 100) || ($urandom_range(99) < ready_pct);

@@ -9,6 +9,7 @@ class tb_env;
   tb_sink          col;
   tb_axil          axil;
   tb_cover         cover_points;
+  tb_gate          gate;
 
   // Reset, time and budget
   int              reset_left;
@@ -80,6 +81,7 @@ class tb_env;
     col               = new("collector", 1'b0);
     axil              = new();
     cover_points      = new();
+    gate              = new();
     time_step         = 3;
     watchdog_cycles   = 40000;
     budget_cycles     = 4000000;

@@ -162,6 +162,33 @@ package tb_pkg;
   localparam int RPT_SEQ_BYTE = 46;
   localparam real CLOCK_MHZ = 360.0;
 
+  // Ports closed around a reset: for each port, the cycles from the first
+  // cycle with i_rst_n low to its first closed cycle, and from the first
+  // cycle with i_rst_n high to its first cycle open again (Datasheet,
+  // section 12). Input ports close their ready, output ports their valid.
+  localparam int PORTS = 8;
+  localparam int PORT_S = 0;
+  localparam int PORT_AW = 1;
+  localparam int PORT_W = 2;
+  localparam int PORT_AR = 3;
+  localparam int PORT_B = 4;
+  localparam int PORT_R = 5;
+  localparam int PORT_M = 6;
+  localparam int PORT_RPT = 7;
+  localparam string PORT_NAMES[PORTS] = '{"s_axis", "AW", "W", "AR", "B", "R", "m_axis", "r_axis"};
+  localparam string PORT_SIGNALS[PORTS] = '{
+      "o_s_tready",
+      "o_axil_awready",
+      "o_axil_wready",
+      "o_axil_arready",
+      "o_axil_bvalid",
+      "o_axil_rvalid",
+      "o_m_tvalid",
+      "o_r_tvalid"
+  };
+  localparam int GATE_FALL[PORTS] = '{0, 1, 1, 1, 1, 1, 1, 1};
+  localparam int OPEN_RELEASE[PORTS] = '{SWEEP_CYCLES + 1, 0, 0, 0, 1, 1, 1, 1};
+
   // Register map
   localparam bit [15:0] REG_ID = 16'h0000;
   localparam bit [15:0] REG_VERSION = 16'h0004;
@@ -268,6 +295,7 @@ package tb_pkg;
   `include "tb_tm.svh"
   `include "tb_sink.svh"
   `include "tb_axil.svh"
+  `include "tb_gate.svh"
   `include "tb_cover.svh"
   `include "tb_env.svh"
   `include "tb_test.svh"

@@ -31,6 +31,7 @@ class tb_sink;
   tb_out                       done          [          $];
   longint                      first_valid;
   bit                          waiting_start;
+  longint                      first_start;
 
   // Statistics
   int unsigned                 util_count    [LOCAL_PORTS];
@@ -48,6 +49,7 @@ class tb_sink;
     ready_now  = 1'b0;
     prev_rst_n = 1'b1;
     last_cut   = -1;
+    first_start = -1;
   endfunction
 
   // A frame cut by a reset waits only for the start beat that drops it
@@ -85,6 +87,9 @@ class tb_sink;
       waiting_start = 1'b1;
       first_valid   = c;
     end
+    if (valid && rst_n && sof && first_start < 0) begin
+      first_start = c;
+    end
     if ($isunknown(
             valid
         ) || (valid && ($isunknown(
@@ -110,6 +115,7 @@ class tb_sink;
     end
     if (!rst_n) begin
       waiting_start = 1'b0;
+      first_start   = -1;
     end
 
     prev_rst_n = rst_n;

@@ -60,6 +60,7 @@ class tb_test;
       "stages":           test_stages();
       "reports":          test_reports();
       "reset_mid_report": test_reset_mid_report();
+      "reset_first":      test_reset_first();
       "report_rate":      test_report_rate();
       "race_cuckoo":      test_race_cuckoo();
       "race_tables":      test_race_tables();
@@ -608,6 +609,8 @@ class tb_test;
     tb_axil_req req;
     tb_frame    frame;
     int         half;
+    env.gate.enable           = 1'b1;
+    env.axil.start_into_reset = 1'b1;
     standard_setup("reset_mid");
     half = frame_count / 2;
     env.axil.delay_max = 0;
@@ -616,8 +619,9 @@ class tb_test;
     // carries on, so its tail arrives after the sweep and is discarded.
     send_frames(0, half);
     wait_mid_frames();
-    env.request_reset(4);
+    present_at_fall(4);
     wait_last_reset_cycle();
+    env.axil.outstanding = 1;
     req = env.axil.write(REG_NODE_ID, 32'h11223344);
     wait_reset_done();
     check_first_access(req);
@@ -644,8 +648,9 @@ class tb_test;
     send_frames(0, half);
     wait_mid_frames();
     env.tm.hold = 1'b1;
-    env.request_reset(3);
+    present_at_fall(3);
     wait_last_reset_cycle();
+    env.axil.outstanding = 1;
     frame = make_frame(half);
     frame.not_before = cycle + 1;
     env.tm.queue.push_front(frame);
@@ -662,6 +667,7 @@ class tb_test;
                env.sweep_end
                ));
     end
+    env.gate.report("reset_mid");
     finish();
   endtask
 
@@ -799,7 +805,7 @@ class tb_test;
     em_mask  = '{0, 0, 0, 32'hFFFF_FFFF};
     tcm_sel  = '{65, 127, 127, 127};
     tcm_mask = '{0, 0, 0, 32'h3F};
-    for (int stage = 0; stage < 6; stage++) begin
+    for (int stage = 0; stage < mi_pkg::NUM_STAGES; stage++) begin
       tb_prog_stage_enable(stage, 1);
       tb_prog_stage_keys(stage, em_sel, em_mask, tcm_sel, tcm_mask);
 
@@ -961,9 +967,9 @@ class tb_test;
     // The last stage turns on the flow watch and picks the collector
     foreach (ops[k]) ops[k] = 0;
     ops[0] = tb_prog_op(9, 0, tb_prog_opnd(1, 0), tb_prog_opnd(1, 1), 0);
-    tb_prog_program(5, 4, ops, 0, 0);
+    tb_prog_program(mi_pkg::NUM_STAGES - 1, 4, ops, 0, 0);
     data = '{32'hF00, 32'h800 | (32'(tb_meta(-1, "collector", 1)) << 8), 0, 0};
-    tb_prog_stage_default(5, 4, data);
+    tb_prog_stage_default(mi_pkg::NUM_STAGES - 1, 4, data);
     send_program();
     reg_write(REG_CTRL, 32'h3);
   endtask
@@ -1077,6 +1083,7 @@ class tb_test;
 
   `include "tb_test_fw.svh"
   `include "tb_test_reset.svh"
+  `include "tb_test_reset_first.svh"
   `include "tb_test_late.svh"
   `include "tb_test_rate.svh"
   `include "tb_test_hyst.svh"

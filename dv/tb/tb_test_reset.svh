@@ -30,12 +30,18 @@
   int     resets_with_switch;
   int     resets_with_axil;
 
+  // Accesses presented in the first cycle of a reset
+  tb_axil_req fall_write;
+  tb_axil_req fall_read;
+
   // ==========================================================================
   // Test
   // ==========================================================================
 
   task test_reset_mid_report();
     int rounds;
+    env.gate.enable           = 1'b1;
+    env.axil.start_into_reset = 1'b1;
     standard_setup("reset_mid_report");
     sweep_expected = env.sweep_end - env.reset_end;
     $display("MEASURE power_on_sweep_cycles=%0d", sweep_expected);
@@ -63,6 +69,8 @@
     if (resets_cutting_report == 0 || env.col.cut_frames == 0 || env.mac.cut_frames == 0) begin
       tb_error("no reset cut a frame and a report that the sinks then dropped");
     end
+    env.gate.report("reset_mid_report");
+    check_fall_traffic();
     finish();
   endtask
 
@@ -123,6 +131,7 @@
     watch_switch(reset_delay);
     if (cut_round) begin
       wait_both_stalled();
+      hold_responses();
     end
 
     // A table command spends most of its time in register writes, each
@@ -135,7 +144,7 @@
     // Reset, with the input held from starting another frame
     background_stop = 1'b1;
     env.tm.hold     = 1'b1;
-    env.request_reset(reset_length);
+    present_at_fall(reset_length);
     while (env.rst_n_next && !stop_request) @(tick);
     note_in_flight(round, reset_length, switch_req);
 
@@ -147,10 +156,12 @@
     first_frame            = make_frame(next_traffic % frame_count);
     first_frame.not_before = cycle + 1;
     env.tm.queue.push_front(first_frame);
-    env.tm.hold       = 1'b0;
-    env.mac.ready_pct = 100;
-    env.col.ready_pct = 100;
-    env.report_exact  = 1'b1;
+    env.tm.hold          = 1'b0;
+    env.mac.ready_pct    = 100;
+    env.col.ready_pct    = 100;
+    env.axil.ready_pct   = 100;
+    env.axil.outstanding = 1;
+    env.report_exact     = 1'b1;
     node_id           = $urandom();
     first_write       = env.axil.write(REG_NODE_ID, node_id);
     first_read        = env.axil.read(REG_GIANT_LIMIT);
@@ -219,7 +230,13 @@
     bit report_open = env.col.in_frame || env.expect_rpt.size() > 0;
     bit switch_open = switch_req.issue_cycle != 0 &&
         (!switch_req.done || switch_req.lost || switch_pending_seen);
-    bit axil_open = env.axil.write_flight.size() > 0 || env.axil.read_flight.size() > 0;
+    bit axil_open = 1'b0;
+    foreach (env.axil.write_flight[i]) begin
+      if (env.axil.write_flight[i] != fall_write) axil_open = 1'b1;
+    end
+    foreach (env.axil.read_flight[i]) begin
+      if (env.axil.read_flight[i] != fall_read) axil_open = 1'b1;
+    end
     resets_with_input += int'(input_open);
     resets_with_output += int'(output_open);
     resets_with_report += int'(report_open);
@@ -275,7 +292,7 @@
     bit  [31:0] value;
     while (!background_stop && !stop_request) begin
       int kind = $urandom_range(3);
-      int stage = $urandom_range(5);
+      int stage = $urandom_range(mi_pkg::NUM_STAGES - 1);
       int index;
       int table_code;
       case (kind)
@@ -289,11 +306,12 @@
         end
         2: begin
           table_code = 0;
-          index      = ($urandom_range(1) << 16) | ($urandom_range(511) << 7) | $urandom_range(4);
+          index      = ($urandom_range(1) << 16) | ($urandom_range(mi_pkg::EM_ROWS - 1) << 7) |
+              $urandom_range(4);
         end
         default: begin
           table_code = 1;
-          index      = 63;
+          index      = mi_pkg::TCM_ENTRIES - 1;
         end
       endcase
       reg_write(REG_TBL_INDEX, 32'(index));

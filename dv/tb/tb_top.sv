@@ -152,6 +152,7 @@ module tb_top;
                             i_axil_araddr, o_axil_rvalid, i_axil_rready, o_axil_rdata,
                             o_axil_rresp);
       env.drive_reset();
+      step_gate();
 
       env.tm.step(cycle, i_rst_n, o_s_tready);
       env.mac.step(cycle, i_rst_n, o_m_tvalid, o_m_tdata, o_m_tkeep, o_m_tlast, o_m_sof, {
@@ -211,6 +212,32 @@ module tb_top;
     if (o_m_tvalid || o_r_tvalid || o_axil_bvalid || o_axil_rvalid || o_irq) begin
       tb_error("a valid or the interrupt is active in the cycle after reset");
     end
+  endfunction
+
+  function automatic void step_gate();
+    bit open   [PORTS];
+    bit partner[PORTS];
+    open    = '{
+        o_s_tready,
+        o_axil_awready,
+        o_axil_wready,
+        o_axil_arready,
+        o_axil_bvalid,
+        o_axil_rvalid,
+        o_m_tvalid,
+        o_r_tvalid
+    };
+    partner = '{
+        i_s_tvalid,
+        i_axil_awvalid,
+        i_axil_wvalid,
+        i_axil_arvalid,
+        i_axil_bready,
+        i_axil_rready,
+        i_m_tready,
+        i_r_tready
+    };
+    env.gate.step(cycle, i_rst_n, open, partner);
   endfunction
 
 `ifndef MI_REDUCED

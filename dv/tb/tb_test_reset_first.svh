@@ -1,0 +1,244 @@
+// ============================================================================
+// tb_test_reset_first.svh : first transfer on every port after a reset
+// ============================================================================
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+
+  // Power-on, then one reset under traffic of each length. A pulse of one
+  // cycle is shorter than the registered reset copies.
+  localparam int FIRST_LENGTHS[4] = '{1, 2, 3, 7};
+  localparam int FIRST_BATCH = 24;
+  localparam int FIRST_LATENCY_MAX = 96;
+
+  int first_fails;
+
+  task test_reset_first();
+    env.gate.enable             = 1'b1;
+    env.axil.start_into_reset   = 1'b1;
+    env.tm.abandon_on_reset     = 1'b1;
+    env.report_exact            = 1'b1;
+    env.open_captures(base);
+    void'(generate_frames("reset_mid_report"));
+    next_traffic = 0;
+
+    // First accesses after the power-on reset
+    first_accesses(-1);
+
+    foreach (FIRST_LENGTHS[round]) begin
+      if (stop_request) break;
+      traffic_then_reset(round, FIRST_LENGTHS[round]);
+      first_accesses(round);
+    end
+
+    env.gate.report("reset_first");
+    check_fall_traffic();
+    if (first_fails > 0) begin
+      tb_error($sformatf("%0d first transfers missed the cycle of the datasheet", first_fails));
+    end
+    finish();
+  endtask
+
+  // ==========================================================================
+  // One release: a register write and read and a frame presented from the
+  // first cycle after it, then the first output frame and the first report
+  // ==========================================================================
+
+  task first_accesses(int round);
+    tb_axil_req write_req;
+    tb_axil_req read_req;
+    tb_axil_req back_req;
+    tb_frame    frame;
+    longint     released;
+    int         latency;
+    int         reports;
+    bit [31:0]  node_id = $urandom();
+
+    // Last reset cycle, which for a pulse of one cycle is also its first.
+    // Work queued in reset is dropped.
+    while ((env.reset_left > 0 || env.rst_n_next) && !stop_request) @(tick);
+    drop_queued_requests();
+    env.tm.queue.delete();
+    env.tm.hold          = 1'b0;
+    env.tm.gap_left      = 0;
+    env.tm.gap_in_pct    = 0;
+    env.tm.gap_out_pct   = 0;
+    env.axil.delay_max   = 0;
+    env.axil.outstanding = 1;
+    env.axil.ready_pct   = 100;
+    env.mac.ready_pct    = 100;
+    env.col.ready_pct    = 100;
+    env.report_exact     = 1'b1;
+    frame                = make_frame(next_traffic % frame_count);
+    frame.not_before     = cycle + 1;
+    next_traffic++;
+    env.tm.queue.push_front(frame);
+    write_req = env.axil.write(REG_NODE_ID, node_id);
+    read_req  = env.axil.read(REG_GIANT_LIMIT);
+    env.begin_phase($sformatf("first_%0d", round));
+    wait_reset_done();
+    released = env.reset_end;
+    if (write_req.issue_cycle != released || read_req.issue_cycle != released ||
+        env.tm.sending != frame || env.tm.beat != 0 || !env.tm.valid) begin
+      tb_error($sformatf("round %0d: a first access was not presented in cycle %0d", round,
+                         released));
+    end
+
+    // Register write and read, each half on its own port
+    wait_req(write_req);
+    wait_req(read_req);
+    check_first(round, "AW", PORT_AW, write_req.aw_cycle, released, 1'b1);
+    check_first(round, "W", PORT_W, write_req.w_cycle, released, 1'b1);
+    check_first(round, "AR", PORT_AR, read_req.perform_cycle, released, 1'b1);
+    check_first(round, "B", PORT_B, write_req.offer_cycle, released, 1'b0);
+    check_first(round, "R", PORT_R, read_req.offer_cycle, released, 1'b0);
+    if (write_req.lost || read_req.lost) begin
+      tb_error($sformatf("round %0d: a register access presented after the release was lost",
+                         round));
+    end
+    back_req = env.axil.read(REG_NODE_ID);
+    wait_req(back_req);
+    if (back_req.rdata != node_id) begin
+      tb_error($sformatf("round %0d: NODE_ID reads 0x%08h after the first write of 0x%08h", round,
+                         back_req.rdata, node_id));
+    end
+
+    while (background_running > 0 && !stop_request) @(tick);
+
+    // The frame waits for the sweep, and is the first to leave
+    wait_until_sweep_end();
+    wait_quiet();
+    check_first(round, "s_axis", PORT_S, frame.first_cycle, released, 1'b1);
+    if (!env.latency_of_source.exists(frame.source) || env.frames_checked == 0) begin
+      tb_error($sformatf("round %0d: the frame presented at the release never left", round));
+    end else begin
+      latency = env.latency_of_source[frame.source];
+      $display("MEASURE round=%0d first frame accepted %0d cycles after the release, out %0d later",
+               round, frame.first_cycle - released, latency);
+      if (env.gate.first_open[PORT_M] != frame.first_cycle + longint'(latency) ||
+          env.mac.first_start != env.gate.first_open[PORT_M]) begin
+        tb_error($sformatf("round %0d: first o_m_tvalid in cycle %0d, not the first frame's start",
+                           round, env.gate.first_open[PORT_M]));
+      end
+      check_first(round, "m_axis", PORT_M, env.gate.first_open[PORT_M], released, 1'b0);
+      if (latency > FIRST_LATENCY_MAX) begin
+        tb_error($sformatf("round %0d: first frame out %0d cycles after it was accepted", round,
+                           latency));
+      end
+    end
+
+    // Programs, then the first report of a checked batch
+    reports = int'(env.reports_checked);
+    load_default_program();
+    configure_from_meta();
+    load_reset_program();
+    if (env.gate.first_open[PORT_RPT] >= 0) begin
+      tb_error($sformatf("round %0d: o_r_tvalid in cycle %0d with no report possible", round,
+                         env.gate.first_open[PORT_RPT]));
+    end
+    send_frames(next_traffic % frame_count, FIRST_BATCH);
+    next_traffic += FIRST_BATCH;
+    wait_quiet();
+    if (int'(env.reports_checked) == reports) begin
+      tb_error($sformatf("round %0d: no report after the release", round));
+    end else begin
+      $display("MEASURE round=%0d first report offered %0d cycles after the release", round,
+               env.gate.first_open[PORT_RPT] - released);
+      if (env.col.first_start != env.gate.first_open[PORT_RPT]) begin
+        tb_error($sformatf("round %0d: first o_r_tvalid in cycle %0d is no report start", round,
+                           env.gate.first_open[PORT_RPT]));
+      end
+      check_first(round, "r_axis", PORT_RPT, env.gate.first_open[PORT_RPT], released, 1'b0);
+    end
+  endtask
+
+  // A transfer presented from the release must be taken in the first open
+  // cycle of the datasheet. Other first transfers must not come earlier.
+  function void check_first(int round, string port, int p, longint seen, longint released,
+                            bit exact);
+    longint opens = released + longint'(OPEN_RELEASE[p]);
+    string  rule = exact ? "expected exactly" : "expected no earlier than";
+    $display("MEASURE round=%0d %s first transfer %0d cycles after the release, open from %0d",
+             round, port, seen - released, OPEN_RELEASE[p]);
+    if (seen <= 0 || seen < opens || (exact && seen != opens)) begin
+      first_fails++;
+      tb_error($sformatf(
+               "round %0d: first %s transfer in cycle %0d, %0d after the release in %0d; %s %0d",
+               round, port, seen, seen - released, released, rule, OPEN_RELEASE[p]));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Traffic on every port, then a reset of the given length
+  // ==========================================================================
+
+  // Odd rounds hold the output, report and response channels with ready
+  // low into the reset, so that each offers a transfer as reset falls.
+  // Even rounds let them run, with register accesses in the background.
+  task traffic_then_reset(int round, int length);
+    bit stall = round % 2 == 1;
+    env.tm.gap_in_pct  = 0;
+    env.tm.gap_out_pct = 10;
+    env.mac.ready_pct  = 80;
+    env.col.ready_pct  = stall ? 30 : 100;
+    env.report_exact   = !stall;
+    env.axil.delay_max = stall ? 0 : 1;
+
+    background_stop    = 1'b0;
+    background_running = stall ? 1 : 2;
+    fork
+      feed_frames();
+    join_none
+    if (!stall) begin
+      fork
+        register_access_loop();
+      join_none
+    end
+    wait_cycles($urandom_range(400, 150));
+
+    if (stall) begin
+      wait_both_stalled();
+      hold_responses();
+    end
+
+    // New accesses presented in the first reset cycle, beside any held
+    background_stop = 1'b1;
+    present_at_fall(length);
+    while (env.rst_n_next && !stop_request) @(tick);
+    $display("MEASURE round=%0d reset of %0d cycles from cycle %0d", round, length, cycle);
+  endtask
+
+  // Response channels held with ready low until each offers a response
+  task hold_responses();
+    env.axil.ready_pct   = 0;
+    env.axil.outstanding = 3;
+    void'(env.axil.write(REG_IRQ_ENABLE, 32'h3F, 4'hF, 1'b0));
+    void'(env.axil.read(REG_ID, 1'b0));
+    for (int waited = 0; waited < 400 && !stop_request; waited++) begin
+      if (env.gate.prev_open[PORT_B] && env.gate.prev_open[PORT_R]) return;
+      @(tick);
+    end
+    tb_error("write and read responses never both held before the reset");
+  endtask
+
+  // Reset requested, with a write and a read presented in its first cycle
+  task present_at_fall(int length);
+    env.axil.outstanding = 3;
+    env.request_reset(length);
+    fall_write = env.axil.write(REG_NODE_ID, $urandom(), 4'hF, 1'b0);
+    fall_read  = env.axil.read(REG_NODE_ID, 1'b0);
+  endtask
+
+  // Every port must have met traffic at some fall of i_rst_n: its partner
+  // driving, and for the output ports a transfer offered just before
+  function void check_fall_traffic();
+    foreach (env.gate.partner_at_fall[p]) begin
+      if (env.gate.partner_at_fall[p] == 0) begin
+        tb_error($sformatf("%s: no reset fell with traffic from the partner", PORT_NAMES[p]));
+      end
+      if (p >= PORT_B && env.gate.open_at_fall[p] == 0) begin
+        tb_error($sformatf("%s: no reset fell with a transfer offered", PORT_NAMES[p]));
+      end
+    end
+  endfunction
