@@ -192,7 +192,12 @@ class tb_env;
         tm.discard_pending = 0;
       end
       sample_frames(c, time_now);
-      end_interval();
+
+      // Intervals run from the first cycle after reset, in which the units
+      // leave reset
+      if (c - reset_end >= longint'(RESET_LATENCY)) begin
+        end_interval();
+      end
       model_frames();
       compare_frames();
       compare_reports();

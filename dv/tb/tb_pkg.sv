@@ -162,11 +162,12 @@ package tb_pkg;
   localparam int RPT_SEQ_BYTE = 46;
   localparam real CLOCK_MHZ = 360.0;
 
-  // Ports closed around a reset: for each port, the cycles from the first
-  // cycle with i_rst_n low to its first closed cycle, and from the first
-  // cycle with i_rst_n high to its first cycle open again (Datasheet,
-  // section 12). Input ports close their ready, output ports their valid.
-  localparam int PORTS = 8;
+  // Ports closed around a reset (Datasheet, section 12): input ports by
+  // their ready, output ports and the interrupt by their valid. Every port
+  // is closed from the first cycle with i_rst_n low, and the units leave
+  // reset RST_LAT cycles after the first cycle with i_rst_n high, still
+  // closed. The input then waits for the sweep.
+  localparam int PORTS = 9;
   localparam int PORT_S = 0;
   localparam int PORT_AW = 1;
   localparam int PORT_W = 2;
@@ -175,7 +176,18 @@ package tb_pkg;
   localparam int PORT_R = 5;
   localparam int PORT_M = 6;
   localparam int PORT_RPT = 7;
-  localparam string PORT_NAMES[PORTS] = '{"s_axis", "AW", "W", "AR", "B", "R", "m_axis", "r_axis"};
+  localparam int PORT_IRQ = 8;
+  localparam string PORT_NAMES[PORTS] = '{
+      "s_axis",
+      "AW",
+      "W",
+      "AR",
+      "B",
+      "R",
+      "m_axis",
+      "r_axis",
+      "irq"
+  };
   localparam string PORT_SIGNALS[PORTS] = '{
       "o_s_tready",
       "o_axil_awready",
@@ -184,10 +196,23 @@ package tb_pkg;
       "o_axil_bvalid",
       "o_axil_rvalid",
       "o_m_tvalid",
-      "o_r_tvalid"
+      "o_r_tvalid",
+      "o_irq"
   };
-  localparam int GATE_FALL[PORTS] = '{0, 1, 1, 1, 1, 1, 1, 1};
-  localparam int OPEN_RELEASE[PORTS] = '{SWEEP_CYCLES + 1, 0, 0, 0, 1, 1, 1, 1};
+  localparam int RESET_LATENCY = 2;
+  localparam int PORT_OPEN = RESET_LATENCY + 1;
+  localparam int GATE_FALL[PORTS] = '{0, 0, 0, 0, 0, 0, 0, 0, 0};
+  localparam int OPEN_RELEASE[PORTS] = '{
+      RESET_LATENCY + SWEEP_CYCLES + 1,
+      PORT_OPEN,
+      PORT_OPEN,
+      PORT_OPEN,
+      PORT_OPEN,
+      PORT_OPEN,
+      PORT_OPEN,
+      PORT_OPEN,
+      PORT_OPEN
+  };
 
   // Register map
   localparam bit [15:0] REG_ID = 16'h0000;

@@ -6,30 +6,46 @@
   // Test
   // ==========================================================================
 
-  // Power-on, then one reset under traffic of each length. A pulse of one
-  // cycle is shorter than the registered reset copies.
-  localparam int FIRST_LENGTHS[4] = '{1, 2, 3, 7};
+  // Power-on, then one reset under traffic of each length, and last a pulse
+  // of one cycle followed one cycle later by a pulse of two. A pulse of one
+  // cycle is shorter than the reset tree.
+  localparam int FIRST_LENGTHS[5] = '{1, 2, 3, 7, 1};
+  localparam int FIRST_AGAIN[5] = '{0, 0, 0, 0, 2};
   localparam int FIRST_BATCH = 24;
+
+  // First transfers counted from the release (Datasheet, sections 12.3 and
+  // 13.1): a write response 6 cycles after AW and W, a read response 6
+  // cycles after AR, or 4 cycles after the response of a write ready in
+  // the same cycle
+  localparam int FIRST_B = PORT_OPEN + 6;
+  localparam int FIRST_R_ALONE = PORT_OPEN + 6;
+  localparam int FIRST_R_BEHIND = FIRST_B + 4;
   localparam int FIRST_LATENCY_MAX = 96;
+
+  // Accesses presented from the release: a write and a read, a write alone
+  // or a read alone
+  localparam int FIRST_BOTH = 0;
+  localparam int FIRST_WRITE = 1;
+  localparam int FIRST_READ = 2;
 
   int first_fails;
 
   task test_reset_first();
-    env.gate.enable             = 1'b1;
-    env.axil.start_into_reset   = 1'b1;
-    env.tm.abandon_on_reset     = 1'b1;
-    env.report_exact            = 1'b1;
+    env.gate.enable           = 1'b1;
+    env.axil.start_into_reset = 1'b1;
+    env.tm.abandon_on_reset   = 1'b1;
+    env.report_exact          = 1'b1;
     env.open_captures(base);
     void'(generate_frames("reset_mid_report"));
     next_traffic = 0;
 
     // First accesses after the power-on reset
-    first_accesses(-1);
+    first_accesses(-1, FIRST_BOTH);
 
     foreach (FIRST_LENGTHS[round]) begin
       if (stop_request) break;
-      traffic_then_reset(round, FIRST_LENGTHS[round]);
-      first_accesses(round);
+      traffic_then_reset(round, FIRST_LENGTHS[round], FIRST_AGAIN[round]);
+      first_accesses(round, round % 3);
     end
 
     env.gate.report("reset_first");
@@ -41,15 +57,16 @@
   endtask
 
   // ==========================================================================
-  // One release: a register write and read and a frame presented from the
-  // first cycle after it, then the first output frame and the first report
+  // One release: register accesses and a frame presented from the first
+  // cycle after it, then the first output frame and the first report
   // ==========================================================================
 
-  task first_accesses(int round);
+  task first_accesses(int round, int kind);
     tb_axil_req write_req;
     tb_axil_req read_req;
     tb_axil_req back_req;
     tb_frame    frame;
+    tb_frame    batch_first;
     longint     released;
     int         latency;
     int         reports;
@@ -74,43 +91,52 @@
     frame.not_before     = cycle + 1;
     next_traffic++;
     env.tm.queue.push_front(frame);
-    write_req = env.axil.write(REG_NODE_ID, node_id);
-    read_req  = env.axil.read(REG_GIANT_LIMIT);
+    if (kind != FIRST_READ) write_req = env.axil.write(REG_NODE_ID, node_id);
+    if (kind != FIRST_WRITE) read_req = env.axil.read(REG_GIANT_LIMIT);
     env.begin_phase($sformatf("first_%0d", round));
     wait_reset_done();
     released = env.reset_end;
-    if (write_req.issue_cycle != released || read_req.issue_cycle != released ||
-        env.tm.sending != frame || env.tm.beat != 0 || !env.tm.valid) begin
+    if ((write_req != null && write_req.issue_cycle != released) ||
+        (read_req != null && read_req.issue_cycle != released) || env.tm.sending != frame ||
+        env.tm.beat != 0 || !env.tm.valid) begin
       tb_error($sformatf("round %0d: a first access was not presented in cycle %0d", round,
                          released));
     end
 
     // Register write and read, each half on its own port
-    wait_req(write_req);
-    wait_req(read_req);
-    check_first(round, "AW", PORT_AW, write_req.aw_cycle, released, 1'b1);
-    check_first(round, "W", PORT_W, write_req.w_cycle, released, 1'b1);
-    check_first(round, "AR", PORT_AR, read_req.perform_cycle, released, 1'b1);
-    check_first(round, "B", PORT_B, write_req.offer_cycle, released, 1'b0);
-    check_first(round, "R", PORT_R, read_req.offer_cycle, released, 1'b0);
-    if (write_req.lost || read_req.lost) begin
-      tb_error($sformatf("round %0d: a register access presented after the release was lost",
-                         round));
+    if (write_req != null) begin
+      wait_req(write_req);
+      check_first(round, "AW", write_req.aw_cycle, released, PORT_OPEN, 1'b1);
+      check_first(round, "W", write_req.w_cycle, released, PORT_OPEN, 1'b1);
+      check_first(round, "B", write_req.offer_cycle, released, FIRST_B, 1'b1);
+      if (write_req.lost) begin
+        tb_error($sformatf("round %0d: the write presented at the release was lost", round));
+      end
     end
-    back_req = env.axil.read(REG_NODE_ID);
-    wait_req(back_req);
-    if (back_req.rdata != node_id) begin
-      tb_error($sformatf("round %0d: NODE_ID reads 0x%08h after the first write of 0x%08h", round,
-                         back_req.rdata, node_id));
+    if (read_req != null) begin
+      wait_req(read_req);
+      check_first(round, "AR", read_req.perform_cycle, released, PORT_OPEN, 1'b1);
+      check_first(round, "R", read_req.offer_cycle, released,
+                  (kind == FIRST_BOTH) ? FIRST_R_BEHIND : FIRST_R_ALONE, 1'b1);
+      if (read_req.lost) begin
+        tb_error($sformatf("round %0d: the read presented at the release was lost", round));
+      end
     end
-
+    if (write_req != null) begin
+      back_req = env.axil.read(REG_NODE_ID);
+      wait_req(back_req);
+      if (back_req.rdata != node_id) begin
+        tb_error($sformatf("round %0d: NODE_ID reads 0x%08h after the first write of 0x%08h",
+                           round, back_req.rdata, node_id));
+      end
+    end
     while (background_running > 0 && !stop_request) @(tick);
 
     // The frame waits for the sweep, and is the first to leave
     wait_until_sweep_end();
     wait_quiet();
-    check_first(round, "s_axis", PORT_S, frame.first_cycle, released, 1'b1);
-    if (!env.latency_of_source.exists(frame.source) || env.frames_checked == 0) begin
+    check_first(round, "s_axis", frame.first_cycle, released, OPEN_RELEASE[PORT_S], 1'b1);
+    if (!env.latency_of_source.exists(frame.source)) begin
       tb_error($sformatf("round %0d: the frame presented at the release never left", round));
     end else begin
       latency = env.latency_of_source[frame.source];
@@ -121,14 +147,15 @@
         tb_error($sformatf("round %0d: first o_m_tvalid in cycle %0d, not the first frame's start",
                            round, env.gate.first_open[PORT_M]));
       end
-      check_first(round, "m_axis", PORT_M, env.gate.first_open[PORT_M], released, 1'b0);
+      check_first(round, "m_axis", env.gate.first_open[PORT_M], released,
+                  OPEN_RELEASE[PORT_S] + 1, 1'b0);
       if (latency > FIRST_LATENCY_MAX) begin
         tb_error($sformatf("round %0d: first frame out %0d cycles after it was accepted", round,
                            latency));
       end
     end
 
-    // Programs, then the first report of a checked batch
+    // Programs, then the first report, of a frame of a checked batch
     reports = int'(env.reports_checked);
     load_default_program();
     configure_from_meta();
@@ -137,7 +164,9 @@
       tb_error($sformatf("round %0d: o_r_tvalid in cycle %0d with no report possible", round,
                          env.gate.first_open[PORT_RPT]));
     end
-    send_frames(next_traffic % frame_count, FIRST_BATCH);
+    batch_first = make_frame(next_traffic % frame_count);
+    env.tm.push(batch_first);
+    send_frames((next_traffic + 1) % frame_count, FIRST_BATCH - 1);
     next_traffic += FIRST_BATCH;
     wait_quiet();
     if (int'(env.reports_checked) == reports) begin
@@ -145,27 +174,28 @@
     end else begin
       $display("MEASURE round=%0d first report offered %0d cycles after the release", round,
                env.gate.first_open[PORT_RPT] - released);
-      if (env.col.first_start != env.gate.first_open[PORT_RPT]) begin
-        tb_error($sformatf("round %0d: first o_r_tvalid in cycle %0d is no report start", round,
-                           env.gate.first_open[PORT_RPT]));
+      if (env.col.first_start != env.gate.first_open[PORT_RPT] ||
+          env.gate.first_open[PORT_RPT] <= batch_first.first_cycle) begin
+        tb_error($sformatf(
+                 "round %0d: first o_r_tvalid in cycle %0d, no report start after frame %0d",
+                 round, env.gate.first_open[PORT_RPT], batch_first.first_cycle));
       end
-      check_first(round, "r_axis", PORT_RPT, env.gate.first_open[PORT_RPT], released, 1'b0);
     end
   endtask
 
-  // A transfer presented from the release must be taken in the first open
-  // cycle of the datasheet. Other first transfers must not come earlier.
-  function void check_first(int round, string port, int p, longint seen, longint released,
+  // A transfer presented from the release must be taken exactly in the
+  // cycle of the datasheet, and no first transfer may come earlier
+  function void check_first(int round, string port, longint seen, longint released, int figure,
                             bit exact);
-    longint opens = released + longint'(OPEN_RELEASE[p]);
+    longint due = released + longint'(figure);
     string  rule = exact ? "expected exactly" : "expected no earlier than";
-    $display("MEASURE round=%0d %s first transfer %0d cycles after the release, open from %0d",
-             round, port, seen - released, OPEN_RELEASE[p]);
-    if (seen <= 0 || seen < opens || (exact && seen != opens)) begin
+    $display("MEASURE round=%0d %s first transfer %0d cycles after the release, datasheet %0d",
+             round, port, seen - released, figure);
+    if (seen <= 0 || seen < due || (exact && seen != due)) begin
       first_fails++;
       tb_error($sformatf(
                "round %0d: first %s transfer in cycle %0d, %0d after the release in %0d; %s %0d",
-               round, port, seen, seen - released, released, rule, OPEN_RELEASE[p]));
+               round, port, seen, seen - released, released, rule, figure));
     end
   endfunction
 
@@ -176,7 +206,7 @@
   // Odd rounds hold the output, report and response channels with ready
   // low into the reset, so that each offers a transfer as reset falls.
   // Even rounds let them run, with register accesses in the background.
-  task traffic_then_reset(int round, int length);
+  task traffic_then_reset(int round, int length, int again);
     bit stall = round % 2 == 1;
     env.tm.gap_in_pct  = 0;
     env.tm.gap_out_pct = 10;
@@ -207,6 +237,14 @@
     present_at_fall(length);
     while (env.rst_n_next && !stop_request) @(tick);
     $display("MEASURE round=%0d reset of %0d cycles from cycle %0d", round, length, cycle);
+
+    // A second pulse after one cycle high, while the ports are still closed
+    if (again > 0) begin
+      while (!env.rst_n_next && !stop_request) @(tick);
+      env.request_reset(again);
+      @(tick);
+      $display("MEASURE round=%0d reset of %0d cycles from cycle %0d", round, again, cycle);
+    end
   endtask
 
   // Response channels held with ready low until each offers a response
@@ -231,9 +269,11 @@
   endtask
 
   // Every port must have met traffic at some fall of i_rst_n: its partner
-  // driving, and for the output ports a transfer offered just before
+  // driving, and for the output ports a transfer offered just before. The
+  // interrupt has no partner.
   function void check_fall_traffic();
     foreach (env.gate.partner_at_fall[p]) begin
+      if (p == PORT_IRQ) continue;
       if (env.gate.partner_at_fall[p] == 0) begin
         tb_error($sformatf("%s: no reset fell with traffic from the partner", PORT_NAMES[p]));
       end

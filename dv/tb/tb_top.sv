@@ -225,7 +225,8 @@ module tb_top;
         o_axil_bvalid,
         o_axil_rvalid,
         o_m_tvalid,
-        o_r_tvalid
+        o_r_tvalid,
+        o_irq
     };
     partner = '{
         i_s_tvalid,
@@ -235,7 +236,8 @@ module tb_top;
         i_axil_bready,
         i_axil_rready,
         i_m_tready,
-        i_r_tready
+        i_r_tready,
+        1'b0
     };
     env.gate.step(cycle, i_rst_n, open, partner);
   endfunction
