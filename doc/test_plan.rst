@@ -283,6 +283,72 @@ Point                          Samples                         Bins             
                                                                switch, empty                       reset_mid
 =============================  ==============================  ==================================  ==============================
 
+The reset tests check every port around each reset against the Datasheet,
+section 12. A port monitor of the testbench takes the ready of each input
+port (s_axis, AW, W, AR), the valid of each output port (B, R, m_axis,
+r_axis) and ``o_irq`` in every cycle. It fails the test when one of them is
+high from the first cycle in which ``i_rst_n`` is low (cycle *A*) up to and
+including the cycle in which the units leave reset (cycle *R* + 2, where
+*R* is the first cycle with ``i_rst_n`` high), or for ``o_s_tready`` up to
+the end of the reset sweep (cycle *R* + 16,386). A second reset that falls
+before the ports open keeps them closed until RST_LAT cycles after its own
+release. The monitor also counts, for each port, the resets at which its
+partner drove its valid or ready in cycle *A* - 1 or *A*, and those at
+which the block offered a transfer in cycle *A* - 1. In these tests the
+AXI4-Lite master presents a write and a read in cycle *A*, as a master
+that shares the reset can, and every transfer of a lost access is ignored.
+The tests are listed in the following table.
+
+=================  ==============================  ===========================================
+Test               Builds and seeds                Stimulus and checks
+=================  ==============================  ===========================================
+reset_mid          tb (14), tb_reduced (81)        Two resets of 4 and 3 cycles with the input
+                                                   and the output in mid-frame, the input
+                                                   held valid through the first. A register
+                                                   write and a frame are presented in cycle
+                                                   *R*, the sweep must end within 16 cycles
+                                                   of 16,384 and the frame must be accepted
+                                                   as it ends.
+reset_mid_report   tb (20, 1, 41 to 44),           Resets of 2 to 8 cycles (two, or four with
+                   tb_reduced (82, and 83 with     ``+RESETS=4``) under frames, reports, table
+                   four resets)                    commands, a bank switch and register
+                                                   accesses. In the first round the output,
+                                                   the report stream and both AXI4-Lite
+                                                   response channels are held with ready low
+                                                   into the reset, each offering a transfer.
+                                                   Every port must meet its partner's traffic
+                                                   at some reset, and every output port must
+                                                   offer a transfer at some reset.
+reset_first        tb (26), tb_reduced (84)        Power-on, then resets of 1, 2, 3 and 7
+                                                   cycles under traffic, and a pulse of one
+                                                   cycle followed one cycle later by a pulse
+                                                   of two. Odd rounds hold the output, report
+                                                   and response channels into the reset. From
+                                                   cycle *R* a frame and a register write, a
+                                                   read or both are presented. AW, W and AR
+                                                   must be accepted in *R* + 3, B offered in
+                                                   *R* + 9, R in *R* + 9, or *R* + 13 behind a
+                                                   write ready in the same cycle, and the
+                                                   frame accepted in *R* + 16,387. Its first
+                                                   beat must be the first ``o_m_tvalid`` after
+                                                   the release, at most 96 cycles after it was
+                                                   accepted. The first report must follow the
+                                                   first frame sent after the programs are
+                                                   loaded. The frames, the reports and the
+                                                   register values are checked against the
+                                                   model, including a register read in cycle
+                                                   *R* that must return its reset value.
+=================  ==============================  ===========================================
+
+On the RTL before the reset tree (commit dbd0281) all four reduced runs
+fail as they should: the ready and valid outputs are still high in cycle
+*A*, AW, W and AR are accepted in *R* + 1, B is offered in *R* + 7, R in
+*R* + 11 and the input opens in *R* + 16,385. With the reset tree,
+``reset_first_reduced`` and ``reset_mid_reduced`` pass. Both
+``reset_mid_report_reduced`` runs stop at the first reset, where the RTL
+assertion ``a_arvalid_held`` of mi_csr_axil fails at the end of cycle *A*
+with register reads in flight, so they stand in the known failures.
+
 The maintenance point is sampled once for each table command that finds a
 frame presented at the input before its TBL_STATUS read shows it done, and
 once for each run of input traffic that lasts a whole SCRUB_INTERVAL at its

@@ -73,8 +73,9 @@ class tb_sink;
       tb_error($sformatf("%s: valid in the cycle after a reset edge", name));
     end
 
-    // Payload held while not accepted
-    if (prev_rst_n && prev_valid && !prev_ready) begin
+    // Payload held while not accepted. The ports close in the first cycle
+    // of a reset, which drops the valid.
+    if (rst_n && prev_rst_n && prev_valid && !prev_ready) begin
       if (!valid) begin
         tb_error($sformatf("%s: valid dropped before the beat was accepted", name));
       end else if (data !== prev_data || keep !== prev_keep || last !== prev_last ||

@@ -245,8 +245,8 @@
     resets_with_axil += int'(axil_open);
     resets_cutting_frame += int'(env.mac.in_frame);
     resets_cutting_report += int'(env.col.in_frame);
-    $display("MEASURE round=%0d reset %0d cycles after the switch write, %0d cycles long", round,
-             cycle - switch_req.issue_cycle, reset_length);
+    $display("MEASURE round=%0d reset in cycle %0d, %0d cycles after the switch write, %0d long",
+             round, cycle, cycle - switch_req.issue_cycle, reset_length);
     $display("MEASURE round=%0d in flight: input %0d output %0d report %0d table %0d switch %0d axil %0d",
              round, input_open, output_open, report_open, table_command_open, switch_open,
              axil_open);

@@ -208,6 +208,9 @@
   // Even rounds let them run, with register accesses in the background.
   task traffic_then_reset(int round, int length, int again);
     bit stall = round % 2 == 1;
+
+    // A limit away from its reset value, read first after the release
+    reg_write(REG_GIANT_LIMIT, 32'(9000 + round));
     env.tm.gap_in_pct  = 0;
     env.tm.gap_out_pct = 10;
     env.mac.ready_pct  = 80;
