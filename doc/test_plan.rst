@@ -344,10 +344,12 @@ On the RTL before the reset tree (commit dbd0281) all four reduced runs
 fail as they should: the ready and valid outputs are still high in cycle
 *A*, AW, W and AR are accepted in *R* + 1, B is offered in *R* + 7, R in
 *R* + 11 and the input opens in *R* + 16,385. With the reset tree,
-``reset_first_reduced`` and ``reset_mid_reduced`` pass. Both
-``reset_mid_report_reduced`` runs stop at the first reset, where the RTL
-assertion ``a_arvalid_held`` of mi_csr_axil fails at the end of cycle *A*
-with register reads in flight, so they stand in the known failures.
+``reset_first`` and ``reset_mid`` pass on both builds. Every run of
+``reset_mid_report``, the six full-size seeds and both reduced runs, stops
+at its first reset, where the RTL assertion ``a_awvalid_held`` or
+``a_arvalid_held`` of mi_csr_axil fails at the end of cycle *A*. That
+reset holds both response channels with ready low, so register accesses
+wait at AW or AR when it falls. The runs stand in the known failures.
 
 The maintenance point is sampled once for each table command that finds a
 frame presented at the input before its TBL_STATUS read shows it done, and
