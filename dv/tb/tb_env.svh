@@ -9,6 +9,7 @@ class tb_env;
   tb_sink          col;
   tb_axil          axil;
   tb_cover         cover_points;
+  tb_gate          gate;
 
   // Reset, time and budget
   int              reset_left;
@@ -80,6 +81,7 @@ class tb_env;
     col               = new("collector", 1'b0);
     axil              = new();
     cover_points      = new();
+    gate              = new();
     time_step         = 3;
     watchdog_cycles   = 40000;
     budget_cycles     = 4000000;
@@ -190,7 +192,12 @@ class tb_env;
         tm.discard_pending = 0;
       end
       sample_frames(c, time_now);
-      end_interval();
+
+      // Intervals run from the first cycle after reset, in which the units
+      // leave reset
+      if (c - reset_end >= longint'(RESET_LATENCY)) begin
+        end_interval();
+      end
       model_frames();
       compare_frames();
       compare_reports();

@@ -31,6 +31,7 @@ class tb_sink;
   tb_out                       done          [          $];
   longint                      first_valid;
   bit                          waiting_start;
+  longint                      first_start;
 
   // Statistics
   int unsigned                 util_count    [LOCAL_PORTS];
@@ -48,6 +49,7 @@ class tb_sink;
     ready_now  = 1'b0;
     prev_rst_n = 1'b1;
     last_cut   = -1;
+    first_start = -1;
   endfunction
 
   // A frame cut by a reset waits only for the start beat that drops it
@@ -71,8 +73,9 @@ class tb_sink;
       tb_error($sformatf("%s: valid in the cycle after a reset edge", name));
     end
 
-    // Payload held while not accepted
-    if (prev_rst_n && prev_valid && !prev_ready) begin
+    // Payload held while not accepted. The ports close in the first cycle
+    // of a reset, which drops the valid.
+    if (rst_n && prev_rst_n && prev_valid && !prev_ready) begin
       if (!valid) begin
         tb_error($sformatf("%s: valid dropped before the beat was accepted", name));
       end else if (data !== prev_data || keep !== prev_keep || last !== prev_last ||
@@ -84,6 +87,9 @@ class tb_sink;
     if (valid && rst_n && !waiting_start && sof && !in_frame) begin
       waiting_start = 1'b1;
       first_valid   = c;
+    end
+    if (valid && rst_n && sof && first_start < 0) begin
+      first_start = c;
     end
     if ($isunknown(
             valid
@@ -110,6 +116,7 @@ class tb_sink;
     end
     if (!rst_n) begin
       waiting_start = 1'b0;
+      first_start   = -1;
     end
 
     prev_rst_n = rst_n;
