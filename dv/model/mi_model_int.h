@@ -73,6 +73,7 @@ extern "C" {
 #define MI_MAX_BYTES    (MI_MAX_BEATS * 128)
 #define MI_MAX_LENGTH   16383
 #define MI_SHIM_BYTES   4
+#define MI_TEL_BYTES    8
 
 #define MI_EM_POLY0 0x04C11DB7u
 #define MI_EM_POLY1 0x1EDC6F41u

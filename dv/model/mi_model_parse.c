@@ -167,6 +167,7 @@ void mi_parse(const uint8_t *window, int ended, int len, mi_parse_t *p)
   int               ip_class = 0;
   int               step_class[MI_PARSE_STEPS];
   int               step_off[MI_PARSE_STEPS];
+  int               step_len[MI_PARSE_STEPS];
   int               steps = 0;
   int               c;
   int               i;
@@ -261,6 +262,7 @@ void mi_parse(const uint8_t *window, int ended, int len, mi_parse_t *p)
     p->hdr_class[instance] = (int)((next >> 28) & 7u);
     step_class[steps]      = p->hdr_class[instance];
     step_off[steps]        = hdr_off;
+    step_len[steps]        = hdr_len;
     p->entry[steps]        = entry;
     steps++;
     if (p->hdr_class[instance] == MI_CLASS_IPV4 || p->hdr_class[instance] == MI_CLASS_IPV6) {
@@ -281,10 +283,11 @@ void mi_parse(const uint8_t *window, int ended, int len, mi_parse_t *p)
   p->steps       = steps;
 
   /* telemetry block: the first shim whose next recorded header is a
-   * telemetry header 4 bytes behind it, whatever the instances hold later */
+   * telemetry header of at least 8 bytes, 4 bytes behind it, whatever the
+   * instances hold later */
   for (i = 0; i + 1 < steps; i++) {
     if (step_class[i] == MI_CLASS_SHIM && step_class[i + 1] == MI_CLASS_TEL &&
-        step_off[i + 1] == step_off[i] + MI_SHIM_BYTES) {
+        step_off[i + 1] == step_off[i] + MI_SHIM_BYTES && step_len[i + 1] >= MI_TEL_BYTES) {
       p->tel_found = 1;
       p->shim_off  = step_off[i];
       p->tel_off   = step_off[i + 1];

@@ -664,6 +664,13 @@ static void test_block(void)
   check("no block INSERTED", reg(MI_REG_COUNTERS + 4u * MI_CNT_INSERTED), inserted + 3);
   check("no block TEL_MISMATCH", reg(MI_REG_COUNTERS + 4u * MI_CNT_TEL_MISMATCH), 0);
   check("no block MTU_EXCEEDED", reg(MI_REG_COUNTERS + 4u * MI_CNT_MTU_EXCEEDED), 0);
+
+  /* a telemetry header parsed at 4 bytes is too short for a block */
+  any_entry(shim_entry, shim_state, tel_state, MI_DRV_INST_SHIM, MI_CLASS_SHIM, 4);
+  any_entry(tel_entry, tel_state, 0, MI_DRV_INST_TEL, MI_CLASS_TEL, 4);
+  block_frame(0);
+  check_block("telemetry header of 4 bytes", -1);
+  check("short telemetry header INSERTED", reg(MI_REG_COUNTERS + 4u * MI_CNT_INSERTED), inserted + 3);
 }
 
 /* A shim behind a header that is not IP: the length is known only for a
