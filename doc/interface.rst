@@ -152,7 +152,9 @@ edge that ends cycle *c*. Every output of the block is driven from a
 register, except that the handshake outputs and ``o_irq`` are each a
 register gated with ``i_rst_n`` and with a register of the reset tree
 (section 12.1). These outputs therefore have one gate on a path from the
-input ``i_rst_n``.
+input ``i_rst_n``, which must be driven from a register of the ``i_clk``
+domain and arrive within 278 ps of the clock edge, a tenth of the period.
+The other inputs arrive within 556 ps.
 
 3. Frame Streams
 ================

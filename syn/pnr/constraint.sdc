@@ -41,6 +41,16 @@ set_input_delay -min $input_delay_min -clock $clock_name -reference_pin $referen
 set_output_delay -max $output_delay_max -clock $clock_name -reference_pin $reference_pin $data_outputs
 set_output_delay -min $output_delay_min -clock $clock_name -reference_pin $reference_pin $data_outputs
 
+# i_rst_n comes straight from a register, from the reset register of the
+# integration at mi_top and from its own copy of the reset tree at a unit.
+# At mi_top it gates the handshake outputs without a register of its own, so
+# it arrives within a tenth of the period, which leaves the gate and the
+# output budget the rest (Datasheet, section 12).
+set reset_delay_max 278
+if {[llength [get_ports -quiet i_rst_n]] > 0} {
+  set_input_delay -max $reset_delay_max -clock $clock_name -reference_pin $reference_pin [get_ports i_rst_n]
+}
+
 # =============================================================================
 # Block port budgets
 # =============================================================================
