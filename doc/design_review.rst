@@ -97,75 +97,80 @@ No.   Failing case                                Severity  Fix                 
 4. Reading of the RTL
 =====================
 
-The RTL of the release was read in full against the house rules and the
-Microarchitecture document, with the two SDC files. No case was found in
-which a result differs from the Datasheet. The findings were
-not applied, because the synthesis and the layouts of the release were made
-on this RTL. They are listed in the following table, and the first five
-also stand in the known issues of the README.
+The RTL of the release candidate was read in full against the house rules
+and the Microarchitecture document, with the two SDC files. No case was
+found in which a result differs from the Datasheet. The findings of the
+following table were fixed in the RTL before the release evidence was made
+again, with the last two, which came from the full-size placement of mi_fw
+and from the saturation of the received length. The last column names the
+test or run that covers each fix, and what has not been run on it yet.
 
-====  ==========================================  ==========================================
-No.   Finding                                     Fix left
-====  ==========================================  ==========================================
-16    The parser marks the shim found without     Set the shim found only when the telemetry
-      checking that the telemetry header          header follows at shim + 4, and pass the
-      follows it 4 bytes on. A program that       shim offset to the deparser in the
-      parses the shim at another length or        metadata.
-      records a later header in the shim's
-      instance, gets frames counted as
-      inserted and edited wrongly or not at
-      all. The Datasheet (section 4.3) makes
-      both a rule of the program.
-17    A frame of unknown header-path length       Skip insertion for a frame of unknown
-      passes the MTU check as length 0, so a      length.
-      program that finds the shim behind a
-      non-IP header can send frames past the
-      MTU.
-18    ``i_rst_n`` reaches every flop directly,    One registered reset copy per unit in
-      and gates ``o_s_tready`` and some logic.    mi_top, with the raw reset kept on the
-      make synth takes it as a false path.        output gate only.
-19    The enables of the RAM input stage          Reset these registers inside the
-      (mi_ram_2p, mi_ram_tiles) are not reset     wrappers.
-      and rely on the caller holding its
-      enables low in reset, so a write to an
-      unknown address can take place in the
-      first cycle of reset. The reset sweep
-      and the FIFO pointers hide it.
-20    The two SDC files give different output     Give one load with its source, and one
-      loads (3.898 in make synth, 2.0 in the      clock name.
-      layouts) and clock names, without a
-      written reason.
-21    The hysteresis entries of mi_fw (4,416      None needed for function. Stated in the
+====  ==========================================  ==========================================  ==============================
+No.   Finding                                     Fix                                         Covered by
+====  ==========================================  ==========================================  ==============================
+16    The parser marks the shim found without     The parser decides the telemetry block as   Unit tests ``prs_directed``,
+      checking that the telemetry header          it parses: a shim whose next recorded       ``dep_block``, top-level tests
+      follows it 4 bytes on, and the deparser     header is a telemetry header of at least    ``shim_reuse_reduced`` and
+      finds the shim again in the header          8 bytes, 4 bytes behind it, the first       ``shim_length_reduced``, which
+      instances. A shim parsed at another         such pair counting. Its offset travels in   fail on the RTL before the fix
+      length, or a later header recorded in       the frame metadata, and the deparser
+      the shim's instance, gives frames           edits there. A telemetry header parsed
+      counted as inserted and edited wrongly      shorter than 8 bytes, which could put the
+      or not at all.                              insertion point past the window, gives no
+                                                  block.
+17    A frame of unknown header-path length       Such a frame takes the MTU case: M set,     Unit test ``tmd_directed``,
+      passes the MTU check as length 0.           no insertion, MTU_EXCEEDED.                 top-level test
+                                                                                              ``shim_unknown_reduced``
+18    ``i_rst_n`` reaches every flop directly,    mi_top registers ``i_rst_n`` at a root      Top-level tests
+      gates ``o_s_tready`` and some logic, and    and once per unit instance (RST_LAT 2),     ``reset_first`` and
+      make synth takes it as a false path.        with ``keep`` so the copies stay apart.     ``reset_mid_report`` on both
+                                                  The raw reset gates every handshake         builds, ``reset_mid`` on both
+                                                  output and ``o_irq``, and a register        builds. make synth has not
+                                                  keeps the ports closed until the units      been run on this RTL
+                                                  leave reset. The false path is gone, and
+                                                  ``i_rst_n`` arrives within a tenth of
+                                                  the period.
+19    The enables of the RAM input stage are      The wrappers take ``i_rst_n``, reset the    Unit tests ``ram_1p_*`` and
+      not reset, so a write to an unknown         enables of the input stage and gate every   ``ram_2p_*`` (flop and macro
+      address can take place in the first         access at the array or macro pins in        builds) with writes offered in
+      cycle of reset.                             reset.                                      reset, make gate
+                                                                                              (``gate-unit-reset-mi_fw``)
+20    The two SDC files give different output     One output load, the BUFx2 pin              make synth and make pnr, not
+      loads and clock names without a reason.     capacitance of the platform Liberty, and    yet run on these files
+                                                  one clock name.
+21    The hysteresis entries of mi_fw (4,416      None needed for function. Stated in the     Not applicable
       bits) are registers, past the 4,096-bit     Microarchitecture document, section 7.
-      macro threshold, because each frame
-      reads, compares and writes back one
-      entry in a cycle.
-22    The same function is written twice: two     One module or package function each.
-      CRC implementations (mi_em_crc and the
-      mi_fw hash), two keep-count helpers (mi_rx
-      and mi_dep), the write-history
-      forwarding of mi_sal and mi_fw_rec, and
-      mi_stage_regs beside mi_rb_slave.
-23    Register writes take effect at the end of   One write point, as the Microarchitecture
-      the request cycle in mi_prs_bank,           document gives it (section 5.1).
-      mi_csr_global and mi_csr_table, and at
-      the end of the response cycle in the
-      units on mi_rb_slave.
-24    Widths and fields written as literals:      Named widths and fields in the packages,
-      the sweep address in nine files (the        and a package for mi_tmd.
-      package names SWEEP_ADDR_W), tag,
-      collector and reason widths, register
-      field positions, and the parameters of
-      mi_tmd repeated across its files.
-25    Reset and assertion style differ between    One style.
-      units (trailing reset branches against
-      reset blocks, assertions without labels
-      or messages, a missing ``disable iff``
-      in mi_dep_wb).
-26    Dead fields and comments that hold at one   Remove or correct them.
-      size only: ``rx_slot_t.bank`` is always
-      0, the saturation of mi_tmd_util never
-      fires at the built sizes, and the
-      parser comments count its steps at full
-      size.
-====  ==========================================  ==========================================
+      macro threshold.
+22    The same function is written twice: two     One CRC module for mi_em and the flow       Unit tests of mi_em, mi_fw and
+      CRC implementations, two keep-count         hash, one keep count in mi_pkg, one         mi_sal, make formal (stateful
+      helpers, the write-history forwarding of    write-history module for mi_sal and         ALU and flow records), and the
+      mi_sal and mi_fw_rec, and mi_stage_regs     mi_fw_rec, mi_stage_regs on mi_rb_slave,    register tests
+      beside mi_rb_slave.                         and the SECDED decoder on the encoder.
+23    Register writes take effect at the end of   mi_prs_bank, mi_csr_global and              Top-level tests ``refuse``,
+      the request cycle in some blocks and of     mi_csr_table hold a write for the           ``reg_rules_reduced`` and
+      the response cycle in others.               response cycle, as the units on             ``reg_meet_reduced``, unchanged
+                                                  mi_rb_slave do.
+24    Widths and fields written as literals.      SWEEP_ADDR_W, TAG_W, COLL_W, RSN_W and      make lint
+                                                  KEEP_CNT_W in mi_pkg, register fields
+                                                  from the packages, and mi_tmd_pkg.
+25    Reset and assertion style differ between    One reset form, and every assertion         make lint and make test
+      units.                                      labelled, with a message, and disabled
+                                                  in reset. The AXI4-Lite master rules are
+                                                  checked at the port in mi_top, because
+                                                  mi_csr takes the reset two cycles after
+                                                  the master.
+26    Dead fields and comments that hold at one   ``rx_slot_t.bank`` is gone, the             make lint, unit test
+                                                  saturation of the Util word is gone         ``tmd_random``
+                                                  because no register setting reaches it,
+                                                  and the parser comments hold at both
+                                                  sizes.
+27    Placed at full size, mi_fw misses by        The record index is registered before       Unit and top-level tests of
+      65.9 ps from the flow hash through the      the group select of the register-file       mi_fw, make formal (flow
+      record index to the group select of its     tiles, so mi_fw takes one cycle more than   records), make
+      register-file tiles.                        mi_tmd, and mi_top holds the mi_tmd         pnr-place-full-mi_fw
+                                                  result for it.
+28    A frame longer than 16,383 bytes leaves     Such a frame is a giant at every            Unit test ``rx_directed``,
+      without ``o_m_err`` at GIANT_LIMIT          GIANT_LIMIT, and a header-path length       top-level test
+      16,383, and the MD_LENGTH of a longer IP    from the IP header saturates at 16,383.     ``oversize_reduced``
+      length is not given.
+====  ==========================================  ==========================================  ==============================

@@ -752,11 +752,12 @@ shim whose next recorded header is a telemetry header 4 bytes behind it
 the telemetry header first in the instance of the telemetry header and then
 in that of the shim. Both leave the block where the parse found it, so the
 frames are edited and counted as without the later header.
-``shim_length_reduced`` (seed 80) sends every frame under four programs:
+``shim_length_reduced`` (seed 80) sends every frame under five programs:
 the shim parsed at 4 bytes, at 8 bytes, at 8 bytes followed by a shim of 4
-bytes in a spare instance and the telemetry header, and at 4 bytes
-followed by a header of no bytes in a spare instance and the telemetry
-header. Eight of its frames carry a shim word and one other word in front
+bytes in a spare instance and the telemetry header, at 4 bytes followed by
+a header of no bytes in a spare instance and the telemetry header, and at
+4 bytes followed by a telemetry header parsed at 4 bytes, too short for a
+block. Eight of its frames carry a shim word and one other word in front
 of the block, laid out so that a telemetry header taken 8 bytes behind the
 front shim would be processed. Only the first and third programs give a
 block. ``shim_unknown_reduced`` (seed 81) takes the local
@@ -870,12 +871,13 @@ above 4 or a row past the bank refused, and no way
 changed
 Stateful ALU output past the container count          sal_range_reduced
 writing nothing
-Shim or telemetry header instance reused by a later  shim_reuse_reduced
-header: block kept, frame edited at the block
+Shim or telemetry header instance reused by a         shim_reuse_reduced
+later header: block kept, frame edited at the block
 Shim parsed at 8 bytes: no block, and a later shim    shim_length_reduced
 of 4 bytes with its telemetry header is the block
 A header of no bytes between the shim and the         shim_length_reduced
 telemetry header: no block
+Telemetry header parsed at 4 bytes: no block          shim_length_reduced
 Unknown header-path length: MTU case below and past   shim_unknown_reduced
 the MTU, no insertion
 Every refused table command, with no access, and      tbl_errors_reduced
@@ -886,7 +888,7 @@ A read and a write of one register completing in      reg_meet_reduced
 one cycle, the write performed first
 A table write during the reset sweep, busy until      sweep_command_reduced
 the sweep ends and not wiped by it
-Frames past 16,383 bytes leaving whole, giant at     oversize_reduced
+Frames past 16,383 bytes leaving whole, giant at      oversize_reduced
 GIANT_LIMIT 9,216 and 16,383
 IP length past 16,383 saturated in MD_LENGTH          oversize_reduced
 Output bytes outside the keep, and the egress port,   out_fields_reduced

@@ -73,10 +73,11 @@
     poll_status(REG_STATUS, STATUS_SWITCH_PENDING, "STATUS.switch_pending");
   endtask
 
-  // The shim of shim_len bytes goes to shim_next, the telemetry header to
-  // tel_next, and entry 15 parses one header from BLOCK_EXTRA_STATE
+  // The shim of shim_len bytes goes to shim_next, the telemetry header of
+  // tel_len bytes to tel_next, and entry 15 parses one header from
+  // BLOCK_EXTRA_STATE
   task block_program(int shim_len, bit [31:0] shim_next, bit [31:0] tel_next,
-                     bit [31:0] extra_next = 32'h0, int extra_len = 4);
+                     bit [31:0] extra_next = 32'h0, int extra_len = 4, int tel_len = 8);
     bit [15:0] bank_base;
     if (mi_pkg::PG_ENTRIES != BLOCK_FREE_ENTRY + 1) begin
       tb_error("the test is written for the reduced parse program");
@@ -84,7 +85,7 @@
     end
     block_base("block_program", bank_base);
     block_entry(bank_base, BLOCK_SHIM_ENTRY, BLOCK_SHIM_STATE, 32'h0, 32'h0, shim_next, shim_len);
-    block_entry(bank_base, BLOCK_TEL_ENTRY, BLOCK_TEL_STATE, 32'h0, 32'h0, tel_next, 8);
+    block_entry(bank_base, BLOCK_TEL_ENTRY, BLOCK_TEL_STATE, 32'h0, 32'h0, tel_next, tel_len);
     block_entry(bank_base, BLOCK_FREE_ENTRY, BLOCK_EXTRA_STATE, 32'h0, 32'h0, extra_next,
                 extra_len);
     block_switch();
@@ -126,7 +127,9 @@
   //   3  shim of 4 bytes, a header of no bytes in a spare instance, then the
   //      telemetry header, which starts 4 bytes behind the shim but is not
   //      the next recorded header, so no block
-  localparam int SHIM_LENGTH_PHASES = 4;
+  //   4  shim of 4 bytes and a telemetry header parsed at 4 bytes, too short
+  //      for a block
+  localparam int SHIM_LENGTH_PHASES = 5;
 
   task shim_length_program(int phase);
     bit [31:0] to_tel = block_next(BLOCK_TEL_STATE, BLOCK_SHIM_INST, BLOCK_CLASS_SHIM);
@@ -138,9 +141,10 @@
       2:
       block_program(8, to_extra, tel_accept,
                     block_next(BLOCK_TEL_STATE, BLOCK_SPARE_INST, BLOCK_CLASS_SHIM));
-      default:
+      3:
       block_program(4, to_extra, tel_accept,
                     block_next(BLOCK_TEL_STATE, BLOCK_SPARE_INST, BLOCK_CLASS_OTHER), 0);
+      default: block_program(4, to_tel, tel_accept, 32'h0, 4, 4);
     endcase
   endtask
 
