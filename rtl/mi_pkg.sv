@@ -285,6 +285,7 @@ package mi_pkg;
   localparam int RSN_HYST_DOWN    = 6;
 
   localparam int RPT_CLONE_BYTES  = 128;
+  localparam int CLONE_BYTES_W    = $clog2(RPT_CLONE_BYTES + 1);
   localparam int RPT_HDR_BYTES    = 16;
   localparam int RPT_TMPL_BYTES   = 42;
   localparam int RPT_VERSION      = 1;
@@ -535,7 +536,7 @@ package mi_pkg;
   // mi_dep to mi_rpt
   typedef struct packed {
     logic [RPT_CLONE_BYTES*8-1:0]          clone;
-    logic [7:0]                            clone_bytes;
+    logic [CLONE_BYTES_W-1:0]              clone_bytes;
     logic [MD_CNT_W-1:0]                   md_words;
     logic [MD_MAX_WORDS-1:0][31:0]         md;
     logic [RSN_W-1:0]                      reasons;

@@ -132,7 +132,7 @@ module mi_rpt_build
   always_comb begin
     clone = '0;
     for (int b = 0; b < CLONE_MAX; b++) begin
-      if (8'(b) < clone_bytes) begin
+      if (CLONE_BYTES_W'(b) < clone_bytes) begin
         clone[RPT_MD_OFF+b] = i_entry.clone[8*b+:8];
       end
     end

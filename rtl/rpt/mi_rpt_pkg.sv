@@ -46,7 +46,6 @@ package mi_rpt_pkg;
   // ===========================================================================
   // Reasons a report carries. Bit 7 of a request is never raised.
   localparam int RPT_RSN_W = RSN_HYST_DOWN + 1;
-  localparam int CLONE_BYTES_W = $clog2(RPT_CLONE_BYTES + 1);
 
   typedef struct packed {
     logic [RPT_CLONE_BYTES*8-1:0]  clone;

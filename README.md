@@ -87,13 +87,15 @@ The following features are in the RTL and run at the top level.
 
 This is a release candidate. Every feature of the specification is in the
 RTL and runs at the top level, every target measured by simulation is met,
-and no test of `dv/tests.txt` is a known failure. `make synth` of the RTL
-of this tree finds no negative slack before placement, in any unit or in
-the whole top timed with the unit models. Placed at full size, mi_fw misses
-by 65.9 ps (`make pnr-place-full-mi_fw`). Of the reduced layouts of `make
-pnr`, mi_csr and mi_tmd pass whole, and the blocks of mi_stage and mi_rpt
-are being laid out. The whole top has not run as a netlist in `make gate`. Known issues lists what
-remains.
+and no test of `dv/tests.txt` is a known failure. The RTL of this tree
+carries the fixes of a reading of the release RTL (Design Review, section
+4), which changed every unit, the reset tree and both SDC files. The
+synthesis, layout and gate-level figures below are of the RTL before those
+fixes, at the commits they name, and have not been made again on this RTL,
+except where a row says so. On that earlier RTL, `make synth` found no
+negative slack before placement, mi_csr and mi_tmd passed `make pnr` whole,
+and the whole top had not run as a netlist in `make gate`. Known issues
+lists what remains.
 
 The following table gives each target of the specification, the figure
 measured and the make target that measured it. Simulation figures are from
@@ -118,8 +120,8 @@ stages.
 | Test plan cover points | every point hit | 296 of 296 hit, in the same run | make coverage-report |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
-| Timing at 360 MHz, slow corner, full size | no negative slack | +23.1 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, on RTL commit 7d9253b (the RTL of this tree), with every unit boundary within the 556 ps rule; after placement the full-size mi_fw has -65.9 ps on the path from the slot through the flow hash to the record address registers, while its flow-record read has +603.3 ps (missed after two attempts, known issues) | make synth, make pnr-place-full-mi_fw |
-| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +67.7 ps, hold +32.9 ps) and mi_tmd (setup +383.7 ps, hold +22.5 ps) pass on RTL commit 1c0ba12 with no DRC, and the flow's synthesis of both is unchanged on the current RTL; mi_fw missed after two attempts, +247.8 ps after global routing, its detailed routing stopped twice at the 18 GB cap; mi_rx passed on earlier RTL only; mi_stage and mi_rpt (hierarchical) not run; mi_prs and mi_dep not laid out | make pnr |
+| Timing at 360 MHz, slow corner, full size | no negative slack | +23.1 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, on RTL commit 7d9253b (before the fixes of Design Review, section 4, and not run on the RTL of this tree), with every unit boundary within the 556 ps rule; after placement the full-size mi_fw has -65.9 ps on the path from the slot through the flow hash to the record address registers, while its flow-record read has +603.3 ps (missed after two attempts, known issues) | make synth, make pnr-place-full-mi_fw |
+| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +67.7 ps, hold +32.9 ps) and mi_tmd (setup +383.7 ps, hold +22.5 ps) pass on RTL commit 1c0ba12 with no DRC, not laid out on the RTL of this tree; mi_fw missed after two attempts, +247.8 ps after global routing, its detailed routing stopped twice at the 18 GB cap; mi_rx passed on earlier RTL only; mi_stage and mi_rpt (hierarchical) not run; mi_prs and mi_dep not laid out | make pnr |
 | Gate-level netlist | one top-level test passes, known outputs after reset from X | On the reduced top with one unit as its netlist of `make synth-reduced` and the others as RTL, on the RTL of commit ca05109 (b24ad1b for mi_fw and mi_rpt, which changed after it), every control output is known after reset from X and every test of the unit's list passes (top_smoke_reduced and two to four reduced tests of tables, actions, flow records, reports and FIFO fill, section Gate-level checks), for each of mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt; the netlist of the whole reduced top (1,527,434 cells on earlier RTL) needs about 15 GB in Icarus and has not been run, and mi_prs, mi_dep and the glue of mi_top have not run as netlists at the top level | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`) |
 
 ### CI
@@ -149,7 +151,8 @@ the minutes of each check in the three runs.
 ### Synthesis
 
 The following table gives the results of one `make -j2 synth` invocation on
-RTL commit 7d9253b, the RTL of this tree (method in Implementation, section
+RTL commit 7d9253b, the RTL before the fixes of Design Review, section 4,
+which has not been synthesized since (method in Implementation, section
 1), started from an empty build folder and run to its end in 1 hour 57
 minutes on this machine (8 cores, 23 GB) beside block layouts and testbench
 builds. Every unit and part was built from that commit, and every unit but
@@ -227,10 +230,10 @@ after them, and none is untimed for another reason (Implementation, section
 The layouts of `make pnr` gave the following results (method in
 Implementation, section 3). Slack is after detailed routing at each corner.
 Run time is summed over the flow steps by check_pnr.py, and peak memory is
-that of the largest step. The mi_csr and mi_tmd layouts stand for the
-current RTL, because the flow's synthesis of both on RTL commit b24ad1b
-writes the same netlist (Implementation, section 3.2). The mi_rx row is of
-earlier RTL under an earlier SDC.
+that of the largest step. Every row is of RTL before the fixes of Design
+Review, section 4, and under the SDC before them, and no layout has been
+made on the RTL of this tree. The mi_rx row is of still earlier RTL and
+SDC.
 
 | Design | RTL | Cells, synthesized and placed | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Router DRC | Unrouted nets | Run time | Peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -343,6 +346,11 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
+| Release evidence not made on this RTL (make synth, make pnr, make gate) | The fixes of Design Review, section 4, changed every unit, the reset tree and both SDC files, so the synthesis, layouts, full-size placements and gate-level checks of this README are of earlier RTL, at the commits they name, except the rows that name this RTL. They are made again once for release 1.0. |
+| Reset gate of the handshake outputs (make synth) | `i_rst_n` closes every handshake output within its first low cycle, without a register, so the integration must drive it from a register and within 278 ps of the clock edge (Datasheet, section 2.2), the input delay both SDC files now give it. An OpenSTA run of the glue netlist with the 556 ps budget of the other inputs gave -135.9 ps from `i_rst_n` to the nine gated outputs. The top run of make synth has not been made with the 278 ps delay. |
+| AXI4-Lite master rules checked at the port only | mi_csr takes the reset two cycles after the master, whose valids can fall in the first reset cycle, so the rules that a master holds its valid and address until ready are asserted in mi_top against `i_rst_n`. The mi_csr unit testbench no longer checks them for its own master. |
+| Shim tests on the reduced build only | top_shim_reuse_reduced, top_shim_length_reduced and top_shim_unknown_reduced rewrite entries of the reduced parse program, so they run only on the reduced testbench. |
+| Pending-bit margin of top_refuse | top_refuse measures the first cycle in which a read sees STATUS.switch_pending at 2, exactly the limit it checks. |
 | mi_fw and mi_rx not laid out on the current RTL (make pnr) | mi_fw missed after two attempts on RTL commit 1c0ba12, because its detailed routing stopped twice at the 18 GB address-space cap (`PNR_MEMORY_mi_fw`), and its RTL has changed since. mi_rx passed on earlier RTL under an earlier SDC and has not been laid out on 1c0ba12 (Implementation, section 3.2). |
 | mi_prs and mi_dep not laid out (make pnr) | Their submodules alone (mi_dep_wb has 164,126 cells reduced, `make synth-reduced`) are past the 60,000 cells that one layout routes here in 18 GB. No RTL is split only to fit a layout, so their timing rests on `make synth` before placement (Implementation, section 3.1). |
 | Hierarchical layouts of mi_stage and mi_rpt not run (make pnr-hier-mi_stage, make pnr-hier-mi_rpt) | Only the five block floorplans have run (`make pnr-hier-block`), each with positive setup slack under its own port budget. The budgets carry no wire delay, hold across a block boundary rests on the unit run, and the unit's power grid has not been checked (Implementation, sections 2.2, 3.4 and 3.6). |
@@ -365,17 +373,10 @@ Each line gives an open item and its reason.
 | Sweep with maintenance tests throughput, not ordering | top_sweep_maint sends its table writes to stages that no frame uses. The output is the bottleneck, so the input cycles that maintenance takes do not show in its figure. |
 | Proof scope (make formal) | The credit proof covers mi_rx and the three FIFOs of mi_top in the reduced configuration only, with a fixed-length, drop-free 40-cycle delay line in place of the header path. The flow-record proof covers mi_fw_rec at 8 records of 11 bits on an error-free array, and the hash, buckets and output register of mi_fw are covered by simulation only. |
 | Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em and mi_sal check against references written by the same engineer as the unit. The top-level tests and the deparser, stage, flow watch and report generator tests use the C reference model, and the mi_rpt and mi_fw testbenches also keep their own references, which agree with the model on every report and on every slot of their tests. |
-| Shim checked by the program only | The parser marks the shim found without checking that the telemetry header follows it, so a program that parses the shim at another length than 4 bytes, or records a later header in its instance, gets frames counted as inserted and edited wrongly or not at all. The Datasheet (section 4.3) makes both a rule of the program, and the check was not added to the RTL of the release evidence (Design Review, section 4). |
-| MTU check of a frame of unknown length | A frame whose header-path length is unknown passes the MTU check as length 0 (Datasheet, section 3.4), so a program that finds the shim behind a non-IP header can send frames past the MTU. The default program finds the shim only behind UDP or TCP over IP (Design Review, section 4). |
-| Reset fan-out not timed | `i_rst_n` reaches every flop directly and gates `o_s_tready`, and make synth takes it as a false path, so its delay to about 627,000 flops is left to the integration. A registered copy per unit is the fix left (Design Review, section 4). |
-| RAM input-stage enables not reset | The enables of the RAM input stage of mi_ram_2p and mi_ram_tiles rely on the caller holding its enables low in reset, so a write to an unknown address can take place in the first cycle of reset. The reset sweep rewrites every table RAM and the FIFO pointers are reset, so nothing written then is read (Design Review, section 4). |
-| Output load of the two SDC files | make synth loads every output with 3.898 and the layouts with 2.0, and the clock names differ, without a written reason (Design Review, section 4). |
-| RTL reading findings not applied | Repeated functions, two register write points, literal widths and fields, mixed reset and assertion style and a few dead fields were found by a reading of the release RTL and left, because the release evidence was made on it (Design Review, section 4). |
 | Register-bus request net | mi_top registers the request once for every unit, because Yosys merges identical copies of the register, so the request still reaches every unit of the die from one flop. Copies placed near each unit would need enables of their own. |
 | Long scrub slots | A three-cycle scrub slot holds the input ready low for two to four cycles. |
 | Waived mutant (make mutants) | Row 15 of the mutant table survives its tests and is waived as equivalent, with the bounded proof named in the table. |
 | Model frame size | The reference model takes frames of at most 144 beats (18,432 bytes). |
-| Frames past 16,383 bytes | Their received length saturates at 16,383, so at GIANT_LIMIT 16,383 they leave whole without `o_m_err` (Datasheet, section 3.1). The header-path length of an IP frame longer than 16,383 bytes does not fit MD_LENGTH, and the Datasheet does not give its value. |
 | Receive slot width | mi_rx still carries the maintenance request beside the header window in its own slot. |
 | Elaboration time (make elab-rtl) | Yosys's `check` pass still takes 148 of the 236 CPU seconds of the behavioural read. `mi_prs_bank` accounts for 4 seconds of it when read alone, and the modules that take the rest have not been found (Implementation, section 6.4). |
 | Hysteresis placement check | top_race_hyst finds where each table write fell among the frames from the reports, with a margin of eight frames on the output timing, so the placement it finds is not exact. |
