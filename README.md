@@ -104,13 +104,13 @@ stages.
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
-| Latency, first beat in to first beat out, isolated frames | at most 96 cycles | 92 to 93 cycles | make test (top_latency) |
+| Latency, first beat in to first beat out, isolated frames | at most 96 cycles | 93 to 94 cycles | make test (top_latency) |
 | Latency spread across three programs | at most 2 cycles | 0 cycles | make test (top_latency_programs) |
 | Throughput with 12-word insertion, 60 to 300 bytes | at least 200 Gb/s | 311.3 Gb/s | make test (top_sweep) |
 | Throughput with 12-word insertion, 60 to 300 bytes sent 30 times, scrub at its reset interval and a table write every 1,000 frames | at least 200 Gb/s | 311.3 Gb/s, 7,230 frames, none lost | make test (top_sweep_maint) |
 | Throughput with 12-word insertion, 2,000 frames of random length from 60 to 9,216 bytes | at least 200 Gb/s | 365.2 Gb/s, no frame lost | make test (top_throughput_random) |
-| Throughput, stream paced to the output rate | at least 200 Gb/s | 241.9 Gb/s, latency 92 cycles | make test (top_latency) |
-| Overdriven stream (measured apart) | none | latency up to 131 cycles | make test (top_latency) |
+| Throughput, stream paced to the output rate | at least 200 Gb/s | 241.9 Gb/s, latency 93 cycles | make test (top_latency) |
+| Overdriven stream (measured apart) | none | latency up to 132 cycles | make test (top_latency) |
 | Reset sweep | 16,384 cycles | 16,385 cycles to ready | make test (top_reset_mid) |
 | Report rate above the limit, 100,000 frames each raising a report | within 1% | 15,007 reports against 15,007.9 earned at the setting, -0.006% | make test (top_report_rate) |
 | Report rate above the limit, mi_rpt alone, one collector with RPT_BURST 1 offered a report in every cycle, 100,000 requests | within 1% | 2,778 reports against 2,779.0 earned at the setting, -0.04% | make test (rpt_rate_single) |
@@ -310,6 +310,7 @@ gate-unit-reset-<unit>` (Implementation, section 5.2).
 | mi_fw (b24ad1b) | 47,647 | 28 s, 0.24 GB | 2.9 min, 1.21 GB | 20 s, 1.28 GB; 7.2 min, 1.26 GB; 11 s, 0.39 GB | Known from the first reset edge |
 | mi_stage | 121,944 | 1.9 min, 0.56 GB | 4.8 min, 2.38 GB | 16 s, 1.10 GB; 5.1 min, 1.86 GB; 20 s, 0.63 GB | Known from the first reset edge |
 | mi_rpt (b24ad1b) | 157,883 | 2.0 min, 0.59 GB | 14.4 min, 3.11 GB | 20 s, 1.23 GB; 8.0 min, 2.32 GB; 23 s, 0.78 GB | Known from the first reset edge |
+| mi_fw, RTL commit 03f61cb, whose mi_fw and RAM wrappers are those of this tree | 47,855 | 1.3 min, 0.24 GB | not run | 43 s, 1.32 GB; 9.9 min, 1.26 GB; 15 s, 0.39 GB | Known from the first reset edge. The RAM macro enables were unknown in 20 macro cycles, the last at edge 2, and known from edge 3, the first edge of the unit's own reset copy (RST_LAT 2), on. Only the reset check was run |
 
 The tests of each list gave the following results in `make
 gate-unit-<unit>` on the RTL of commit ca05109, with the frames and reports
