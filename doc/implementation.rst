@@ -588,6 +588,18 @@ the address registers (to 2,823.6 ps). mi_fw now registers the record index
 before the group select (Microarchitecture, section 7), so this path ends
 at the index register and the unit takes one cycle more (FW_LAT).
 
+On 2364e76, which has the index register, ``make pnr-place-full-mi_fw``
+gives +244.7 ps at WC after global placement and +250.9 ps after detailed
+placement, with no negative slack. The worst path runs from the access
+decode register to a hysteresis entry register (39 cells), and the
+flow-record read from the row register has +480.8 ps (25 cells, 17% of the
+arrival in wire). The run was stopped by the system after global placement
+on the shared machine and resumed from that result. It took 13:37 for the
+flow's synthesis, 6:37 for the floorplan, 9:58 for global placement without
+I/O, 1:00:41 for global placement and 28:18 for the rest, with a peak of
+3.6 GB. It used the SDC before the reset fixes, whose port delays for mi_fw
+differ only for ``i_rst_n``.
+
 The run of 7d9253b took 4:24 for the flow's synthesis, 3:00 for the
 floorplan, 4:24 for global placement without I/O, 27:59 for global
 placement, 10:18 for resizing and 10:52 for detailed placement, with the

@@ -120,7 +120,7 @@ stages.
 | Test plan cover points | every point hit | 296 of 296 hit, in the same run | make coverage-report |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
-| Timing at 360 MHz, slow corner, full size | no negative slack | +23.1 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, on RTL commit 7d9253b (before the fixes of Design Review, section 4, and not run on the RTL of this tree), with every unit boundary within the 556 ps rule; after placement the full-size mi_fw has -65.9 ps on the path from the slot through the flow hash to the record address registers, while its flow-record read has +603.3 ps (missed after two attempts, known issues) | make synth, make pnr-place-full-mi_fw |
+| Timing at 360 MHz, slow corner, full size | no negative slack | +23.1 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, on RTL commit 7d9253b (before the fixes of Design Review, section 4, and not run on the RTL of this tree), with every unit boundary within the 556 ps rule; after placement the full-size mi_fw of RTL commit 2364e76, with the record index register of this tree, has +250.9 ps (access decode to a hysteresis entry) and its flow-record read +480.8 ps | make synth, make pnr-place-full-mi_fw |
 | Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +67.7 ps, hold +32.9 ps) and mi_tmd (setup +383.7 ps, hold +22.5 ps) pass on RTL commit 1c0ba12 with no DRC, not laid out on the RTL of this tree; mi_fw missed after two attempts, +247.8 ps after global routing, its detailed routing stopped twice at the 18 GB cap; mi_rx passed on earlier RTL only; mi_stage and mi_rpt (hierarchical) not run; mi_prs and mi_dep not laid out | make pnr |
 | Gate-level netlist | one top-level test passes, known outputs after reset from X | On the reduced top with one unit as its netlist of `make synth-reduced` and the others as RTL, on the RTL of commit ca05109 (b24ad1b for mi_fw and mi_rpt, which changed after it), every control output is known after reset from X and every test of the unit's list passes (top_smoke_reduced and two to four reduced tests of tables, actions, flow records, reports and FIFO fill, section Gate-level checks), for each of mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt; the netlist of the whole reduced top (1,527,434 cells on earlier RTL) needs about 15 GB in Icarus and has not been run, and mi_prs, mi_dep and the glue of mi_top have not run as netlists at the top level | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`) |
 
@@ -247,8 +247,13 @@ SDC.
 `make pnr-place-full-mi_fw` and `make pnr-place-full-mi_sal` take the
 full-size mi_fw and mi_sal through the flow's floorplan and placement only,
 with their register-file tiles on a grid, so that the array reads are timed
-with wire delay (Implementation, section 4). Each mi_fw run went end to end
-from an empty folder. The following table gives the figures at WC.
+with wire delay (Implementation, section 4). Each mi_fw run before 2364e76
+went end to end from an empty folder. The run of 2364e76, whose rtl/fw is
+that of this tree and whose RAM wrappers and SECDED decoder predate their
+last changes here (the reset gates at the macro pins), was stopped by the system after its
+global placement and resumed from that result, and ran under the SDC
+before the reset fixes, whose port delays for mi_fw are the same but for
+`i_rst_n`. The following table gives the figures at WC.
 
 | RTL commit | Flow's synthesis (cells) | Stage | Worst setup slack (ps) | Total negative slack (ps) | Read from the row register (ps) | Read from a tile output (ps) | Run time, peak |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -258,6 +263,12 @@ from an empty folder. The following table gives the figures at WC.
 | ca05109 | | after detailed placement | -330.8 | -71,395.6 | +575.4 (22 cells, 15% wire) | +1,397.2 (14 cells) | 1:23:15, 3.5 GB |
 | 7d9253b | 189,149 | after global placement | -74.7 | -7,257.9 | +580.7 | +1,319.2 | |
 | 7d9253b | | after detailed placement | -65.9 | -5,973.0 | +603.3 (20 cells, 17% wire) | +1,342.8 (14 cells) | 1:05:42, 3.6 GB |
+| 2364e76 | 188,690 | after global placement | +244.7 | 0.0 | +479.1 (25 cells, 17% wire) | +1,485.2 (15 cells) | |
+| 2364e76 | | after detailed placement | +250.9 | 0.0 | +480.8 (25 cells, 17% wire) | +1,494.7 (15 cells) | 2:05:50 in two parts beside other builds, 3.6 GB |
+
+On 2364e76 the worst path after detailed placement runs from the access
+decode register to a hysteresis entry register (39 cells, 8% wire), and
+the flow hash ends at the record index register with more slack than that.
 
 The mi_sal run, on RTL commit ca05109, gave the timing at WC of the
 following table (run times in Implementation, section 4.3). The figures
@@ -358,7 +369,6 @@ Each line gives an open item and its reason.
 | Whole reduced top not run as a netlist (make gate, gate-reset-mi_top, gate-test-mi_top) | Its netlist (1,527,434 cells from `make synth-reduced`, RTL before commit ca05109) needs about 15 GB in Icarus, more than the shared machine leaves. The reset check and each unit's list pass with one unit at a time as its netlist, but mi_prs, mi_dep and the glue of mi_top have not run as netlists (Implementation, sections 5.2 and 5.4). |
 | One-unit gate-level test scope (make gate, `gate-unit-<unit>`) | A unit's list leaves out the tests that flip bits in its RAMs, so exact-match hits, cuckoo moves, the stateful ALU, flow-record correction and scrub, the bucket, eviction and hysteresis reasons and report drops have not run on a netlist. Two of those tests, run by hand on the netlist builds, failed on their refused bit flips while every frame and report matched the model (Implementation, section 5.3). |
 | OpenSTA start on wide ports (make synth) | The start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA (Implementation, section 1.2). |
-| Flow hash to record address of the full-size mi_fw (make pnr-place-full-mi_fw) | Missed after two attempts, -65.9 ps at WC after detailed placement on RTL commit 7d9253b, because starting the read in the cycle of the slot puts the flow hash, the record index and the group select in one cycle. Registering the record index before the group select, or loading the group address registers without an enable, are the changes left (Implementation, section 4.2). |
 | Synthesis figures before placement (make synth) | Every figure of the synthesis tables is before placement and without wire load. Wire delay is seen only in the layouts and the full-size placements. |
 | Hold across unit boundaries not proven (make pnr) | Port delays are taken from one register's clock arrival, and the skew of the top-level clock tree is not known. With ideal port clocks instead, mi_csr missed hold at clock tree synthesis by 74.7 ps after 3,914 buffers (Implementation, section 2.1). |
 | Full-size walk tests run by name only (make tb, then `build/tb/Vtb`) | top_fw_ageing and top_fw_scrub_frames take about 19 CPU minutes each at full size, past the limit of a test in `make test`, so only their reduced versions run there and count for make coverage. They last passed on the tree of commit 518e725, and the RTL, testbench and model have changed since (Test Plan, section 7). |
