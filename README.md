@@ -111,12 +111,12 @@ stages.
 | Throughput with 12-word insertion, 2,000 frames of random length from 60 to 9,216 bytes | at least 200 Gb/s | 365.2 Gb/s, no frame lost | make test (top_throughput_random) |
 | Throughput, stream paced to the output rate | at least 200 Gb/s | 241.9 Gb/s, latency 93 cycles | make test (top_latency) |
 | Overdriven stream (measured apart) | none | latency up to 132 cycles | make test (top_latency) |
-| Reset sweep | 16,384 cycles | 16,385 cycles to ready | make test (top_reset_mid) |
+| Reset sweep | 16,384 cycles | 16,387 cycles from the release of `i_rst_n` to ready, two of them in the reset tree | make test (top_reset_mid) |
 | Report rate above the limit, 100,000 frames each raising a report | within 1% | 15,007 reports against 15,007.9 earned at the setting, -0.006% | make test (top_report_rate) |
 | Report rate above the limit, mi_rpt alone, one collector with RPT_BURST 1 offered a report in every cycle, 100,000 requests | within 1% | 2,778 reports against 2,779.0 earned at the setting, -0.04% | make test (rpt_rate_single) |
 | Report port held not ready, against the same frames with it ready | main path unchanged | identical throughput (331.7 Gb/s) and per-frame latency, 2,512 reports dropped and counted as FIFO full | make test (top_report_stall) |
 | Reports below the limit | match the model, none missed or duplicated | every reason and edge, 84 reports byte for byte and in sequence | make test (top_fw_reasons, top_reports) |
-| Line and branch coverage under rtl/ | at least 90% each | 94.61% of lines (1,177 of 1,244), 93.28% of branches (2,900 of 3,109), no exclusion for a false loop, over the data of 150 tests merged in a `.ci/run` of commit 7e47e1e | make test, then make coverage-report (check_coverage.py on the merged data) |
+| Line and branch coverage under rtl/ | at least 90% each | 94.25% of lines (1,279 of 1,357), 94.82% of branches (2,985 of 3,148), no exclusion for a false loop, over the data of 170 tests merged in a `.ci/run` of commit 1666ed6 | make test, then make coverage-report (check_coverage.py on the merged data) |
 | Test plan cover points | every point hit | 296 of 296 hit, in the same run | make coverage-report |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
@@ -126,27 +126,25 @@ stages.
 
 ### CI
 
-A `.ci/run` of commit 7e47e1e on a clean clone, on this 8-core machine,
-ended `155 passed, 0 failed` (150 tests and the five other checks) in 15.3
-minutes and 98.7 CPU minutes, the first minutes beside a testbench build.
-Commit 8b0f4bf after it changed the model only (one ageing function for the
-walk and the scrub slot), and its affected tests were run alone
-(model_selftest, fw_directed, fw_random, fw_ecc_reduced,
-top_fw_ageing_reduced). The 2-core figures are from two `.ci/run` of the
-earlier commit 27e097f (143 tests), on 8 cores and held to 2 cores, which
-both ended `148 passed, 0 failed` (Implementation, section 6.5). The 2-core
-time of the current tree has not been measured. The following table gives
-the minutes of each check in the three runs.
+A `.ci/run` of commit 1666ed6 on a clean clone, on this 8-core machine
+with nothing else running, ended `176 passed, 0 failed` (171 tests and the
+five other checks) in 24.3 minutes and 184.9 CPU minutes. The commits after
+it change the README, the design review and the implementation document
+only. The 2-core figures are from two `.ci/run` of the earlier commit
+27e097f (143 tests), on 8 cores and held to 2 cores, which both ended `148
+passed, 0 failed` (Implementation, section 6.5). The 2-core time of the
+current tree has not been measured. The following table gives the minutes
+of each check in the three runs.
 
-| Check | Make target | Minutes, 8 cores, 7e47e1e | Minutes, 8 cores, 27e097f | CPU minutes, 8 cores, 27e097f | Minutes, 2 cores, 27e097f | CPU minutes, 2 cores, 27e097f |
+| Check | Make target | Minutes, 8 cores, 1666ed6 | Minutes, 8 cores, 27e097f | CPU minutes, 8 cores, 27e097f | Minutes, 2 cores, 27e097f | CPU minutes, 2 cores, 27e097f |
 | --- | --- | --- | --- | --- | --- | --- |
-| Lint, four linters at once | lint | 1.2 | 4.5 | 1.9 | 6.8 | 2.0 |
-| Tests of `dv/tests.txt` (150, and 143 for 27e097f) | test | 12.7 (72.1 CPU minutes) | 16.8 | 103.3 | 73.1 | 108.2 |
-| Coverage check | coverage-report | 0.1 | 0.1 | 0.0 | 0.1 | 0.0 |
-| Elaboration, both builds | elab | 8.4 | 10.7 | 4.9 | 16.0 | 4.7 |
-| Proofs | formal | 8.1 | 10.0 | 10.1 | 27.0 | 10.8 |
-| Mutants, 30 rows | mutants | 6.9 | 9.8 | 19.9 | 71.4 | 20.2 |
-| Whole run, with the installs | .ci/run | 15.3 (98.7 CPU minutes) | 20.0 | 140.2 | 73.3 | 146.1 |
+| Lint, four linters at once | lint | 1.5 (1.7 CPU minutes) | 4.5 | 1.9 | 6.8 | 2.0 |
+| Tests of `dv/tests.txt` (171, and 143 for 27e097f) | test | 23.1 (143.5 CPU minutes) | 16.8 | 103.3 | 73.1 | 108.2 |
+| Coverage check | coverage-report | 0.1 (0.1 CPU minutes) | 0.1 | 0.0 | 0.1 | 0.0 |
+| Elaboration, both builds | elab | 11.2 (4.7 CPU minutes) | 10.7 | 4.9 | 16.0 | 4.7 |
+| Proofs | formal | 11.0 (11.1 CPU minutes) | 10.0 | 10.1 | 27.0 | 10.8 |
+| Mutants, 30 rows | mutants | 13.0 (23.7 CPU minutes) | 9.8 | 19.9 | 71.4 | 20.2 |
+| Whole run, with the installs | .ci/run | 24.3 (184.9 CPU minutes) | 20.0 | 140.2 | 73.3 | 146.1 |
 
 ### Synthesis
 
@@ -391,4 +389,4 @@ Each line gives an open item and its reason.
 | Receive slot width | mi_rx still carries the maintenance request beside the header window in its own slot. |
 | Elaboration time (make elab-rtl) | Yosys's `check` pass still takes 148 of the 236 CPU seconds of the behavioural read. `mi_prs_bank` accounts for 4 seconds of it when read alone, and the modules that take the rest have not been found (Implementation, section 6.4). |
 | Hysteresis placement check | top_race_hyst finds where each table write fell among the frames from the reports, with a margin of eight frames on the output timing, so the placement it finds is not exact. |
-| CI time on other machines (.ci/run) | The 2-core run took 73.3 minutes, under its 90-minute aim, with both cores busy throughout. The same commit took 87.9 CPU minutes on one 8-core machine and 140.2 on another, so on a machine much slower than the one measured the 2-core run can near the limit. |
+| CI time on other machines (.ci/run) | The 2-core run of commit 27e097f took 73.3 minutes for 146.1 CPU minutes. The run of commit 1666ed6 took 184.9 CPU minutes on 8 cores, so held to 2 cores it needs at least 92 minutes, past the 90-minute aim, and on a machine much slower than this one it can near the 120-minute limit. The 2-core time of this tree has not been measured. |
