@@ -582,14 +582,13 @@ GATE_SOURCES_mi_tmd := dv/unit/tmd/tb_tmd.vlt rtl/mi_pkg.sv $(TB_COMMON)/mi_tb_p
                        dv/unit/tmd/mi_tmd_tb_pkg.sv dv/unit/tmd/tb_tmd.sv
 
 # The reduced top is too large to lay out whole, and the flow's synthesis of
-# it (make pnr-synth-mi_top) does not finish in Yosys's coarse optimization,
-# so make gate always takes the netlist of the project's own synthesis by
-# units (make synth-reduced), never the flow's. Its RAM macros run on the
-# project's models. The top-level testbench runs top_smoke_reduced on it
-# against the reference model built for the reduced sizes, without the
-# bit-flip paths, which name RTL instances. Verilator takes at most 40,000
-# tokens on a line, so the long concatenations of the netlist are broken at
-# their commas.
+# it does not finish in Yosys's coarse optimization, so make gate always takes
+# the netlist of the project's own synthesis by units (make synth-reduced),
+# never the flow's. Its RAM macros run on the project's models. The top-level
+# testbench runs top_smoke_reduced on it against the reference model built for
+# the reduced sizes, without the bit-flip paths, which name RTL instances.
+# Verilator takes at most 40,000 tokens on a line, so the long concatenations
+# of the netlist are broken at their commas.
 #
 # The netlist has about 1.5 million cells. On unit netlists Icarus took about
 # 10 KB a cell to compile and Verilator about 17 KB a cell to verilate, so
@@ -640,13 +639,6 @@ pnr: $(addprefix pnr-,$(PNR_DESIGNS)) $(addprefix pnr-hier-,$(PNR_HIER_UNITS))
 gate: $(addprefix gate-reset-,$(GATE_DESIGNS)) $(addprefix gate-test-,$(GATE_DESIGNS)) \
       $(addprefix gate-compare-,$(GATE_COMPARE_DESIGNS)) gate-reset-mi_top gate-test-mi_top \
       $(addprefix gate-unit-reset-,$(GATE_UNITS)) $(addprefix gate-unit-,$(GATE_UNITS))
-
-# The flow's synthesis step alone, for any design of the reduced configuration.
-# The + marks the line as a recursive make, which the $(MAKE) inside pnr_flow
-# does not.
-pnr-synth-%:
-	+$(call pnr_flow,$*) WORK_HOME=$(PNR_DIR)/$* NUM_CORES=$(PNR_CORES) synth
-	@grep -m1 ' cells$$' $(PNR_DIR)/$*/reports/asap7/$*/base/synth_stat.txt
 
 gate-reset-mi_top: $(GATE_TOP_NETLIST)
 	@mkdir -p $(BUILD)/gate_reset_mi_top
@@ -804,44 +796,6 @@ pnr-hier-$(1):
 	exit $$$$status
 endef
 
-# One flow step of one block alone (UNIT, BLOCK, STEP), run as the
-# hierarchical layout runs it, for a check short of the whole layout
-.PHONY: pnr-hier-block
-pnr-hier-block:
-	prlimit --as=$(call pnr_memory,$(UNIT)) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/block.mk \
-	  DESIGN_NAME=$(BLOCK) DESIGN_NICKNAME=$(UNIT)_$(BLOCK) WORK_HOME=$(call pnr_hier_dir,$(UNIT)) \
-	  NUM_CORES=$(PNR_CORES) $(STEP)
-
-# One flow step of one unit around its block abstracts (UNIT, STEP)
-.PHONY: pnr-hier-unit
-pnr-hier-unit:
-	$(call pnr_hier_flow,$(UNIT)) $(STEP)
-
-# make pnr-hier-floorplan-<unit> checks the power grid of a unit short of a
-# layout. Each block is run to its floorplan and its abstract written from
-# there, and the unit is run to its floorplan around these abstracts, which
-# stops if a macro or tap cell is off the grid (power_check.tcl). The runs
-# go to a folder of their own, so that no layout takes these abstracts for
-# finished blocks. The flow's rule for an abstract also names
-# <block>_typ.lib, which a run at two corners does not write, and make runs
-# the whole block flow again while that file is missing, so the abstract is
-# written once more without corners.
-PNR_FLOORPLAN_DIR := $(PNR_DIR)/floorplan
-pnr_abstract      = $(MAKE) pnr-hier-block PNR_DIR=$(PNR_FLOORPLAN_DIR) UNIT=$(1) BLOCK=$(2) \
-                    STEP=do-generate_abstract ABSTRACT_SOURCE=2_floorplan
-
-define pnr_hier_floorplan
-.PHONY: pnr-hier-floorplan-$(1)
-pnr-hier-floorplan-$(1):
-	for block in $(call pnr_hier_blocks,$(1)); do \
-	  $(MAKE) pnr-hier-block PNR_DIR=$(PNR_FLOORPLAN_DIR) UNIT=$(1) BLOCK=$$$$block STEP=floorplan && \
-	  $(call pnr_abstract,$(1),$$$$block) && \
-	  $(call pnr_abstract,$(1),$$$$block) CORNERS= || exit 1; \
-	done
-	$(MAKE) pnr-hier-unit PNR_DIR=$(PNR_FLOORPLAN_DIR) UNIT=$(1) STEP=floorplan
-	grep -h '^power_check:' $(PNR_FLOORPLAN_DIR)/hier_$(1)/logs/asap7/$(1)/base/2_4_floorplan_pdn.log
-endef
-
 # make pnr-budgets measures the block port budgets of syn/pnr/constraint.sdc
 # and prints them as its dict rows. Each unit of PNR_HIER_UNITS is
 # synthesized in the reduced configuration with its blocks as boxes, and
@@ -921,7 +875,6 @@ endef
 
 $(foreach design,$(PNR_DESIGNS),$(eval $(call pnr_design,$(design))))
 $(foreach unit,$(PNR_HIER_UNITS),$(eval $(call pnr_hier,$(unit))))
-$(foreach unit,$(PNR_HIER_UNITS),$(eval $(call pnr_hier_floorplan,$(unit))))
 $(foreach design,$(PNR_PLACE_FULL),$(eval $(call pnr_place_full,$(design))))
 $(foreach design,$(GATE_DESIGNS),$(eval $(call gate_design,$(design))))
 
