@@ -313,13 +313,13 @@ The project's own synthesis of the reduced configuration (``make
 synth-reduced``) counted every unit and the parts it links. The other
 submodules were synthesized alone in the same way (for example ``make
 build/synth_reduced/mi_act/netlist.v``, or with ``SYNTH_PARAMS_mi_fifo_dw``
-set to the depth and width of a FIFO slice). The flow's synthesis (``make
-pnr-synth-<unit>``) counted the four units under the limit before the parse
-sizes were reduced and was not run again. On five submodules it gave
-between 4% and 13% more or fewer cells than the project's. The reduced
-top's netlist has 1,527,434 cells, against 2,338,376 before the parse sizes
-were reduced. The reduced units gave the cell counts of the following
-table.
+set to the depth and width of a FIFO slice). The flow's synthesis counted
+the four units under the limit before the parse sizes were reduced (runs of
+``make pnr-synth-<unit>``, a target since removed, at commit b42df80, and at
+ba2b157 for mi_csr) and was not run again. On five submodules it gave
+between 4% and 13% more or fewer cells than the project's. The reduced top's
+netlist has 1,527,434 cells, against 2,338,376 before the parse sizes were
+reduced. The reduced units gave the cell counts of the following table.
 
 ================  ===========================  ==========  =====================================================
 Unit              Cells, project's synthesis   Cells,      Laid out as
@@ -367,12 +367,13 @@ mi_csr, mi_rx, mi_tmd and mi_fw are laid out whole by ``make pnr-<unit>``.
 The mi_csr and mi_tmd layouts of RTL commit 1c0ba12 were made under the
 current SDC, with 3 and 4 cores beside the full-size synthesis. Each was run
 to global routing first and held there, and its detailed routing was started
-once the memory it needs was free, which check_pnr.py counts as one run. The
-flow's synthesis of both (``make pnr-synth-mi_csr``, ``make
-pnr-synth-mi_tmd``) on RTL commit b24ad1b, which has every RTL change since,
-writes the same netlist as the one laid out, line for line once the source
-paths in its attributes are removed, so these layouts stand for the current
-RTL.
+once the memory it needs was free, which check_pnr.py counts as one run.
+Runs of the flow's synthesis step alone on both units (``make
+pnr-synth-mi_csr`` and ``make pnr-synth-mi_tmd``, a target since removed) at
+commit b24ad1b wrote the same netlist as the one laid out, line for line
+once the source paths in its attributes are removed, so these layouts stood
+for the RTL of b24ad1b. The RTL of both units has changed since, and they
+have not been laid out on it.
 
 mi_fw (50,164 cells after the flow's synthesis, five fakeregfile_64x64)
 missed after two attempts on RTL commit 1c0ba12, and its RTL has changed
@@ -432,32 +433,32 @@ hierarchical layout has been run.
 
 The platform's power grid for blocks has M1 and M2 rails, M5 stripes and an
 M4 and M5 ring, but no grid for macros, while the RAM macros have their
-supply pins on M4. On the mi_em floorplan under that grid (``make
-pnr-hier-block UNIT=mi_stage BLOCK=mi_em STEP=floorplan``), OpenROAD's
-``check_power_grid -floorplanning`` found all 50 fakeram7_128x64 of the block
-unconnected on VDD and on VSS. ``syn/pnr/block_pdn.tcl`` therefore adds a
-grid for every macro that joins its M4 pins to the M5 stripes that cross
-it, as the platform's grid for whole designs does. ``syn/pnr/power_check.tcl``
-runs the same check on both nets after the flow's power grid step
-(``POST_PDN_TCL`` in block.mk), so a block floorplan stops if a placed
-instance (a macro or a tap cell) is off its grid. Standard cells are not
-yet placed at that step and are not checked. The five block floorplans of
-the table below pass the check. mi_em is the only block with RAM macros,
-and pdngen leaves 28 crossings of one macro edge without a via, where a
-stripe overlaps the pins by 0.04 um.
+supply pins on M4. On the mi_em floorplan under that grid (a run of ``make
+pnr-hier-block UNIT=mi_stage BLOCK=mi_em STEP=floorplan``, a target since
+removed, at commit 36b4113), OpenROAD's ``check_power_grid -floorplanning``
+found all 50 fakeram7_128x64 of the block unconnected on VDD and on VSS.
+``syn/pnr/block_pdn.tcl`` therefore adds a grid for every macro that joins
+its M4 pins to the M5 stripes that cross it, as the platform's grid for
+whole designs does. ``syn/pnr/power_check.tcl`` runs the same check on both
+nets after the flow's power grid step (``POST_PDN_TCL`` in block.mk), so a
+block floorplan stops if a placed instance (a macro or a tap cell) is off
+its grid. Standard cells are not yet placed at that step and are not
+checked. The five block floorplans of the table below pass the check. mi_em
+is the only block with RAM macros, and pdngen leaves 28 crossings of one
+macro edge without a via, where a stripe overlaps the pins by 0.04 um.
 
-The platform's grid for designs with blocks joins macros from M5 to M6
-only. That fits the block abstracts, whose supply pins are on M5, but on
-the mi_stage unit floorplan it left both fakeregfile_64x64 of mi_sal
-unconnected on VDD. ``syn/pnr/unit_pdn.tcl``, which config.mk selects for a
-unit with blocks, therefore also joins the M4 supply pins of every macro
-to the M5 stripes that cross them, and ``syn/pnr/power_check.tcl`` runs
-after the unit's power grid as it does in a block. ``make
-pnr-hier-floorplan-<unit>`` runs each block to its floorplan, writes its
-abstract from there and runs the unit floorplan around these abstracts,
-in a folder of its own (``build/pnr/floorplan``). The following table gives
-what the check covered on both nets. The reduced mi_rpt has no RAM macro
-outside its blocks.
+The platform's grid for designs with blocks joins macros from M5 to M6 only.
+That fits the block abstracts, whose supply pins are on M5, but on the
+mi_stage unit floorplan it left both fakeregfile_64x64 of mi_sal unconnected
+on VDD. ``syn/pnr/unit_pdn.tcl``, which config.mk selects for a unit with
+blocks, therefore also joins the M4 supply pins of every macro to the M5
+stripes that cross them, and ``syn/pnr/power_check.tcl`` runs after the
+unit's power grid as it does in a block. The unit grids were checked short
+of a layout by runs of ``make pnr-hier-floorplan-<unit>``, a target since
+removed, at commit 612229a. Each run took every block to its floorplan,
+wrote its abstract from there and ran the unit floorplan around these
+abstracts. The following table gives what the check covered on both nets.
+The reduced mi_rpt has no RAM macro outside its blocks.
 
 ========  ==========================================================  =================  ======
 Unit      Macros checked                                              Tap cells checked  Result
@@ -475,12 +476,14 @@ abstracts again, which reruns only the abstract step of a finished block.
 --------------------
 
 The blocks were taken through the floorplan under the current budgets and
-block grid with ``make pnr-hier-block`` (``UNIT``, ``BLOCK``,
-``STEP=floorplan`` and ``PNR_CORES=2``), which runs the flow's synthesis
-first. They ran one at a time on a machine shared with a full-size
-synthesis and a full-size layout. Slack is the worst setup slack at WC of
-the flow's floorplan report, and every floorplan passed the power check.
-The results are given in the following table.
+block grid by runs of ``make pnr-hier-block`` (``UNIT``, ``BLOCK``,
+``STEP=floorplan`` and ``PNR_CORES=2``), a target since removed, at commit
+36b4113. The target ran one flow step of one block as the hierarchical
+layout runs it, and the floorplan step starts with the flow's synthesis. The
+blocks ran one at a time on a machine shared with a full-size synthesis and
+a full-size layout. Slack is the worst setup slack at WC of the flow's
+floorplan report, and every floorplan passed the power check. The results
+are given in the following table.
 
 ==========================  ==========  ===================  ==============  ==========  ========
 Block                       Cells,      RAM macros           Worst setup     Run time    Peak
