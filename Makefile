@@ -459,8 +459,8 @@ SYNTH_REDUCED_UNITS  := $(SYNTH_BOXES) mi_top
 SYNTH_REDUCED_CONCAT := mi_dep mi_top
 
 synth_reduced_parts   = $(foreach part,$(SYNTH_PARTS_$(1)),$(SYNTH_REDUCED_DIR)/$(part)/netlist.v)
-synth_reduced_linked  = $(foreach part,$(SYNTH_PARTS_$(1)),$(SYNTH_REDUCED_DIR)/$(part)/$(if \
-                          $(filter $(part),$(SYNTH_REDUCED_CONCAT)),linked,netlist).v)
+synth_reduced_file    = $(SYNTH_REDUCED_DIR)/$(1)/$(if $(filter $(1),$(SYNTH_REDUCED_CONCAT)),linked,netlist).v
+synth_reduced_linked  = $(foreach part,$(SYNTH_PARTS_$(1)),$(call synth_reduced_file,$(part)))
 synth_reduced_netlist = $(SYNTH_REDUCED_DIR)/mi_top/linked.v
 
 .PHONY: synth-reduced
@@ -567,7 +567,7 @@ GATE_CELLS     := $(foreach model,$(STDCELL_MODELS),$(if $(findstring _SEQ_,$(mo
 GATE_FLAGS     := --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
                   --x-initial unique -j $(JOBS) +define+MI_REDUCED -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 GATE_DESIGNS   := mi_csr mi_tmd
-GATE_UNITS     := mi_csr mi_rx mi_tmd mi_fw mi_stage mi_rpt
+GATE_UNITS     := mi_csr mi_rx mi_tmd mi_fw mi_stage mi_rpt mi_prs mi_dep
 gate_netlist    = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 
 GATE_TB_mi_csr    := tb_csr
@@ -594,17 +594,27 @@ GATE_SOURCES_mi_tmd := dv/unit/tmd/tb_tmd.vlt rtl/mi_pkg.sv $(TB_COMMON)/mi_tb_p
 # The netlist has about 1.5 million cells. On unit netlists Icarus took about
 # 10 KB a cell to compile and Verilator about 17 KB a cell to verilate, so
 # the units are verilated as hierarchical blocks (dv/gate/gate_mi_top.vlt)
-# rather than flat. Each tool run on the top is held under GATE_TOP_MEM_KB
-# and fails plainly past it. On the earlier netlist of 2.3 million cells both
-# checks failed at the default cap, Icarus in its compile and Verilator in
-# its first read of the whole netlist, before any block. Icarus would need
-# about 15 GB for the current netlist.
+# rather than flat. On the earlier netlist of 2.3 million cells both checks
+# failed at the 4.5 GB cap, Icarus in its compile and Verilator in its first
+# read of the whole netlist, before any block.
 GATE_TOP_NETLIST := $(synth_reduced_netlist)
 GATE_TOP_MODELS  := $(MACRO_MODELS)
 GATE_TOP_TESTS   := top_smoke_reduced
 GATE_TOP_DIR     := $(BUILD)/gate_test_mi_top
-GATE_TOP_MEM_KB  ?= 4718592
-gate_top_limit    = prlimit --as=$$(( $(GATE_TOP_MEM_KB) * 1024 ))
+
+# Every tool run of a gate-level target on the top is held under the cap of
+# its netlist unit and fails plainly past it, so that a runaway run dies. A
+# unit without its own cap gets GATE_TOP_MEM_KB. The caps are set about 2 GB
+# above an estimate from 17 KB a cell in Verilator and 10 KB a cell in
+# Icarus: mi_prs (263,000 cells) 4.5 GB in Verilator, mi_dep (750,000 cells)
+# 13 GB in Verilator and 7.5 GB in Icarus, and the whole top (1.5 million
+# cells) 15 GB in Icarus.
+GATE_TOP_MEM_KB    ?= 4718592
+GATE_MEM_KB_mi_prs := 6815744
+GATE_MEM_KB_mi_dep := 15728640
+GATE_MEM_KB_mi_top := 17825792
+gate_cap            = $(or $(GATE_MEM_KB_$(1)),$(GATE_TOP_MEM_KB))
+gate_top_limit      = prlimit --as=$$(( $(call gate_cap,$(1)) * 1024 ))
 
 # Netlist $(2) with module $(1) renamed $(1)_netlist and its long lines broken
 # at their commas
@@ -612,13 +622,13 @@ gate_rename       = awk -v unit=$(1) '{ sub("^module " unit "\\(", "module " uni
                     length > 10000 { gsub(/ , /, " ,\n") } { print }' $(2)
 
 # Runs the tests $(3) on the testbench of folder $(1) for target $(2), each
-# under the cap, with its time and peak memory in <test>.time. Every test
-# runs, and the target fails after the last if any failed.
+# under the cap of unit $(4), with its time and peak memory in <test>.time.
+# Every test runs, and the target fails after the last if any failed.
 gate_top_run = failed=; \
 	for test in $(3); do \
 	  log=$(1)/$$test.log; \
 	  status=0; \
-	  $(gate_top_limit) /usr/bin/time -v -o $(1)/$$test.time $(1)/Vtb +verilator+rand+reset+2 \
+	  $(call gate_top_limit,$(4)) /usr/bin/time -v -o $(1)/$$test.time $(1)/Vtb +verilator+rand+reset+2 \
 	    +OUT_DIR=$(1) $$(awk -v name=$$test \
 	    '$$1 == name { for (i = 3; i <= NF; i++) printf "%s ", $$i }' dv/tests.txt) \
 	    > $$log 2>&1 || status=$$?; \
@@ -651,21 +661,21 @@ pnr-synth-%:
 gate-reset-mi_top: $(GATE_TOP_NETLIST)
 	@mkdir -p $(BUILD)/gate_reset_mi_top
 	rm -f $(BUILD)/gate_reset_mi_top/tb.vvp
-	$(gate_top_limit) iverilog -g2012 -DMI_REDUCED -DMI_GATE_MI_TOP \
+	$(call gate_top_limit,mi_top) iverilog -g2012 -DMI_REDUCED -DMI_GATE_MI_TOP \
 	  -o $(BUILD)/gate_reset_mi_top/tb.vvp rtl/mi_pkg.sv $(GATE_TOP_MODELS) dv/gate/tb_gate_reset.sv \
 	  $(GATE_TOP_NETLIST) $(STDCELL_MODELS) 2>&1 | { grep -v "sorry: ifnone" || true; }
-	$(gate_top_limit) vvp -n $(BUILD)/gate_reset_mi_top/tb.vvp | tee $(BUILD)/gate_reset_mi_top/run.log
+	$(call gate_top_limit,mi_top) vvp -n $(BUILD)/gate_reset_mi_top/tb.vvp | tee $(BUILD)/gate_reset_mi_top/run.log
 	grep -q '^PASS:' $(BUILD)/gate_reset_mi_top/run.log
 
 gate-test-mi_top: $(GATE_TOP_NETLIST)
 	@mkdir -p $(GATE_TOP_DIR)
 	$(call gate_rename,mi_top,$(GATE_TOP_NETLIST)) > $(GATE_TOP_DIR)/netlist.v
-	$(gate_top_limit) $(VERILATOR) --binary $(GATE_FLAGS) $(tb_FLAGS) -CFLAGS -DMI_REDUCED --hierarchical \
-	  --top-module tb_top -Mdir $(GATE_TOP_DIR) -o Vtb dv/gate/gate_mi_top.vlt \
+	$(call gate_top_limit,mi_top) $(VERILATOR) --binary $(GATE_FLAGS) $(tb_FLAGS) -CFLAGS -DMI_REDUCED \
+	  --hierarchical --top-module tb_top -Mdir $(GATE_TOP_DIR) -o Vtb dv/gate/gate_mi_top.vlt \
 	  $(GATE_TOP_DIR)/netlist.v $(GATE_CELLS) \
 	  $(GATE_TOP_MODELS) rtl/mi_pkg.sv dv/gate/gate_mi_top.sv dv/unit/common/mi_secded_ref_pkg.sv \
 	  dv/tb/tb_pkg.sv dv/tb/tb_top.sv dv/tb/tb_pcap.c dv/tb/tb_prog.c $(TB_MODEL_C)
-	@$(call gate_top_run,$(GATE_TOP_DIR),gate-test-mi_top,$(GATE_TOP_TESTS))
+	@$(call gate_top_run,$(GATE_TOP_DIR),gate-test-mi_top,$(GATE_TOP_TESTS),mi_top)
 
 # The whole reduced top does not fit in memory beside the other runs of this
 # machine, so gate-unit-<unit> runs the tests of GATE_UNIT_TESTS_<unit> on the
@@ -673,13 +683,15 @@ gate-test-mi_top: $(GATE_TOP_NETLIST)
 # others as RTL. The netlist
 # module is renamed <unit>_netlist and takes the place of the unit's own RTL
 # file, through the wrapper dv/gate/gate_<unit>.sv, which delays its outputs
-# as for the unit tests. Its RAM macros run on the project's models. The
+# as for the unit tests. Its RAM macros run on the project's models. A unit
+# built by parts (mi_prs, mi_dep) is taken with its parts linked, and its
+# parts keep the names of their RTL modules, so the files of the parts and
+# of their own parts are left out of the RTL list as well. The mi_prs netlist
+# holds its parts, and that of mi_dep is linked.v (SYNTH_REDUCED_CONCAT). The
 # testbench leaves out only the bit-flip paths into that unit
 # (TB_GATE_<unit>), and the test compares with the same reference model as
-# on the RTL. Units built by parts (mi_prs, mi_dep) are not in the list,
-# because their part modules would meet the RTL ones. The build and each run
-# are held under GATE_TOP_MEM_KB, with time and peak memory in build.time and
-# <test>.time.
+# on the RTL. The build and each run are held under the cap of the unit
+# (gate_cap), with time and peak memory in build.time and <test>.time.
 #
 # Each list is top_smoke_reduced and the reduced tests that reach the unit's
 # own function. A test that flips bits in the RAMs of the netlist unit is left
@@ -687,6 +699,13 @@ gate-test-mi_top: $(GATE_TOP_NETLIST)
 # scrub tests and the exact-match flips are in mi_stage, and the flow-record
 # flips in mi_fw. top_fill_reduced reads the used count of the report FIFO
 # inside mi_rpt, so it is left out for mi_rpt.
+#
+# The testbench has no path into mi_prs or mi_dep, so no test is left out for
+# them. Their lists hold short tests, because the mi_dep netlist simulates
+# slowly. For mi_prs they are the rewrites of the parse program around the
+# shim and telemetry header (instance reuse, parse lengths, a match on the
+# Ethernet type). For mi_dep they are the insertion at the block under five
+# parse programs, and frames of 128 to 144 beats with saturated IP lengths.
 GATE_UNIT_TESTS_mi_csr   := top_smoke_reduced top_stage_map_reduced top_fw_scrub_frames_reduced \
                             top_ecc_em_scrub_reduced
 GATE_UNIT_TESTS_mi_rx    := top_smoke_reduced top_fw_ageing_reduced top_fill_reduced
@@ -697,51 +716,60 @@ GATE_UNIT_TESTS_mi_stage := top_smoke_reduced top_stage_map_reduced top_fw_word_
                             top_fw_word_race_reduced top_fill_reduced
 GATE_UNIT_TESTS_mi_rpt   := top_smoke_reduced top_fw_ageing_reduced top_fw_scrub_frames_reduced \
                             top_fw_word_errors_reduced top_fw_word_race_reduced
+GATE_UNIT_TESTS_mi_prs   := top_smoke_reduced top_shim_reuse_reduced top_shim_length_reduced \
+                            top_shim_unknown_reduced
+GATE_UNIT_TESTS_mi_dep   := top_smoke_reduced top_shim_length_reduced top_oversize_reduced
 
-# rtl/mi_top.f with its nested lists expanded, less the file of unit $(1)
-gate_unit_list = awk -v unit=$(1) 'function expand(list, line) { \
+# Unit $(1) and its parts, down through the parts of parts
+gate_unit_modules = $(1) $(foreach part,$(SYNTH_PARTS_$(1)),$(call gate_unit_modules,$(part)))
+
+# rtl/mi_top.f with its nested lists expanded, less the files of unit $(1)
+# and its parts
+gate_unit_list = awk -v units="$(strip $(call gate_unit_modules,$(1)))" 'function expand(list, line) { \
 	  while ((getline line < list) > 0) { \
 	    if (line ~ /^-f /) expand(substr(line, 4)); \
-	    else if (line !~ /^(\/\/|$$)/ && line !~ ("/" unit "\\.sv$$")) print line; } \
-	  close(list) } BEGIN { expand("$(TOP_LIST)") }'
+	    else if (line !~ /^(\/\/|$$)/ && line !~ ("/(" units ")\\.sv$$")) print line; } \
+	  close(list) } BEGIN { gsub(/ /, "|", units); expand("$(TOP_LIST)") }'
 
 .PHONY: $(addprefix gate-unit-,$(GATE_UNITS))
-$(addprefix gate-unit-,$(GATE_UNITS)): gate-unit-%: $(SYNTH_REDUCED_DIR)/%/netlist.v
+$(addprefix gate-unit-,$(GATE_UNITS)): gate-unit-%: $$(call synth_reduced_file,$$*)
 	@mkdir -p $(BUILD)/gate_unit_$*
 	$(call gate_rename,$*,$<) > $(BUILD)/gate_unit_$*/netlist.v
 	$(call gate_unit_list,$*) > $(BUILD)/gate_unit_$*/rtl.f
-	$(gate_top_limit) /usr/bin/time -v -o $(BUILD)/gate_unit_$*/build.time \
+	$(call gate_top_limit,$*) /usr/bin/time -v -o $(BUILD)/gate_unit_$*/build.time \
 	  $(VERILATOR) --binary $(GATE_FLAGS) $(tb_reduced_FLAGS) +define+TB_GATE_$(shell echo $* | tr a-z A-Z) \
 	  --top-module $(tb_reduced_TOP) -Mdir $(BUILD)/gate_unit_$* -o Vtb \
 	  $(BUILD)/gate_unit_$*/netlist.v $(GATE_CELLS) $(GATE_TOP_MODELS) \
 	  $(subst -f $(TOP_LIST),-f $(BUILD)/gate_unit_$*/rtl.f dv/gate/gate_$*.sv,$(tb_reduced_SOURCES))
-	@$(call gate_top_run,$(BUILD)/gate_unit_$*,gate-unit-$*,$(GATE_UNIT_TESTS_$*))
+	@$(call gate_top_run,$(BUILD)/gate_unit_$*,gate-unit-$*,$(GATE_UNIT_TESTS_$*),$*)
 
 # Icarus does not read the RTL (concurrent assertions, packed array
 # parameters), so for the reset check the other units are the RTL as
 # elaborated by Yosys (read_slang and proc, with no optimization or mapping),
-# and the unit netlist keeps its own name in place of the boxed unit. slang
-# leaves every parameter of the instance on the box, which the netlist does
-# not have, so they are cut from the instance as in synthesis (mi_stage is
-# synthesized with STAGE 0, the one stage of the reduced top).
+# and the unit netlist, with its parts linked as above, keeps its own name in
+# place of the boxed unit. The body of the box is not elaborated, so none of
+# its parts are in the elaborated RTL. slang leaves every parameter of the
+# instance on the box, which the netlist does not have, so they are cut from
+# the instance as in synthesis (mi_stage is synthesized with STAGE 0, the one
+# stage of the reduced top).
 # tb_gate_reset.sv then takes the whole top from unknown state through reset
 # as for the top netlist.
 .PHONY: $(addprefix gate-unit-reset-,$(GATE_UNITS))
-$(addprefix gate-unit-reset-,$(GATE_UNITS)): gate-unit-reset-%: $(SYNTH_REDUCED_DIR)/%/netlist.v
+$(addprefix gate-unit-reset-,$(GATE_UNITS)): gate-unit-reset-%: $$(call synth_reduced_file,$$*)
 	@mkdir -p $(BUILD)/gate_unit_reset_$*
 	rm -f $(BUILD)/gate_unit_reset_$*/tb.vvp
-	$(gate_top_limit) /usr/bin/time -v -o $(BUILD)/gate_unit_reset_$*/elab.time \
+	$(call gate_top_limit,$*) /usr/bin/time -v -o $(BUILD)/gate_unit_reset_$*/elab.time \
 	  $(YOSYS) -q -l $(BUILD)/gate_unit_reset_$*/elab.log -p "read_slang --ignore-assertions \
 	  -D MI_REDUCED -f $(TOP_LIST) --top mi_top --blackboxed-module $*; \
 	  proc; bwmuxmap; opt_clean; write_verilog -noattr $(BUILD)/gate_unit_reset_$*/rtl_params.v"
 	awk -v unit=$* '$$0 == "  " unit " #(" { skip = 1; next } \
 	  skip && /^  \) / { sub(/^  \) /, "  " unit " "); skip = 0 } !skip' \
 	  $(BUILD)/gate_unit_reset_$*/rtl_params.v > $(BUILD)/gate_unit_reset_$*/rtl.v
-	$(gate_top_limit) /usr/bin/time -v -o $(BUILD)/gate_unit_reset_$*/compile.time \
+	$(call gate_top_limit,$*) /usr/bin/time -v -o $(BUILD)/gate_unit_reset_$*/compile.time \
 	  iverilog -g2012 -DMI_REDUCED -DMI_GATE_MI_TOP -o $(BUILD)/gate_unit_reset_$*/tb.vvp \
 	  rtl/mi_pkg.sv $(GATE_TOP_MODELS) dv/gate/tb_gate_reset.sv $(BUILD)/gate_unit_reset_$*/rtl.v $< \
 	  $(STDCELL_MODELS) 2>&1 | { grep -v "sorry: ifnone" || true; }
-	$(gate_top_limit) /usr/bin/time -v -o $(BUILD)/gate_unit_reset_$*/run.time \
+	$(call gate_top_limit,$*) /usr/bin/time -v -o $(BUILD)/gate_unit_reset_$*/run.time \
 	  vvp -n $(BUILD)/gate_unit_reset_$*/tb.vvp | tee $(BUILD)/gate_unit_reset_$*/run.log
 	grep -q '^PASS:' $(BUILD)/gate_unit_reset_$*/run.log
 
