@@ -705,7 +705,8 @@ gate-test-mi_top: $(GATE_TOP_NETLIST)
 # slowly. For mi_prs they are the rewrites of the parse program around the
 # shim and telemetry header (instance reuse, parse lengths, a match on the
 # Ethernet type). For mi_dep they are the insertion at the block under five
-# parse programs, and frames of 128 to 144 beats with saturated IP lengths.
+# parse programs, and frames of 16,256 to 17,000 bytes and IP lengths past
+# 16,383.
 GATE_UNIT_TESTS_mi_csr   := top_smoke_reduced top_stage_map_reduced top_fw_scrub_frames_reduced \
                             top_ecc_em_scrub_reduced
 GATE_UNIT_TESTS_mi_rx    := top_smoke_reduced top_fw_ageing_reduced top_fill_reduced

@@ -688,10 +688,38 @@ one if any failed. In Verilator the netlist takes the place of the unit's
 RTL file through the wrapper ``dv/gate/gate_<unit>.sv``, which delays its
 outputs by 1 ps as for the unit tests. The testbench leaves out only its
 bit-flip paths into that unit (``TB_GATE_<unit>``, into the RAMs of
-mi_stage and mi_fw). mi_prs and mi_dep are built by parts, whose netlists
-hold modules of the same names as the RTL, so they are not offered by these
-targets, and they and the glue of mi_top have not run as netlists at the
-top level.
+mi_stage and mi_fw). The glue of mi_top has not run as a netlist at the top
+level.
+
+mi_prs and mi_dep are built by parts (section 1.2), and each is taken with
+its parts linked. The netlist of mi_prs holds its parts, because they are
+linked in Yosys. The netlist of mi_dep is linked by concatenation
+(``build/synth_reduced/mi_dep/linked.v``), and holds mi_dep, mi_dep_ins,
+mi_dep_wb, mi_dep_csum and mi_dep_csum_tree. The parts keep the names of
+their RTL modules, so the RTL list leaves out the files of the unit, of its
+parts and of their own parts, and only the unit module is renamed. In the
+reset check the body of the boxed unit is not elaborated, so the elaborated
+RTL holds none of its parts, and Icarus takes the whole linked netlist. The
+four targets of mi_prs and mi_dep have not yet run.
+
+Every tool run of these targets and of the whole top is held under an
+address-space cap, so that a runaway run fails plainly instead of taking
+the memory of the machine. A netlist unit takes ``GATE_MEM_KB_<unit>``
+where it is set and otherwise ``GATE_TOP_MEM_KB`` (4.5 GB). The caps of
+mi_prs, mi_dep and the whole top are set about 2 GB above an estimate of
+17 KB a cell in Verilator and 10 KB a cell in Icarus, the rates measured on
+the smaller unit netlists. The caps are given in the following table.
+
+==========================  =================  ==========================================  ======
+Netlist                     Cells              Need                                        Cap
+==========================  =================  ==========================================  ======
+mi_prs                      about 263,000      4.5 GB in Verilator (estimate)              6.5 GB
+mi_dep                      about 750,000      13 GB in Verilator, 7.5 GB in Icarus        15 GB
+                                               (estimate)
+Whole reduced top (mi_top)  about 1.5 million  15 GB in Icarus (estimate)                  17 GB
+Other units                 157,883 at most    3.11 GB in the Verilator build of mi_rpt    4.5 GB
+                                               (measured)
+==========================  =================  ==========================================  ======
 
 The reset check of the top also counts the cycles in which a macro model
 takes an unknown access enable (a chip enable, or a write enable with the
@@ -741,7 +769,8 @@ RTL commit b24ad1b.
 
 A test that flips bits in the RAMs of the netlist unit is not in its list.
 The tests left out, and what has therefore not run on each netlist, are
-given in the following table.
+given in the following table. The testbench has no path into mi_prs or
+mi_dep, so no test is left out of their lists.
 
 =========  ===================================  ==============================================
 Netlist    Tests left out                       Not run on the netlist
@@ -771,6 +800,16 @@ the errors that follow from it (the walk not seen at the flow records, and
 ECC logs and status that the model expects set). Every frame and report
 matched the model (14 and 13, and 7,744 and 1,944).
 
+The lists of mi_prs and mi_dep hold short tests, because the mi_dep
+netlist simulates slowly. Besides top_smoke_reduced, the mi_prs list holds
+the rewrites of the parse program around the shim and telemetry header
+(top_shim_reuse_reduced, top_shim_length_reduced and
+top_shim_unknown_reduced). The mi_dep list holds the insertion at the block
+under five parse programs (top_shim_length_reduced), and frames of 16,256
+to 17,000 bytes and IP lengths past 16,383 (top_oversize_reduced). Output
+backpressure on frames with receive errors (top_out_fields_reduced) and
+resets under traffic are not in the mi_dep list.
+
 5.4 Whole Reduced Top
 ---------------------
 
@@ -783,7 +822,10 @@ a cell (about 15 GB for this top) and Verilator about 17 KB a cell (about
 26 GB). The machine has 24 GB, shared with a full-size synthesis of up to
 15 GB and a layout. On the earlier netlist of 2,338,376 cells both failed
 at the 4.5 GB cap (``GATE_TOP_MEM_KB``) before simulating a cycle, Icarus
-in its compile and Verilator in its first read of the netlist.
+in its compile and Verilator in its first read of the netlist. Both targets
+now run under a cap of 17 GB (``GATE_MEM_KB_mi_top``, section 5.2), set from
+the Icarus estimate. Verilator verilates the units as hierarchical blocks,
+and its need under that cap has not been measured.
 
 6. Simulation and Elaboration Builds
 ====================================
