@@ -580,8 +580,11 @@ and 1,338 CPU seconds), and fw_ageing measured the walk's arrival at the
 flow records 2,073,688 cycles after the scrub was enabled. After fw_ageing
 was changed to enable the walk once its flows are in, both passed again by
 name on the tree of commit 518e725, in 1,142 and 1,134 CPU seconds. The
-RTL, the testbench and the model have changed since, and the full-size
-versions have not been run on them. After ``make tb``, each is started from the top of the tree as
+RTL, the testbench and the model changed after that. On the tree of
+commit 7d3735e, whose RTL, testbench and model are those of release 1.0,
+both passed by name again, in 2,751 and 2,686 CPU seconds beside other
+runs, and fw_ageing measured the walk's arrival 2,073,704 cycles after the
+scrub was enabled. After ``make tb``, each is started from the top of the tree as
 ``build/tb/Vtb +verilator+rand+reset+2 +TEST=<test> +SEED=<seed>
 +verilator+seed+<seed>`` and passes with a line ``TEST PASSED``. The
 programs and record indices of both tests follow from the configured stage
