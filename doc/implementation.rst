@@ -312,8 +312,10 @@ corners, and fails on a missing report or an unparsed line.
 The project's own synthesis of the reduced configuration (``make
 synth-reduced``) counted every unit and the parts it links. The other
 submodules were synthesized alone in the same way (for example ``make
-build/synth_reduced/mi_act/netlist.v``, or with ``SYNTH_PARAMS_mi_fifo_dw``
-set to the depth and width of a FIFO slice). The flow's synthesis counted
+build/synth_reduced/mi_act_op/netlist.v`` and then ``make
+build/synth_reduced/mi_act/netlist.v``, because make does not chain its one
+pattern rule twice, or with ``SYNTH_PARAMS_mi_fifo_dw`` set to the depth and
+width of a FIFO slice). The flow's synthesis counted
 the four units under the limit before the parse sizes were reduced (runs of
 ``make pnr-synth-<unit>``, a target since removed, at commit b42df80, and at
 ba2b157 for mi_csr) and was not run again. On five submodules it gave
