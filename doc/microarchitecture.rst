@@ -487,34 +487,38 @@ of its outputs, and the units see the gated handshakes.
 
 The outputs that leave a unit a few gates after its registers are listed
 in the following table. The arrival is the latest arrival after the clock
-edge at the slow corner, before placement, from ``make synth`` of RTL commit
-7d9253b: the unit's own run for a unit output, and the top run with the
-unit models for a net of mi_top. The arrivals of the delay line and
-header-result FIFO valid, of ``i_events`` and of ``i_tx_beat`` from mi_dep
-are from the run of RTL commit 1c0ba12, because the boundary report does
-not name them and they were not queried again.
+edge at the slow corner, before placement, from ``make synth`` on the tree
+of commit e7d9e93 (RTL commit d64c237). It is taken from the unit's own run
+for a unit output and from the top run with the unit models for a net of
+mi_top. The boundary report of that run names only the worst pin of each
+unit, so three arrivals are from earlier runs and were not queried again.
+The arrivals of the delay line ``o_pop_valid`` and of ``i_events`` are from
+the run of RTL commit 1c0ba12, and the arrival of ``i_tx_lport`` is from the
+run of RTL commit 7d9253b.
 
 ==============================  ===================================  =====================================  ==============
 Output                          Gates                                Reason                                 Arrival
 ==============================  ===================================  =====================================  ==============
-mi_csr ``o_maint_valid``        OR2 of the queue count, AND2 with    Valid follows the queue count          257.6 ps
+mi_csr ``o_maint_valid``        OR2 of the queue count, AND2 with    Valid follows the queue count          245.7 ps
                                 the inverted sweep flag              register
-mi_csr ``o_maint``,             Select of the command, bank or       The head of the queue names the        388.0 ps, ``o_maint_long`` 303.0 ps
+mi_csr ``o_maint``,             Select of the command, bank or       The head of the queue names the        380.9 ps, ``o_maint_long`` 281.6 ps
 ``o_maint_long``                scrub request on the head kind       request
-mi_stage ``o_ecc`` (RAM_SAL)    AND3 of the route flag and the two   A table write's own read logs          233.6 ps
+mi_stage ``o_ecc`` (RAM_SAL)    AND3 of the route flag and the two   A table write's own read logs          354.9 ps
                                 opcode bits, ANDN2 into each error   nothing
                                 bit
-mi_dep ``o_dl_ready``           Select of a queue's push ready on    A read-ahead beat moves on in the      532.9 ps
+mi_dep ``o_dl_ready``           Select of a queue's push ready on    A read-ahead beat moves on in the      530.1 ps
                                 ``fetch_pos_r``, OR2 with the        cycle its successor arrives
                                 inverted ``fetch_valid_r``
-mi_dep ``o_hrf_ready``          OR3 of the window queue count,       The window and the result credit       337.7 ps
+mi_dep ``o_hrf_ready``          OR3 of the window queue count,       The window and the result credit       338.0 ps
                                 AND2 with the inverted credit bit    are both needed
-Delay line and header-result    OR3 of the staging count             Valid follows the count register       265.7 ps (delay line), 222.2 ps (header-result FIFO)
+Delay line and header-result    OR3 of the staging count             Valid follows the count register       265.7 ps (delay line), 233.4 ps (header-result FIFO)
 FIFO ``o_pop_valid``
-mi_top ``i_hrf_pop`` of mi_rx   AND2 of the header-result FIFO       The credit returns on the pop          378.4 ps
+mi_top ``i_hrf_pop`` of mi_rx   AND2 of the header-result FIFO       The credit returns on the pop          465.6 ps
                                 ``o_pop_valid`` and ``o_hrf_ready``
-mi_top ``i_tx_beat`` of mi_tmd  AND2 of ``o_m_tvalid`` and the       Utilization counts accepted beats      148.7 ps from mi_dep, 596.9 ps from the block input ``i_m_tready``
-                                block input ``i_m_tready``
+mi_top ``i_tx_beat`` of mi_tmd  AND2 of ``o_m_tvalid`` and the       Utilization counts accepted beats      236.8 ps from mi_dep and ``ports_open_r``, 654.6 ps from the block input ``i_m_tready``
+                                block input ``i_m_tready`` after
+                                its AND3 with ``i_rst_n`` and
+                                ``ports_open_r``
 mi_top ``i_tx_lport`` of        MUX2 of ``o_m_eg_port`` and          The port is sampled on the first       178.1 ps
 mi_tmd                          ``tx_lport_r`` on ``o_m_sof``        beat
 mi_top ``i_events`` of mi_csr   OR4 of the four event registers      mi_csr registers it on entry           137.8 ps
