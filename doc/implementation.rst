@@ -705,7 +705,9 @@ their RTL modules, so the RTL list leaves out the files of the unit, of its
 parts and of their own parts, and only the unit module is renamed. In the
 reset check the body of the boxed unit is not elaborated, so the elaborated
 RTL holds none of its parts, and Icarus takes the whole linked netlist. The
-four targets of mi_prs and mi_dep have not yet run.
+two targets of mi_prs pass on the RTL of release 1.0. Those of mi_dep have
+not run, because its Verilator build needs about 13 GB and has not yet had
+the machine to itself.
 
 Every tool run of these targets and of the whole top is held under an
 address-space cap, so that a runaway run fails plainly instead of taking
@@ -718,11 +720,11 @@ the smaller unit netlists. The caps are given in the following table.
 ==========================  =================  ==========================================  ======
 Netlist                     Cells              Need                                        Cap
 ==========================  =================  ==========================================  ======
-mi_prs                      about 263,000      4.5 GB in Verilator (estimate)              6.5 GB
-mi_dep                      about 750,000      13 GB in Verilator, 7.5 GB in Icarus        15 GB
+mi_prs                      257,810            4.02 GB in the Verilator build (measured)   6.5 GB
+mi_dep                      775,909            13 GB in Verilator, 7.5 GB in Icarus        15 GB
                                                (estimate)
-Whole reduced top (mi_top)  about 1.5 million  15 GB in Icarus (estimate)                  17 GB
-Other units                 157,883 at most    3.11 GB in the Verilator build of mi_rpt    4.5 GB
+Whole reduced top (mi_top)  1,601,942          15 GB in Icarus (estimate)                  17 GB
+Other units                 157,955 at most    3.10 GB in the Verilator build of mi_rpt    4.5 GB
                                                (measured)
 ==========================  =================  ==========================================  ======
 
@@ -753,21 +755,19 @@ Its multiplexers are conditional operators, which give an unknown result
 for an unknown select where the inputs differ, while an if statement of the
 RTL would take its else branch.
 
-The one-unit check figures given in the README ran on the RTL of commit
-ca05109, on a machine shared with a full-size synthesis, a layout and other
-builds. The counts of the layout table are of the flow's own synthesis and
+The one-unit check figures given in the README ran on the tree of commit
+e7d9e93, whose RTL is that of release 1.0, on a machine shared with a
+full-size synthesis and a layout. The counts of the layout table are of the flow's own synthesis and
 differ from those of ``make synth-reduced``. Time and peak memory were
 measured with ``/usr/bin/time -v`` by the make rules, and the peak is that
-of the largest process. The netlist of mi_csr was synthesized by ``make
-gate-unit-mi_csr`` itself, and those of the other units by the same rule
-(``build/synth_reduced/<unit>/netlist.v``) run ahead, beside the mi_csr
-checks. The Verilator build (``build.time``) is compiled with 2 jobs. The
+of the largest process. The netlists were synthesized by one ``make
+synth-reduced`` run ahead of the checks. The Verilator build (``build.time``) is compiled with 2 jobs. The
 reset check takes the Yosys elaboration of the rest of the top
 (``elab.time``), the Icarus compile (``compile.time``) and the run
-(``run.time``). Every step stayed under the 4.5 GB cap
-(``GATE_TOP_MEM_KB``). The twelve targets ran one after another in 88
-minutes. The four targets of mi_fw and mi_rpt ran again one after another on
-RTL commit b24ad1b.
+(``run.time``). Every step stayed under its cap. The fourteen targets of
+the seven units ran one after another in 89 minutes, and the list of mi_csr
+ran again in 6 minutes after its first run had found the frame generator's
+Python package missing.
 
 5.3 Test Scope of the One-Unit Checks
 -------------------------------------
@@ -818,11 +818,10 @@ resets under traffic are not in the mi_dep list.
 5.4 Whole Reduced Top
 ---------------------
 
-The netlist of the whole reduced top from ``make synth-reduced`` had
-1,527,434 cells on the RTL before commit ca05109 and has not been
-synthesized since. The reset check and top_smoke_reduced
-(``gate-reset-mi_top``, ``gate-test-mi_top``) have not run on it, because
-it does not fit in memory. From the unit netlists, Icarus needs about 10 KB
+The netlist of the whole reduced top from ``make synth-reduced`` has
+1,601,942 cells on the RTL of release 1.0. The reset check and
+top_smoke_reduced (``gate-reset-mi_top``, ``gate-test-mi_top``) have not
+run on it, because it fits in memory only with nothing else running. From the unit netlists, Icarus needs about 10 KB
 a cell (about 15 GB for this top) and Verilator about 17 KB a cell (about
 26 GB). The machine has 24 GB, shared with a full-size synthesis of up to
 15 GB and a layout. On the earlier netlist of 2,338,376 cells both failed
