@@ -573,7 +573,7 @@ at full size, with six stages, it needs 129,600 slots or 2,073,600 cycles
 at the shortest SCRUB_INTERVAL of 16 cycles, and no register shortens the
 walk. The walk tests therefore run in ``make test`` on the reduced build
 (``tb_reduced``, one stage), where the walk reaches the flow records after
-240 slots. The full-size versions take 19 to 22 CPU minutes each, past
+240 slots. The full-size versions take 15 to 22 CPU minutes each, past
 the 900-second limit of a test in ``make test``, so they are run by name
 and are not counted by ``make coverage``. Both passed at full size (1,346
 and 1,338 CPU seconds), and fw_ageing measured the walk's arrival at the
@@ -581,10 +581,10 @@ flow records 2,073,688 cycles after the scrub was enabled. After fw_ageing
 was changed to enable the walk once its flows are in, both passed again by
 name on the tree of commit 518e725, in 1,142 and 1,134 CPU seconds. The
 RTL, the testbench and the model changed after that. On the tree of
-commit 7d3735e, whose RTL, testbench and model are those of release 1.0,
-both passed by name again, in 2,751 and 2,686 CPU seconds beside other
-runs, and fw_ageing measured the walk's arrival 2,073,704 cycles after the
-scrub was enabled. After ``make tb``, each is started from the top of the tree as
+commit a7d3d6b, whose RTL, testbench and model are those of release 1.0,
+both passed by name again, in 928 CPU seconds each, and fw_ageing
+measured the walk's arrival 2,073,704 cycles after the scrub was enabled.
+After ``make tb``, each is started from the top of the tree as
 ``build/tb/Vtb +verilator+rand+reset+2 +TEST=<test> +SEED=<seed>
 +verilator+seed+<seed>`` and passes with a line ``TEST PASSED``. The
 programs and record indices of both tests follow from the configured stage
