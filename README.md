@@ -85,17 +85,19 @@ The following features are in the RTL and run at the top level.
 
 ## Results
 
-This is a release candidate. Every feature of the specification is in the
-RTL and runs at the top level, every target measured by simulation is met,
-and no test of `dv/tests.txt` is a known failure. The RTL of this tree
-carries the fixes of a reading of the release RTL (Design Review, section
-4), which changed every unit, the reset tree and both SDC files. The
-synthesis, layout and gate-level figures below are of the RTL before those
-fixes, at the commits they name, and have not been made again on this RTL,
-except where a row says so. On that earlier RTL, `make synth` found no
-negative slack before placement, mi_csr and mi_tmd passed `make pnr` whole,
-and the whole top had not run as a netlist in `make gate`. Known issues
-lists what remains.
+This tree is the candidate for release 1.0. Every feature of the
+specification is in the RTL and runs at the top level, every target
+measured by simulation is met, and no test of `dv/tests.txt` is a known
+failure. The RTL is that of the release (last changed in commit d64c237),
+with the fixes of a reading of the release RTL (Design Review, section 4).
+On it, `make synth` found no negative setup slack at the slow corner,
+including every reset path, and no unit boundary past the rule, mi_csr
+and mi_tmd passed `make pnr`, seven units passed the one-unit
+gate-level checks of `make gate`, and the full-size walk tests passed.
+The layouts of mi_rx, mi_fw, mi_stage and mi_rpt, the one-unit check of
+mi_dep, the whole reduced top as a netlist and the CI run held to two cores
+have not yet been made on it, and Known issues lists them with the other
+open items.
 
 The following table gives each target of the specification, the figure
 measured and the make target that measured it. Simulation figures are from
@@ -120,9 +122,9 @@ stages.
 | Test plan cover points | every point hit | 296 of 296 hit, in the same run | make coverage-report |
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
-| Timing at 360 MHz, slow corner, full size | no negative slack | +23.1 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, on RTL commit 7d9253b (before the fixes of Design Review, section 4, and not run on the RTL of this tree), with every unit boundary within the 556 ps rule; after placement the full-size mi_fw of RTL commit 2364e76, with the record index register of this tree, has +250.9 ps (access decode to a hysteresis entry) and its flow-record read +480.8 ps | make synth, make pnr-place-full-mi_fw |
-| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +67.7 ps, hold +32.9 ps) and mi_tmd (setup +383.7 ps, hold +22.5 ps) pass on RTL commit 1c0ba12 with no DRC, not laid out on the RTL of this tree; mi_fw missed after two attempts, +247.8 ps after global routing, its detailed routing stopped twice at the 18 GB cap; mi_rx passed on earlier RTL only; mi_stage and mi_rpt (hierarchical) not run; mi_prs and mi_dep not laid out | make pnr |
-| Gate-level netlist | one top-level test passes, known outputs after reset from X | On the reduced top with one unit as its netlist of `make synth-reduced` and the others as RTL, on the RTL of commit ca05109 (b24ad1b for mi_fw and mi_rpt, which changed after it), every control output is known after reset from X and every test of the unit's list passes (top_smoke_reduced and two to four reduced tests of tables, actions, flow records, reports and FIFO fill, section Gate-level checks), for each of mi_csr, mi_rx, mi_tmd, mi_fw, mi_stage and mi_rpt; the netlist of the whole reduced top (1,527,434 cells on earlier RTL) needs about 15 GB in Icarus and has not been run, and mi_prs, mi_dep and the glue of mi_top have not run as netlists at the top level | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`) |
+| Timing at 360 MHz, slow corner, full size | no negative slack | +25.9 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, with every reset path timed (+113.6 ps from `i_rst_n` at 278 ps) and every unit boundary within the 556 ps rule, on the RTL of this tree (section Synthesis); after placement the full-size mi_fw of RTL commit 2364e76, with the record index register of this tree, has +250.9 ps (access decode to a hysteresis entry) and its flow-record read +480.8 ps | make synth, make pnr-place-full-mi_fw |
+| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +95.3 ps, hold +32.2 ps) and mi_tmd (setup +397.7 ps, hold +19.2 ps) pass on the RTL of this tree with no DRC and every net routed. mi_rx, mi_fw and the hierarchical mi_stage and mi_rpt are not yet laid out on it, and mi_prs and mi_dep are not laid out (Known issues) | make pnr (pnr-mi_csr, pnr-mi_tmd) |
+| Gate-level netlist | one top-level test passes, known outputs after reset from X | On the RTL of this tree, with one unit as its netlist of `make synth-reduced` and the others as RTL, every control output is known after reset from X and every test of the unit's list passes (top_smoke_reduced and two to four reduced tests of tables, actions, flow records, reports, FIFO fill and the shim, section Gate-level checks), for each of mi_csr, mi_rx, mi_prs, mi_tmd, mi_fw, mi_stage and mi_rpt. mi_dep and the whole reduced top (1,601,942 cells) have not yet run as netlists | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`) |
 
 ### CI
 
@@ -149,53 +151,56 @@ of each check in the three runs.
 ### Synthesis
 
 The following table gives the results of one `make -j2 synth` invocation on
-RTL commit 7d9253b, the RTL before the fixes of Design Review, section 4,
-which has not been synthesized since (method in Implementation, section
-1), started from an empty build folder and run to its end in 1 hour 57
-minutes on this machine (8 cores, 23 GB) beside block layouts and testbench
-builds. Every unit and part was built from that commit, and every unit but
-mi_fw wrote the same netlist as in the run of RTL commit 2ecda74 before it. Every figure is read from the reports by
-`syn/synth/report.py`. Yosys times and peaks are over the runs of a unit
-built by parts. The worst path is the one after buffering, with the cells
-on it. The top row is the glue of mi_top timed with the unit models, and
-the total counts the six stages.
+the tree of commit e7d9e93, whose RTL is that of release 1.0 (last RTL
+commit d64c237), started from an empty build folder and run to its end in 1
+hour 32 minutes on this machine (8 cores, 23 GB), beside the mi_csr layout
+and the one-unit gate-level checks below (method in Implementation, section
+1). Every figure is read from the reports by `syn/synth/report.py`, which
+found every unit and part built from RTL commit d64c237. Yosys times and
+peaks are over the runs of a unit built by parts. The worst path is the one
+after buffering, with the cells on it. The top row is the glue of mi_top
+timed with the unit models, with `i_rst_n` at its input delay of 278 ps,
+and the total counts the six stages.
 
 | Unit | Cells | Flops | RAM macros | Area (um2) | Worst setup slack (ps) | Before buffering (ps) | Worst path | Yosys time | Yosys peak (MB) | Timing run | Timing peak (MB) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mi_rx | 24,236 | 7,072 | none | 4,119.9 | +440.4 | +440.4 | slot register to o_slot, 2 cells | 0:18 | 189 | 0:31 | 327 |
-| mi_prs, by parts | 945,587 | 90,102 | none | 117,628.2 | +441.3 | +436.2 | extract side register to o_side, 2 cells | 8:46 over 3 runs | 3,763 | 16:18 | 4,647 |
-| mi_stage | 425,865 | 54,579 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 194,341.7 | +322.4 | +335.6 | slot register to o_ecc, 6 cells | 11:45 | 1,741 | 9:19 | 2,365 |
-| mi_tmd | 45,204 | 17,375 | none | 9,064.9 | +441.3 | +441.3 | o_events register to o_events, 2 cells | 0:41 | 222 | 0:50 | 416 |
-| mi_fw | 162,146 | 12,590 | 640 fakeregfile_128x64 | 194,876.7 | +448.6 | +448.6 | o_collector register to o_collector, 2 cells | 2:40 | 669 | 8:31 | 1,162 |
-| mi_dep, by parts | 1,490,110 | 94,779 | 34 fakeram7_128x64, 20 fakeram7_64x256 | 212,097.2 | +23.1 | +80.0 | body FIFO push data to o_dl_ready, 15 cells | 31:18 over 5 runs | 8,450 | 1:05:50 | 7,079 |
-| mi_rpt | 135,841 | 23,321 | 12 fakeram7_64x256 | 37,299.7 | +447.5 | +442.9 | o_r_tlast register to o_r_tlast, 2 cells | 3:06 | 516 | 3:35 | 836 |
-| mi_csr | 34,716 | 6,713 | none | 5,178.3 | +168.0 | +218.9 | scrub table register to o_maint, 10 cells | 0:52 | 286 | 0:42 | 359 |
-| mi_top glue, with the unit models | 267,749 | 47,691 | 37 fakeram7_128x64, 38 fakeram7_64x256 | 108,178.2 | +419.8 | +412.9 | mi_rx ready to o_s_tready, 3 cells | 4:07 | 1,227 | 3:18 | 1,821 |
-| Whole top | 5,660,779 | 627,117 | 3,469 | 1,854,493.7 | +23.1 | +80.0 | mi_dep o_dl_ready | | | | |
+| mi_rx | 24,219 | 7,072 | none | 4,115.1 | +453.8 | +453.8 | o_slot register to o_slot, 2 cells | 0:11 | 187 | 0:18 | 326 |
+| mi_prs, by parts | 936,754 | 89,930 | none | 116,970.5 | +453.7 | +443.8 | active bank register to o_active_bank, 2 cells | 6:09 over 3 runs | 3,747 | 10:55 | 4,612 |
+| mi_stage | 421,083 | 55,883 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 194,505.0 | +201.1 | +242.2 | route register to o_ecc, 10 cells | 7:25 | 1,726 | 7:28 | 2,375 |
+| mi_tmd | 45,553 | 17,415 | none | 9,107.7 | +453.9 | +453.9 | o_node_id register to o_node_id, 2 cells | 0:16 | 220 | 0:43 | 419 |
+| mi_fw | 162,649 | 12,873 | 640 fakeregfile_128x64 | 195,019.4 | +456.6 | +456.6 | o_collector register to o_collector, 2 cells | 1:23 | 668 | 4:15 | 1,172 |
+| mi_dep, by parts | 1,487,431 | 94,779 | 34 fakeram7_128x64, 20 fakeram7_64x256 | 211,772.9 | +25.9 | +72.6 | body FIFO push data to o_dl_ready, 15 cells | 20:51 over 5 runs | 8,452 | 58:58 | 7,056 |
+| mi_rpt | 134,149 | 23,321 | 12 fakeram7_64x256 | 37,242.0 | +455.2 | +450.4 | o_r_tlast register to o_r_tlast, 2 cells | 1:14 | 517 | 1:40 | 833 |
+| mi_csr | 35,015 | 6,756 | none | 5,225.4 | +175.1 | +236.4 | scrub table register to o_maint, 10 cells | 0:21 | 286 | 0:25 | 362 |
+| mi_top glue, with the unit models | 267,263 | 50,819 | 37 fakeram7_128x64, 38 fakeram7_64x256 | 108,987.1 | +113.6 | +145.5 | `i_rst_n` through the reset gate to o_axil_arready, 6 cells | 2:12 | 1,237 | 3:29 | 1,838 |
+| Whole top | 5,619,531 | 638,263 | 3,469 | 1,855,469.8 | +25.9 | +72.6 | mi_dep o_dl_ready | | | | |
 
-mi_dep has the least margin, on its delay line ready, an exception of the
-boundary rule (Microarchitecture, section 8.2) that leaves at 532.9 ps
-against the 556 ps allowed. The flow-record read of mi_fw, which had
-+378.4 ps before its output register on RTL commit 1c0ba12, is no longer
-among the worst paths of the unit. The largest runs were the link of mi_dep
-(8,450 MB) and its timing run (7,079 MB, of which about 50 minutes writing
-its boundary model). The machine peaked at 18.0 GB used, when the mi_dep
-link met the mi_prs timing run (4.3 GB) and a testbench build.
+No unit and no path of the top has negative setup slack. mi_dep has the
+least margin, on its delay line ready, an exception of the boundary rule
+(Microarchitecture, section 8.2) that leaves at 530.1 ps against the 556 ps
+allowed. The reset paths are timed, and the worst of them, from `i_rst_n`
+through the reset gate of the handshake outputs, has +113.6 ps. The largest
+runs were the link of mi_dep (8,452 MB) and its timing run (7,056 MB). The
+largest process of the invocation peaked at 8.66 GB, and the machine peaked
+at 18.3 GB used, when the mi_dep timing run met the detailed routing of the
+mi_csr layout and a testbench build.
 
 The following table gives the worst path of each unit from an input port to
 a register and to an output port, with its arrival. Inputs arrive at 556 ps
-and outputs are required by 556 ps.
+and outputs are required by 556 ps, except `i_rst_n`, which arrives at 278
+ps.
 
 | Unit | Input to register (ps) | Arrival (ps) | Path | To output (ps) | Arrival (ps) | Path |
 | --- | --- | --- | --- | --- | --- | --- |
-| mi_rx | +1,638.6 | 1,120.1 | i_hrf_pop to the ready register, 16 cells | +440.4 | 115.6 | slot register, 2 cells |
-| mi_prs | +1,151.3 | 1,606.3 | i_slot to the step 0 port flag, 27 cells | +441.3 | 114.7 | extract side register to o_side, 2 cells |
-| mi_stage | +1,016.3 | 1,711.7 | i_sweep_active to a ternary-match macro, 29 cells | +322.4 | 233.6 | slot register to o_ecc, 6 cells |
-| mi_tmd | +1,600.8 | 1,158.3 | i_rb_req to the register-bus answer, 19 cells | +441.3 | 114.7 | o_events register, 2 cells |
-| mi_fw | +951.4 | 1,818.1 | i_slot through the hash to a record address register of the input stage, 37 cells | +448.6 | 107.4 | o_collector register, 2 cells |
-| mi_dep | +199.8 | 2,569.8 | i_hrf to the write-back select, 58 cells | +23.1 | 532.9 | body FIFO push data to o_dl_ready, 15 cells |
-| mi_rpt | +1,098.6 | 1,660.5 | i_req to the sequence register, 27 cells | +447.5 | 108.5 | o_r_tlast register, 2 cells |
-| mi_csr | +1,709.0 | 1,050.5 | i_maint_ready to the scrub index, 14 cells | +168.0 | 388.0 | scrub table register to o_maint, 10 cells |
+| mi_rx | +1,688.1 | 1,070.6 | i_hrf_pop to the o_s_tready register, 15 cells | +453.8 | 102.2 | o_slot register, 2 cells |
+| mi_prs | +1,155.8 | 1,601.9 | i_slot to the step 0 port flag, 28 cells | +453.7 | 102.3 | active bank register, 2 cells |
+| mi_stage | +969.9 | 1,758.1 | i_sweep_active to a ternary-match macro, 31 cells | +201.1 | 354.9 | route register to o_ecc, 10 cells |
+| mi_tmd | +1,556.4 | 1,213.2 | i_rb_req to the register-bus answer, 17 cells | +453.9 | 102.1 | o_node_id register, 2 cells |
+| mi_fw | +1,257.1 | 1,501.2 | i_slot to the record index register, 25 cells | +456.6 | 99.4 | o_collector register, 2 cells |
+| mi_dep | +134.5 | 2,635.1 | i_hrf to the write-back select, 60 cells | +25.9 | 530.1 | body FIFO push data to o_dl_ready, 15 cells |
+| mi_rpt | +1,079.1 | 1,680.4 | i_req to the sequence register, 29 cells | +455.2 | 100.8 | o_r_tlast register, 2 cells |
+| mi_csr | +1,724.7 | 1,034.4 | i_maint_result to the table read data register, 16 cells | +175.1 | 380.9 | scrub table register to o_maint, 10 cells |
+| mi_top glue | +1,664.8 | 590.1 | i_s_tvalid to mi_rx, 2 cells | +113.6 | 442.4 | `i_rst_n` to o_axil_arready, 6 cells |
 
 The following table gives, for each unit instance of the top run
 (`syn/synth/boundary.tcl`), the latest arrival at its inputs and the
@@ -205,40 +210,49 @@ stages are given by their worst.
 
 | Instance | Latest input arrival (ps) | Pin | Earliest output required (ps) | Pin |
 | --- | --- | --- | --- | --- |
-| u_rx | 378.4 | i_hrf_pop | 1,707.3 | o_slot |
-| u_prs | 169.5 | i_rb_req | 1,753.6 | o_slot |
-| g_stage[0..5].u_stage | 263.9 | i_rb_req | 1,507.4 | o_slot |
-| u_tmd | 178.1 | i_tx_lport | 2,043.0 | o_slot |
-| u_fw | 235.4 | i_rb_req | 2,538.3 | o_report |
-| u_dep | 230.5 | i_hrf_valid | 1,654.6 | o_rpt |
-| u_rpt | 176.0 | i_rb_req | 2,676.7 | o_rb_rsp |
-| u_csr | 220.5 | i_ecc | 1,572.3 | o_sweep_active |
+| u_rx | 465.6 | i_hrf_pop | 1,720.3 | o_slot |
+| u_prs | 204.2 | i_rb_req | 1,789.8 | o_slot |
+| g_stage[0..5].u_stage | 205.4 | i_rb_req | 1,789.8 | o_slot |
+| u_tmd | 236.8 | i_tx_beat | 2,525.8 | o_node_id |
+| u_fw | 204.2 | i_rb_req | 2,540.8 | o_reasons |
+| u_dep | 233.4 | i_hrf_valid | 1,635.1 | o_rpt |
+| u_rpt | 204.2 | i_rb_req | 2,676.7 | o_rb_rsp |
+| u_csr | 354.6 | i_ecc | 1,525.9 | o_sweep_active |
 
-No unit pin between units and glue is past the rule. Over every path,
-1,552 input pins arrive after 556 ps and one output pin is required before
-it (`o_s_tready` through the reset gate of mi_top, required at 522.6 ps),
-all on paths from or to a top-level port, which each unit's own run times
-against the port budget. Of the unit pins, 24 have no net, 830 no arc in
-their unit's model, 292 no timed start point before them and 133 no check
-after them, and none is untimed for another reason (Implementation, section
-1.3).
+No unit pin between units and glue is past the rule. Over every path, 1,552
+input pins arrive after 556 ps and nine output pins are required before it
+(the earliest o_m_tvalid of mi_dep, at 516.0 ps), all on paths from or to a
+top-level port. The earliest of each instance is a handshake output that
+passes the reset gate of mi_top (o_axil_rvalid of mi_csr, o_s_tready of
+mi_rx, o_m_tvalid of mi_dep and o_r_tvalid of mi_rpt), and the top run
+times those paths whole with positive slack. Of the unit pins, 24 have no net, 828 no arc in their unit's model,
+292 no timed start point before them and 133 no check after them, and none
+is untimed for another reason (Implementation, section 1.3).
 
 ### Layout
 
 The layouts of `make pnr` gave the following results (method in
 Implementation, section 3). Slack is after detailed routing at each corner.
 Run time is summed over the flow steps by check_pnr.py, and peak memory is
-that of the largest step. Every row is of RTL before the fixes of Design
-Review, section 4, and under the SDC before them, and no layout has been
-made on the RTL of this tree. The mi_rx row is of still earlier RTL and
+that of the largest step. The rows of the first table are of the tree of
+commit a7d3d6b, whose RTL and SDC are those of release 1.0, each run from an
+empty build folder in the background beside other runs.
+
+| Design | Cells, synthesized and placed | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Router DRC | Unrouted nets | Run time | Peak memory | Result | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| mi_csr, reduced | 17,781 and 18,602 | 2,653.6 | +95.3 | +328.9 | +45.8 | +32.2 | 0 | 0 | 18.8 min | 6.4 GB (detailed routing, 4 threads) | Pass | make pnr-mi_csr PNR_CORES=4 |
+| mi_tmd, reduced | 40,667 and 40,050 | 6,620.6 | +397.7 | +486.3 | +19.7 | +19.2 | 0 | 0 | 49.9 min | 14.3 GB (detailed routing, 4 threads) | Pass | make pnr-mi_tmd PNR_CORES=4 |
+
+mi_rx, mi_fw and the hierarchical layouts of mi_stage and mi_rpt have not
+been made on the RTL of release 1.0 (Known issues). The following table
+gives their last layouts, on RTL before the fixes of Design Review, section
+4, and under the SDC before them. The mi_rx row is of still earlier RTL and
 SDC.
 
 | Design | RTL | Cells, synthesized and placed | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Router DRC | Unrouted nets | Run time | Peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mi_csr, reduced | 1c0ba12 | 17,590 and 18,428 | 2,620.5 | +67.7 | +314.8 | +43.7 | +32.9 | 0 | 0 | 18.8 min | 6.6 GB (detailed routing, 4 threads) | Pass |
-| mi_tmd, reduced | 1c0ba12 | 40,187 and 40,606 | 6,632.5 | +383.7 | +470.4 | +23.2 | +22.5 | 0 | 0 | 56.9 min | 14.1 GB (detailed routing, 4 threads) | Pass |
 | mi_fw, reduced | 1c0ba12 | 50,164 synthesized | not read | +247.8 after global routing | not reached | not reached | not reached | not reached | not reached | 18 min to global routing, then 10 and 20 min of detailed routing | 17.2 GB (detailed routing, 4 threads) | Missed: detailed routing stopped at the 18 GB cap twice (6 and 4 threads) |
-| mi_rx, reduced | earlier | 22,634 and 27,568 | 4,603 | +978.3 | not kept | +16.1 | not kept | 0 | 0 | 162.5 min | 14.1 GB (detailed routing, 3 threads) | Pass on earlier RTL and SDC, not run on 1c0ba12 |
+| mi_rx, reduced | earlier | 22,634 and 27,568 | 4,603 | +978.3 | not kept | +16.1 | not kept | 0 | 0 | 162.5 min | 14.1 GB (detailed routing, 3 threads) | Pass on earlier RTL and SDC |
 
 ### Full-size placements
 
@@ -288,52 +302,60 @@ against the unit port budget only in this run (Implementation, section
 
 ### Gate-level checks
 
-The gate-level checks of `make gate` gave the following results (method in
-Implementation, section 5). The mi_csr and mi_tmd checks ran on the
-netlists of the layouts above (RTL commit 1c0ba12).
+The gate-level checks of `make gate` gave the following results on the
+RTL of release 1.0 (method in Implementation, section 5). The mi_csr and
+mi_tmd checks ran on the netlists of their layouts above, and the other
+rows on the netlists of one `make synth-reduced` run of the tree of commit
+e7d9e93 (15 minutes, 1.56 GB), in which the reduced top has 1,601,942
+cells.
 
 | Netlist | Check | Result | Make target |
 | --- | --- | --- | --- |
 | mi_csr | Control outputs after reset from unknown state | Known from the first reset edge | make gate (gate-reset-mi_csr) |
 | mi_csr | csr_directed_reduced | Passes | make gate (gate-test-mi_csr) |
-| mi_csr | Outputs against the RTL over 199,976 cycles of random inputs (seed 11), with 29,758 register-bus requests and 551 maintenance slots | Equal in every cycle | make gate (gate-compare-mi_csr) |
+| mi_csr | Outputs against the RTL over 199,976 cycles of random inputs (seed 11), with 29,758 register-bus requests and 575 maintenance slots | Equal in every cycle | make gate (gate-compare-mi_csr) |
 | mi_tmd | Control outputs after reset from unknown state | Known from the first reset edge | make gate (gate-reset-mi_tmd) |
 | mi_tmd | tmd_all_reduced | Passes | make gate (gate-test-mi_tmd) |
-| mi_top, reduced (1,527,434 cells from `make synth-reduced`, RTL before commit ca05109) | Reset from unknown state, top_smoke_reduced | Not run on this netlist. On the earlier netlist of 2,338,376 cells both failed at the 4.5 GB cap (`GATE_TOP_MEM_KB`), Icarus in its compile and Verilator in its first read of the netlist. From the unit netlists Icarus needs about 15 GB for the current netlist. | make gate (gate-reset-mi_top, gate-test-mi_top) |
-| mi_top, reduced, with one unit of `GATE_UNITS` as its netlist and the others as RTL | Control outputs after reset from unknown state | Known from the first reset edge, for each unit in the next table | make gate (`gate-unit-reset-<unit>`) |
-| mi_top, reduced, with one unit of `GATE_UNITS` as its netlist and the others as RTL | Tests of the unit's list (`GATE_UNIT_TESTS_<unit>`) | Every test passes, for each unit (second table below) | make gate (`gate-unit-<unit>`) |
+| mi_top, reduced | Reset from unknown state, top_smoke_reduced | Not run on the RTL of release 1.0. Its netlist needs about 15 GB in Icarus, which the machine holds only with nothing else running (Known issues) | make gate (gate-reset-mi_top, gate-test-mi_top) |
+| mi_top, reduced, with one unit of `GATE_UNITS` as its netlist and the others as RTL | Control outputs after reset from unknown state | Known from the first reset edge, for each unit in the next table but mi_dep | make gate (`gate-unit-reset-<unit>`) |
+| mi_top, reduced, with one unit of `GATE_UNITS` as its netlist and the others as RTL | Tests of the unit's list (`GATE_UNIT_TESTS_<unit>`) | Every test passes, for each unit but mi_dep (second table below) | make gate (`gate-unit-<unit>`) |
 
-The one-unit checks gave the following figures on the RTL of commit
-ca05109, except mi_fw and mi_rpt, which changed after it (the hash select
-and the token bucket) and whose four targets ran again on RTL commit
-b24ad1b, which has every RTL change since, and passed every test of their
-lists. Cells are counted by `make synth-reduced`. The synthesis and build
-columns are of `make gate-unit-<unit>` and the reset check of `make
-gate-unit-reset-<unit>` (Implementation, section 5.2).
+The one-unit checks gave the following figures. Cells are counted by `make
+synth-reduced`, whose run also gives the netlist synthesis figures (over
+the unit and its parts for mi_prs). The build column is of `make
+gate-unit-<unit>` and the reset check of `make gate-unit-reset-<unit>`
+(Implementation, section 5.2). The check fails on a RAM macro enable still
+unknown at edge 3, the first reset edge of the units, and the last column
+gives the macro cycles with an unknown enable before that edge. mi_dep has not run (Known
+issues).
 
-| Unit as netlist | Cells | Netlist synthesis | Verilator build | Reset check: elaboration, compile, run | Control outputs after reset |
-| --- | --- | --- | --- | --- | --- |
-| mi_csr | 15,885 | 10 s, 0.14 GB | 84 s, 1.08 GB | 26 s, 1.30 GB; 6.5 min, 0.91 GB; 9 s, 0.26 GB | Known from the first reset edge |
-| mi_rx | 23,287 | 10 s, 0.18 GB | 86 s, 1.13 GB | 24 s, 1.25 GB; 6.4 min, 0.98 GB; 11 s, 0.29 GB | Known from the first reset edge |
-| mi_tmd | 35,230 | 16 s, 0.20 GB | 2.0 min, 1.05 GB | 26 s, 1.25 GB; 7.6 min, 1.10 GB; 12 s, 0.33 GB | Known from the first reset edge |
-| mi_fw (b24ad1b) | 47,647 | 28 s, 0.24 GB | 2.9 min, 1.21 GB | 20 s, 1.28 GB; 7.2 min, 1.26 GB; 11 s, 0.39 GB | Known from the first reset edge |
-| mi_stage | 121,944 | 1.9 min, 0.56 GB | 4.8 min, 2.38 GB | 16 s, 1.10 GB; 5.1 min, 1.86 GB; 20 s, 0.63 GB | Known from the first reset edge |
-| mi_rpt (b24ad1b) | 157,883 | 2.0 min, 0.59 GB | 14.4 min, 3.11 GB | 20 s, 1.23 GB; 8.0 min, 2.32 GB; 23 s, 0.78 GB | Known from the first reset edge |
-| mi_fw, RTL commit 03f61cb, whose mi_fw and RAM wrappers are those of this tree | 47,855 | 1.3 min, 0.24 GB | not run | 43 s, 1.32 GB; 9.9 min, 1.26 GB; 15 s, 0.39 GB | Known from the first reset edge. The RAM macro enables were unknown in 20 macro cycles, the last at edge 2, and known from edge 3, the first edge of the unit's own reset copy (RST_LAT 2), on. Only the reset check was run |
+| Unit as netlist | Cells | Netlist synthesis | Verilator build | Reset check: elaboration, compile, run | Control outputs after reset | Unknown RAM macro enables |
+| --- | --- | --- | --- | --- | --- | --- |
+| mi_csr | 16,006 | 8 s, 0.14 GB | 1.5 min, 1.16 GB | 21 s, 1.31 GB; 4.1 min, 0.95 GB; 8 s, 0.28 GB | Known from the first reset edge | none |
+| mi_rx | 24,228 | 10 s, 0.19 GB | 1.6 min, 1.23 GB | 19 s, 1.26 GB; 4.6 min, 1.02 GB; 9 s, 0.30 GB | Known from the first reset edge | none |
+| mi_prs | 257,810 | 1.4 min over 3 runs, 1.17 GB | 7.8 min, 4.02 GB | 16 s, 1.09 GB; 7.6 min, 3.30 GB; 33 s, 1.20 GB | Known from the first reset edge | none |
+| mi_tmd | 34,932 | 13 s, 0.20 GB | 1.7 min, 0.97 GB | 22 s, 1.31 GB; 4.5 min, 1.15 GB; 9 s, 0.35 GB | Known from the first reset edge | none |
+| mi_fw | 47,855 | 31 s, 0.24 GB | 2.2 min, 1.21 GB | 18 s, 1.31 GB; 4.4 min, 1.26 GB; 11 s, 0.39 GB | Known from the first reset edge | 20 cycles, the last at edge 2 |
+| mi_stage | 129,310 | 2.3 min, 0.62 GB | 5.3 min, 2.63 GB | 14 s, 1.16 GB; 4.5 min, 2.02 GB; 18 s, 0.69 GB | Known from the first reset edge | 108 cycles, the last at edge 2 |
+| mi_rpt | 157,955 | 1.4 min, 0.59 GB | 7.8 min, 3.10 GB | 19 s, 1.23 GB; 6.1 min, 2.31 GB; 22 s, 0.78 GB | Known from the first reset edge | none |
+| mi_dep | 775,909 | 8.0 min over 5 runs, 1.56 GB | not run | not run | not run | not run |
 
 The tests of each list gave the following results in `make
-gate-unit-<unit>` on the RTL of commit ca05109, with the frames and reports
-that the testbench checked against the reference model. Each time and peak
-is that of the test alone (`<test>.time`).
+gate-unit-<unit>`, with the frames and reports that the testbench checked
+against the reference model. Each time and peak is that of the test alone
+(`<test>.time`). The first run of the mi_csr list failed in every test,
+because the frame generator's Python package was not yet installed on the
+machine, and passed once it was.
 
 | Unit as netlist | Tests of its list (run time, peak memory, frames and reports checked) | Result |
 | --- | --- | --- |
-| mi_csr | top_smoke_reduced (35 s, 0.18 GB, 40 and 0), top_stage_map_reduced (39 s, 0.15 GB, 0 and 0), top_fw_scrub_frames_reduced (49 s, 0.18 GB, 896 and 224), top_ecc_em_scrub_reduced (2.7 min, 0.18 GB, 39 and 0) | Every test passes |
-| mi_rx | top_smoke_reduced (36 s, 0.18 GB, 40 and 0), top_fw_ageing_reduced (56 s, 0.18 GB, 14 and 13), top_fill_reduced (48 s, 0.18 GB, 161 and 8) | Every test passes |
-| mi_tmd | top_smoke_reduced (31 s, 0.18 GB, 40 and 0), top_fw_ageing_reduced (53 s, 0.18 GB, 14 and 13), top_fw_scrub_frames_reduced (45 s, 0.18 GB, 896 and 224), top_fw_word_errors_reduced (78 s, 0.18 GB, 25 and 25) | Every test passes |
-| mi_fw | top_smoke_reduced (29 s, 0.18 GB, 40 and 0), top_fw_ageing_reduced (47 s, 0.18 GB, 14 and 13), top_fill_reduced (40 s, 0.18 GB, 161 and 8) | Every test passes |
-| mi_stage | top_smoke_reduced (26 s, 0.18 GB, 40 and 0), top_stage_map_reduced (30 s, 0.15 GB, 0 and 0), top_fw_word_errors_reduced (66 s, 0.18 GB, 25 and 25), top_fw_word_race_reduced (81 s, 0.18 GB, 29 and 29), top_fill_reduced (34 s, 0.18 GB, 161 and 8) | Every test passes |
-| mi_rpt | top_smoke_reduced (32 s, 0.19 GB, 40 and 0), top_fw_ageing_reduced (53 s, 0.19 GB, 14 and 13), top_fw_scrub_frames_reduced (47 s, 0.19 GB, 896 and 224), top_fw_word_errors_reduced (87 s, 0.19 GB, 25 and 25), top_fw_word_race_reduced (1.7 min, 0.19 GB, 29 and 29) | Every test passes |
+| mi_csr | top_smoke_reduced (29 s, 0.19 GB, 40 and 0), top_stage_map_reduced (33 s, 0.15 GB, 0 and 0), top_fw_scrub_frames_reduced (45 s, 0.19 GB, 896 and 224), top_ecc_em_scrub_reduced (2.7 min, 0.19 GB, 39 and 0) | Every test passes |
+| mi_rx | top_smoke_reduced (32 s, 0.19 GB, 40 and 0), top_fw_ageing_reduced (52 s, 0.19 GB, 14 and 13), top_fill_reduced (45 s, 0.19 GB, 161 and 8) | Every test passes |
+| mi_prs | top_smoke_reduced (50 s, 0.21 GB, 40 and 0), top_shim_reuse_reduced (59 s, 0.21 GB, 28 and 0), top_shim_length_reduced (1.1 min, 0.21 GB, 110 and 0), top_shim_unknown_reduced (1.2 min, 0.21 GB, 21 and 0) | Every test passes |
+| mi_tmd | top_smoke_reduced (30 s, 0.19 GB, 40 and 0), top_fw_ageing_reduced (44 s, 0.19 GB, 14 and 13), top_fw_scrub_frames_reduced (45 s, 0.19 GB, 896 and 224), top_fw_word_errors_reduced (1.2 min, 0.19 GB, 25 and 25) | Every test passes |
+| mi_fw | top_smoke_reduced (28 s, 0.19 GB, 40 and 0), top_fw_ageing_reduced (43 s, 0.19 GB, 14 and 13), top_fill_reduced (40 s, 0.19 GB, 161 and 8) | Every test passes |
+| mi_stage | top_smoke_reduced (26 s, 0.19 GB, 40 and 0), top_stage_map_reduced (29 s, 0.15 GB, 0 and 0), top_fw_word_errors_reduced (1.1 min, 0.19 GB, 25 and 25), top_fw_word_race_reduced (1.4 min, 0.19 GB, 29 and 29), top_fill_reduced (39 s, 0.19 GB, 161 and 8) | Every test passes |
+| mi_rpt | top_smoke_reduced (32 s, 0.20 GB, 40 and 0), top_fw_ageing_reduced (58 s, 0.20 GB, 14 and 13), top_fw_scrub_frames_reduced (51 s, 0.20 GB, 896 and 224), top_fw_word_errors_reduced (1.4 min, 0.20 GB, 25 and 25), top_fw_word_race_reduced (1.7 min, 0.20 GB, 29 and 29) | Every test passes |
 
 ## Formal
 
@@ -356,20 +378,20 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| Release evidence not made on this RTL (make synth, make pnr, make gate) | The fixes of Design Review, section 4, changed every unit, the reset tree and both SDC files, so the synthesis, layouts, full-size placements and gate-level checks of this README are of earlier RTL, at the commits they name, except the rows that name this RTL. They are made again once for release 1.0. |
-| Reset gate of the handshake outputs (make synth) | `i_rst_n` closes every handshake output within its first low cycle, without a register, so the integration must drive it from a register and within 278 ps of the clock edge (Datasheet, section 2.2), the input delay both SDC files now give it. An OpenSTA run of the glue netlist with the 556 ps budget of the other inputs gave -135.9 ps from `i_rst_n` to the nine gated outputs. The top run of make synth has not been made with the 278 ps delay. |
+| Release evidence not complete on the RTL of release 1.0 (make pnr, make gate, .ci/run held to two cores) | make synth, the layouts of mi_csr and mi_tmd, seven one-unit gate-level checks and the full-size walk tests have been made on this RTL. The layouts of mi_rx, mi_fw (two detailed-routing threads, then the hierarchical mode with mi_fw_rec and its tiles as the block if that misses), mi_stage and mi_rpt (hierarchical), the one-unit check of mi_dep, the whole reduced top as a netlist and the `.ci/run` held to two cores have not. Each needs from 13 GB to 17 GB of the 18 GB that runs may take here, or the machine alone, and the first runs on this RTL were lost when the machine was restarted. Their figures in this README are of earlier RTL, at the commits they name. |
+| Reset gate of the handshake outputs (make synth) | `i_rst_n` closes every handshake output within its first low cycle, without a register, so the integration must drive it from a register and within 278 ps of the clock edge (Datasheet, section 2.2), the input delay both SDC files give it. The top run of make synth times these paths with that delay, with +113.6 ps to o_axil_arready at the slow corner. |
 | AXI4-Lite master rules checked at the port only | mi_csr takes the reset two cycles after the master, whose valids can fall in the first reset cycle, so the rules that a master holds its valid and address until ready are asserted in mi_top against `i_rst_n`. The mi_csr unit testbench no longer checks them for its own master. |
 | Shim tests on the reduced build only | top_shim_reuse_reduced, top_shim_length_reduced and top_shim_unknown_reduced rewrite entries of the reduced parse program, so they run only on the reduced testbench. |
 | Pending-bit margin of top_refuse | top_refuse measures the first cycle in which a read sees STATUS.switch_pending at 2, exactly the limit it checks. |
-| mi_fw and mi_rx not laid out on the current RTL (make pnr) | mi_fw missed after two attempts on RTL commit 1c0ba12, because its detailed routing stopped twice at the 18 GB address-space cap (`PNR_MEMORY_mi_fw`), and its RTL has changed since. mi_rx passed on earlier RTL under an earlier SDC and has not been laid out on 1c0ba12 (Implementation, section 3.2). |
+| mi_fw and mi_rx not laid out on the RTL of release 1.0 (make pnr) | mi_fw missed after two attempts on RTL commit 1c0ba12, because its detailed routing stopped twice at the 18 GB address-space cap (`PNR_MEMORY_mi_fw`) with six and four threads. mi_rx passed on earlier RTL under an earlier SDC. Neither has been laid out on this RTL (Implementation, section 3.2). |
 | mi_prs and mi_dep not laid out (make pnr) | Their submodules alone (mi_dep_wb has 164,126 cells reduced, `make synth-reduced`) are past the 60,000 cells that one layout routes here in 18 GB. No RTL is split only to fit a layout, so their timing rests on `make synth` before placement (Implementation, section 3.1). |
-| Hierarchical layouts of mi_stage and mi_rpt not run (make pnr-hier-mi_stage, make pnr-hier-mi_rpt) | Only the five block floorplans have run (`make pnr-hier-block`), each with positive setup slack under its own port budget. The budgets carry no wire delay, hold across a block boundary rests on the unit run, and the unit's power grid has not been checked (Implementation, sections 2.2, 3.4 and 3.6). |
-| Whole reduced top not run as a netlist (make gate, gate-reset-mi_top, gate-test-mi_top) | Its netlist (1,527,434 cells from `make synth-reduced`, RTL before commit ca05109) needs about 15 GB in Icarus, more than the shared machine leaves. The reset check and each unit's list pass with one unit at a time as its netlist, but mi_prs, mi_dep and the glue of mi_top have not run as netlists (Implementation, sections 5.2 and 5.4). |
+| Hierarchical layouts of mi_stage and mi_rpt not run (make pnr-hier-mi_stage, make pnr-hier-mi_rpt) | Only the five block floorplans have run, each with positive setup slack under its own port budget, in runs at commit 36b4113 of a target since removed (pnr-hier-block). The unit floorplans around their abstracts passed the power-grid check in runs at commit 612229a. The budgets carry no wire delay, and hold across a block boundary rests on the unit run (Implementation, sections 2.2, 3.4 and 3.6). |
+| Whole reduced top not run as a netlist (make gate, gate-reset-mi_top, gate-test-mi_top) | Its netlist (1,601,942 cells from `make synth-reduced`) needs about 15 GB in Icarus, so it runs only with nothing else on the machine, and it has not yet run on the RTL of release 1.0. The reset check and each unit's list pass with one unit at a time as its netlist for seven units, but mi_dep and the glue of mi_top have not run as netlists (Implementation, sections 5.2 and 5.4). |
 | One-unit gate-level test scope (make gate, `gate-unit-<unit>`) | A unit's list leaves out the tests that flip bits in its RAMs, so exact-match hits, cuckoo moves, the stateful ALU, flow-record correction and scrub, the bucket, eviction and hysteresis reasons and report drops have not run on a netlist. Two of those tests, run by hand on the netlist builds, failed on their refused bit flips while every frame and report matched the model (Implementation, section 5.3). |
 | OpenSTA start on wide ports (make synth) | The start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA (Implementation, section 1.2). |
 | Synthesis figures before placement (make synth) | Every figure of the synthesis tables is before placement and without wire load. Wire delay is seen only in the layouts and the full-size placements. |
 | Hold across unit boundaries not proven (make pnr) | Port delays are taken from one register's clock arrival, and the skew of the top-level clock tree is not known. With ideal port clocks instead, mi_csr missed hold at clock tree synthesis by 74.7 ps after 3,914 buffers (Implementation, section 2.1). |
-| Full-size walk tests run by name only (make tb, then `build/tb/Vtb`) | top_fw_ageing and top_fw_scrub_frames take about 19 CPU minutes each at full size, past the limit of a test in `make test`, so only their reduced versions run there and count for make coverage. They last passed on the tree of commit 518e725, and the RTL, testbench and model have changed since (Test Plan, section 7). |
+| Full-size walk tests run by name only (make tb, then `build/tb/Vtb`) | top_fw_ageing and top_fw_scrub_frames take 15 to 22 CPU minutes each at full size, past the limit of a test in `make test`, so only their reduced versions run there and count for make coverage. Both passed by name on the tree of commit a7d3d6b, whose RTL, testbench and model are those of release 1.0, in 928 CPU seconds and 0.23 GB each, with 14 frames and 13 reports checked (fw_ageing, seed 803, the walk at the flow records 2,073,704 cycles after the scrub was enabled) and 960 frames and 240 reports checked (fw_scrub_frames, seed 804) (Test Plan, section 7). |
 | Table command accepted during a bank switch | The specification accepts it, because the two change different state, and top_refuse checks that. Only BANK_SWITCH and bank writes are refused during a switch. |
 | Flip in the read cycle of a flow-record word not tested | The specification does not give the cycle in which a frame or a table write reads a flow-record word, so the tests place flips only in and after the store cycle, which they find from the RAM word. The mi_fw unit testbench places its flips only where no access of the word is in flight (Test Plan, section 6). |
 | No write in the first cycles of a pending command | A write is performed no earlier than 7 cycles after the write before it (Datasheet, section 14.1), so no testbench performs a write in cycles 2 to 6, where a read already sees STATUS.switch_pending or TBL_STATUS.busy. top_refuse meets each command with writes at 7 and in the last pending cycle (Test Plan, section 6). |
@@ -377,6 +399,7 @@ Each line gives an open item and its reason.
 | Reduced build coverage | Only the VLAN-tag program of top_smoke_reduced reaches the sixth parse step and the step limit, because the reduced parse program takes five of the six steps. The model does not hold the report FIFO, the delay line or the header-result FIFO, so top_fill_reduced checks them through counters, ready, report order and used counts (Test Plan, sections 5 and 7). |
 | Five-report case of the report FIFO not run at the top level | The reports of top_fill_reduced all have two beats, and its 16 reports do not reach the full-size figure of 20 (Datasheet, section 9.2). The mi_rpt unit test rpt_drops runs both cases at full size (Test Plan, section 4). |
 | Input hold-off cycle not predicted from the ports | The specification gives only upper bounds (45 beats, 11 header results) for what the deparser takes ahead of a held output (Datasheet, section 3.5). top_fill_reduced checks the bounds and, once the input is held off, the used counts (Test Plan, section 7). |
+| Duplicated RTL left in the release | mi_sal and mi_fw_rec gate their RAM enables with reset, although mi_ram_2p already drops every access in reset, and their write-port glue is written twice. mi_csr_global, mi_csr_table and mi_prs_bank implement the register-bus held write and response themselves, because mi_rb_slave has no error response or range decode. mi_rpt_build has its own carry-save IPv4 checksum beside mi_dep_csa. The count-to-keep and keep-to-byte helpers are defined in mi_rx_frame, mi_rpt_build and mi_dep_pkg instead of once in mi_pkg. The exact-match index fields are defined with equal values in mi_stage_pkg and mi_csr_pkg, and nothing checks that they agree. Every copy runs under the tests, and none is changed, because a change to the RTL would void the release synthesis, layouts and gate-level checks. |
 | Reset test stimulus | The last reset of top_reset_mid_report waits, for up to 96 cycles, for an open table command when no earlier reset met one, because register writes now take longer and two random resets no longer always met one. The check that every kind of activity met a reset is unchanged. |
 | Window FIFO at full size built from flops | The bit slices of the window FIFO of mi_dep fall below the 4,096-bit macro threshold at both sizes, so its RAM is built from flops. The behaviour is the same, and the area and flop counts of the full-size design have not been measured since. |
 | Sweep with maintenance tests throughput, not ordering | top_sweep_maint sends its table writes to stages that no frame uses. The output is the bottleneck, so the input cycles that maintenance takes do not show in its figure. |
