@@ -366,16 +366,11 @@ size, before placement.
 ---------------
 
 mi_csr, mi_rx, mi_tmd and mi_fw are laid out whole by ``make pnr-<unit>``.
-The mi_csr and mi_tmd layouts of RTL commit 1c0ba12 were made under the
-current SDC, with 3 and 4 cores beside the full-size synthesis. Each was run
-to global routing first and held there, and its detailed routing was started
-once the memory it needs was free, which check_pnr.py counts as one run.
-Runs of the flow's synthesis step alone on both units (``make
-pnr-synth-mi_csr`` and ``make pnr-synth-mi_tmd``, a target since removed) at
-commit b24ad1b wrote the same netlist as the one laid out, line for line
-once the source paths in its attributes are removed, so these layouts stood
-for the RTL of b24ad1b. The RTL of both units has changed since, and they
-have not been laid out on it.
+The mi_csr and mi_tmd layouts of the README are of the RTL and SDC of
+release 1.0, on the tree of commit a7d3d6b. Each ran end to end from an
+empty build folder with ``PNR_CORES=4``, mi_csr beside the full-size
+synthesis and the one-unit gate-level checks, and mi_tmd beside the
+full-size walk tests. Their detailed routing peaked at 6.4 GB and 14.3 GB.
 
 mi_fw (50,164 cells after the flow's synthesis, five fakeregfile_64x64)
 missed after two attempts on RTL commit 1c0ba12, and its RTL has changed
