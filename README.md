@@ -183,7 +183,7 @@ through the reset gate of the handshake outputs, has +113.6 ps. The largest
 runs were the link of mi_dep (8,452 MB) and its timing run (7,056 MB). The
 largest process of the invocation peaked at 8.66 GB, and the machine peaked
 at 18.3 GB used, when the mi_dep timing run met the detailed routing of the
-mi_csr layout and a testbench build.
+mi_csr layout and a gate-level testbench build.
 
 The following table gives the worst path of each unit from an input port to
 a register and to an output port, with its arrival. Inputs arrive at 556 ps
@@ -225,9 +225,9 @@ input pins arrive after 556 ps and nine output pins are required before it
 top-level port. The earliest of each instance is a handshake output that
 passes the reset gate of mi_top (o_axil_rvalid of mi_csr, o_s_tready of
 mi_rx, o_m_tvalid of mi_dep and o_r_tvalid of mi_rpt), and the top run
-times those paths whole with positive slack. Of the unit pins, 24 have no net, 828 no arc in their unit's model,
-292 no timed start point before them and 133 no check after them, and none
-is untimed for another reason (Implementation, section 1.3).
+times those paths whole with positive slack. Of the unit pins, 24 have no
+net, 828 no arc in their unit's model, 292 no timed start point before them
+and 133 no check after them, and none is untimed for another reason (Implementation, section 1.3).
 
 ### Layout
 
@@ -245,7 +245,7 @@ empty build folder in the background beside other runs.
 
 mi_rx, mi_fw and the hierarchical layouts of mi_stage and mi_rpt have not
 been made on the RTL of release 1.0 (Known issues). The following table
-gives their last layouts, on RTL before the fixes of Design Review, section
+gives the last layouts of mi_fw and mi_rx, on RTL before the fixes of Design Review, section
 4, and under the SDC before them. The mi_rx row is of still earlier RTL and
 SDC.
 
@@ -326,8 +326,8 @@ the unit and its parts for mi_prs). The build column is of `make
 gate-unit-<unit>` and the reset check of `make gate-unit-reset-<unit>`
 (Implementation, section 5.2). The check fails on a RAM macro enable still
 unknown at edge 3, the first reset edge of the units, and the last column
-gives the macro cycles with an unknown enable before that edge. mi_dep has not run (Known
-issues).
+gives the macro cycles with an unknown enable before that edge. mi_dep has
+not run (Known issues).
 
 | Unit as netlist | Cells | Netlist synthesis | Verilator build | Reset check: elaboration, compile, run | Control outputs after reset | Unknown RAM macro enables |
 | --- | --- | --- | --- | --- | --- | --- |
