@@ -701,8 +701,10 @@ parts and of their own parts, and only the unit module is renamed. In the
 reset check the body of the boxed unit is not elaborated, so the elaborated
 RTL holds none of its parts, and Icarus takes the whole linked netlist. The
 two targets of mi_prs pass on the RTL of release 1.0. Those of mi_dep have
-not run, because its Verilator build needs about 13 GB and has not yet had
-the machine to itself.
+no result. Its Verilator build ran once, single-threaded, for 38 minutes at
+7.0 GB resident without leaving Verilator's front end or writing any C++,
+and was stopped to leave time for the other release runs. Its reset check
+has not run.
 
 Every tool run of these targets and of the whole top is held under an
 address-space cap, so that a runaway run fails plainly instead of taking

@@ -326,8 +326,10 @@ the unit and its parts for mi_prs). The build column is of `make
 gate-unit-<unit>` and the reset check of `make gate-unit-reset-<unit>`
 (Implementation, section 5.2). The check fails on a RAM macro enable still
 unknown at edge 3, the first reset edge of the units, and the last column
-gives the macro cycles with an unknown enable before that edge. mi_dep has
-not run (Known issues).
+gives the macro cycles with an unknown enable before that edge. The
+Verilator build of mi_dep was started once, alone but for the full-size
+walk tests, and was stopped unfinished to leave time for the other runs, so
+neither of its checks has a result (Known issues).
 
 | Unit as netlist | Cells | Netlist synthesis | Verilator build | Reset check: elaboration, compile, run | Control outputs after reset | Unknown RAM macro enables |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -338,7 +340,7 @@ not run (Known issues).
 | mi_fw | 47,855 | 31 s, 0.24 GB | 2.2 min, 1.21 GB | 18 s, 1.31 GB; 4.4 min, 1.26 GB; 11 s, 0.39 GB | Known from the first reset edge | 20 cycles, the last at edge 2 |
 | mi_stage | 129,310 | 2.3 min, 0.62 GB | 5.3 min, 2.63 GB | 14 s, 1.16 GB; 4.5 min, 2.02 GB; 18 s, 0.69 GB | Known from the first reset edge | 108 cycles, the last at edge 2 |
 | mi_rpt | 157,955 | 1.4 min, 0.59 GB | 7.8 min, 3.10 GB | 19 s, 1.23 GB; 6.1 min, 2.31 GB; 22 s, 0.78 GB | Known from the first reset edge | none |
-| mi_dep | 775,909 | 8.0 min over 5 runs, 1.56 GB | not run | not run | not run | not run |
+| mi_dep | 775,909 | 8.0 min over 5 runs, 1.56 GB | Stopped after 38 min in Verilator's front end, single-threaded at 7.0 GB resident, before any C++ was written | not run | not run | not run |
 
 The tests of each list gave the following results in `make
 gate-unit-<unit>`, with the frames and reports that the testbench checked
@@ -378,7 +380,7 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| Release evidence not complete on the RTL of release 1.0 (make pnr, make gate, .ci/run held to two cores) | make synth, the layouts of mi_csr and mi_tmd, seven one-unit gate-level checks and the full-size walk tests have been made on this RTL. The layouts of mi_rx, mi_fw (two detailed-routing threads, then the hierarchical mode with mi_fw_rec and its tiles as the block if that misses), mi_stage and mi_rpt (hierarchical), the one-unit check of mi_dep, the whole reduced top as a netlist and the `.ci/run` held to two cores have not. Each needs from 13 GB to 17 GB of the 18 GB that runs may take here, or the machine alone, and the first runs on this RTL were lost when the machine was restarted. Their figures in this README are of earlier RTL, at the commits they name. |
+| Release evidence not complete on the RTL of release 1.0 (make pnr, make gate, .ci/run held to two cores) | make synth, the layouts of mi_csr and mi_tmd, seven one-unit gate-level checks and the full-size walk tests have been made on this RTL. The layouts of mi_rx, mi_fw (two detailed-routing threads, then the hierarchical mode with mi_fw_rec and its tiles as the block if that misses), mi_stage and mi_rpt (hierarchical), the one-unit checks of mi_dep, the whole reduced top as a netlist and the `.ci/run` held to two cores have not. The Verilator build of mi_dep was stopped unfinished after 38 minutes at 7.0 GB, still in Verilator's front end. Each needs from 13 GB to 17 GB of the 18 GB that runs may take here, or the machine alone, and the first runs on this RTL were lost when the machine was restarted. Their figures in this README are of earlier RTL, at the commits they name. |
 | Reset gate of the handshake outputs (make synth) | `i_rst_n` closes every handshake output within its first low cycle, without a register, so the integration must drive it from a register and within 278 ps of the clock edge (Datasheet, section 2.2), the input delay both SDC files give it. The top run of make synth times these paths with that delay, with +113.6 ps to o_axil_arready at the slow corner. |
 | AXI4-Lite master rules checked at the port only | mi_csr takes the reset two cycles after the master, whose valids can fall in the first reset cycle, so the rules that a master holds its valid and address until ready are asserted in mi_top against `i_rst_n`. The mi_csr unit testbench no longer checks them for its own master. |
 | Shim tests on the reduced build only | top_shim_reuse_reduced, top_shim_length_reduced and top_shim_unknown_reduced rewrite entries of the reduced parse program, so they run only on the reduced testbench. |
