@@ -590,7 +590,7 @@ GATE_SOURCES_mi_tmd := dv/unit/tmd/tb_tmd.vlt rtl/mi_pkg.sv $(TB_COMMON)/mi_tb_p
 # Verilator takes at most 40,000 tokens on a line, so the long concatenations
 # of the netlist are broken at their commas.
 #
-# The netlist has about 1.5 million cells. On unit netlists Icarus took about
+# The netlist has about 1.6 million cells. On unit netlists Icarus took about
 # 10 KB a cell to compile and Verilator about 17 KB a cell to verilate, so
 # the units are verilated as hierarchical blocks (dv/gate/gate_mi_top.vlt)
 # rather than flat. On the earlier netlist of 2.3 million cells both checks
@@ -604,10 +604,8 @@ GATE_TOP_DIR     := $(BUILD)/gate_test_mi_top
 # Every tool run of a gate-level target on the top is held under the cap of
 # its netlist unit and fails plainly past it, so that a runaway run dies. A
 # unit without its own cap gets GATE_TOP_MEM_KB. The caps are set about 2 GB
-# above an estimate from 17 KB a cell in Verilator and 10 KB a cell in
-# Icarus: mi_prs (263,000 cells) 4.5 GB in Verilator, mi_dep (750,000 cells)
-# 13 GB in Verilator and 7.5 GB in Icarus, and the whole top (1.5 million
-# cells) 15 GB in Icarus.
+# above the need of the netlist, measured or estimated from 17 KB a cell in
+# Verilator and 10 KB a cell in Icarus (Implementation, section 5.2).
 GATE_TOP_MEM_KB    ?= 4718592
 GATE_MEM_KB_mi_prs := 6815744
 GATE_MEM_KB_mi_dep := 15728640

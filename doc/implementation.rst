@@ -754,12 +754,12 @@ RTL would take its else branch.
 
 The one-unit check figures given in the README ran on the tree of commit
 e7d9e93, whose RTL is that of release 1.0, on a machine shared with a
-full-size synthesis and a layout. The counts of the layout table are of the flow's own synthesis and
-differ from those of ``make synth-reduced``. Time and peak memory were
+full-size synthesis and a layout. The counts of the layout table are of the
+flow's own synthesis and differ from those of ``make synth-reduced``. Time and peak memory were
 measured with ``/usr/bin/time -v`` by the make rules, and the peak is that
 of the largest process. The netlists were synthesized by one ``make
-synth-reduced`` run ahead of the checks. The Verilator build (``build.time``) is compiled with 2 jobs. The
-reset check takes the Yosys elaboration of the rest of the top
+synth-reduced`` run ahead of the checks. The Verilator build
+(``build.time``) is compiled with 2 jobs. The reset check takes the Yosys elaboration of the rest of the top
 (``elab.time``), the Icarus compile (``compile.time``) and the run
 (``run.time``). Every step stayed under its cap. The fourteen targets of
 the seven units ran one after another in 89 minutes, and the list of mi_csr
@@ -818,8 +818,8 @@ resets under traffic are not in the mi_dep list.
 The netlist of the whole reduced top from ``make synth-reduced`` has
 1,601,942 cells on the RTL of release 1.0. The reset check and
 top_smoke_reduced (``gate-reset-mi_top``, ``gate-test-mi_top``) have not
-run on it, because it fits in memory only with nothing else running. From the unit netlists, Icarus needs about 10 KB
-a cell (about 15 GB for this top) and Verilator about 17 KB a cell (about
+run on it, because it fits in memory only with nothing else running. From
+the unit netlists, Icarus needs about 10 KB a cell (about 15 GB for this top) and Verilator about 17 KB a cell (about
 26 GB). The machine has 24 GB, shared with a full-size synthesis of up to
 15 GB and a layout. On the earlier netlist of 2,338,376 cells both failed
 at the 4.5 GB cap (``GATE_TOP_MEM_KB``) before simulating a cycle, Icarus

@@ -227,7 +227,8 @@ passes the reset gate of mi_top (o_axil_rvalid of mi_csr, o_s_tready of
 mi_rx, o_m_tvalid of mi_dep and o_r_tvalid of mi_rpt), and the top run
 times those paths whole with positive slack. Of the unit pins, 24 have no
 net, 828 no arc in their unit's model, 292 no timed start point before them
-and 133 no check after them, and none is untimed for another reason (Implementation, section 1.3).
+and 133 no check after them, and none is untimed for another reason
+(Implementation, section 1.3).
 
 ### Layout
 
@@ -245,8 +246,8 @@ empty build folder in the background beside other runs.
 
 mi_rx, mi_fw and the hierarchical layouts of mi_stage and mi_rpt have not
 been made on the RTL of release 1.0 (Known issues). The following table
-gives the last layouts of mi_fw and mi_rx, on RTL before the fixes of Design Review, section
-4, and under the SDC before them. The mi_rx row is of still earlier RTL and
+gives the last layouts of mi_fw and mi_rx, on RTL before the fixes of
+Design Review, section 4, and under the SDC before them. The mi_rx row is of still earlier RTL and
 SDC.
 
 | Design | RTL | Cells, synthesized and placed | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Router DRC | Unrouted nets | Run time | Peak memory | Result |
