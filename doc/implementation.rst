@@ -819,8 +819,8 @@ The netlist of the whole reduced top from ``make synth-reduced`` has
 1,601,942 cells on the RTL of release 1.0. The reset check and
 top_smoke_reduced (``gate-reset-mi_top``, ``gate-test-mi_top``) have not
 run on it, because it fits in memory only with nothing else running. From
-the unit netlists, Icarus needs about 10 KB a cell (about 15 GB for this top) and Verilator about 17 KB a cell (about
-26 GB). The machine has 24 GB, shared with a full-size synthesis of up to
+the unit netlists, Icarus needs about 10 KB a cell (about 15 GB for this
+top) and Verilator about 17 KB a cell (about 26 GB). The machine has 24 GB, shared with a full-size synthesis of up to
 15 GB and a layout. On the earlier netlist of 2,338,376 cells both failed
 at the 4.5 GB cap (``GATE_TOP_MEM_KB``) before simulating a cycle, Icarus
 in its compile and Verilator in its first read of the netlist. Both targets
