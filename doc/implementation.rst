@@ -700,27 +700,31 @@ their RTL modules, so the RTL list leaves out the files of the unit, of its
 parts and of their own parts, and only the unit module is renamed. In the
 reset check the body of the boxed unit is not elaborated, so the elaborated
 RTL holds none of its parts, and Icarus takes the whole linked netlist. The
-two targets of mi_prs pass on the RTL of release 1.0. Those of mi_dep have
-no result. Its Verilator build ran once, single-threaded, for 38 minutes at
-7.0 GB resident without leaving Verilator's front end or writing any C++,
-and was stopped to leave time for the other release runs. Its reset check
-has not run.
+two targets of mi_prs pass on the RTL of release 1.0. The reset check of
+mi_dep passes on it, with its elaboration in 12 s and 0.79 GB, the Icarus
+compile in 7.1 minutes and 8.03 GB and the run in 1.1 minutes and 2.94 GB.
+Its Verilator build ran once, single-threaded, for 38 minutes at 7.0 GB
+resident without leaving Verilator's front end or writing any C++, and was
+stopped to leave time for the other release runs, so its list has not run.
 
 Every tool run of these targets and of the whole top is held under an
 address-space cap, so that a runaway run fails plainly instead of taking
 the memory of the machine. A netlist unit takes ``GATE_MEM_KB_<unit>``
 where it is set and otherwise ``GATE_TOP_MEM_KB`` (4.5 GB). The caps of
-mi_prs, mi_dep and the whole top are set about 2 GB above an estimate of
+mi_prs, mi_dep and the whole top were set about 2 GB above an estimate of
 17 KB a cell in Verilator and 10 KB a cell in Icarus, the rates measured on
-the smaller unit netlists. The caps are given in the following table.
+the smaller unit netlists. The caps, with the needs measured since where
+there are any, are given in the following table.
 
 ==========================  =================  ==========================================  ======
 Netlist                     Cells              Need                                        Cap
 ==========================  =================  ==========================================  ======
 mi_prs                      257,810            4.02 GB in the Verilator build (measured)   6.5 GB
-mi_dep                      775,909            13 GB in Verilator, 7.5 GB in Icarus        15 GB
-                                               (estimate)
-Whole reduced top (mi_top)  1,601,942          15 GB in Icarus (estimate)                  17 GB
+mi_dep                      775,909            13 GB in Verilator (estimate), 8.03 GB in   15 GB
+                                               the Icarus compile (measured)
+Whole reduced top (mi_top)  1,601,942          15.97 GB in the Icarus compile, past 18 GB  17 GB
+                                               in the Verilator build (measured,
+                                               section 5.4)
 Other units                 157,955 at most    3.10 GB in the Verilator build of mi_rpt    4.5 GB
                                                (measured)
 ==========================  =================  ==========================================  ======
@@ -816,17 +820,31 @@ resets under traffic are not in the mi_dep list.
 ---------------------
 
 The netlist of the whole reduced top from ``make synth-reduced`` has
-1,601,942 cells on the RTL of release 1.0. The reset check and
-top_smoke_reduced (``gate-reset-mi_top``, ``gate-test-mi_top``) have not
-run on it, because it fits in memory only with nothing else running. From
-the unit netlists, Icarus needs about 10 KB a cell (about 15 GB for this
-top) and Verilator about 17 KB a cell (about 26 GB). The machine has 24 GB, shared with a full-size synthesis of up to
-15 GB and a layout. On the earlier netlist of 2,338,376 cells both failed
-at the 4.5 GB cap (``GATE_TOP_MEM_KB``) before simulating a cycle, Icarus
-in its compile and Verilator in its first read of the netlist. Both targets
-now run under a cap of 17 GB (``GATE_MEM_KB_mi_top``, section 5.2), set from
-the Icarus estimate. Verilator verilates the units as hierarchical blocks,
-and its need under that cap has not been measured.
+1,601,942 cells on the RTL of release 1.0. Both targets run under a cap of
+17 GB (``GATE_MEM_KB_mi_top``, section 5.2), set from an Icarus estimate of
+10 KB a cell, and were run on the netlist of the tree of commit e7d9e93
+with nothing else on the machine.
+
+The reset check (``make gate-reset-mi_top``) passes. Every control output
+is known from the first reset edge, and the RAM macros take an unknown
+enable in 282 macro cycles, the last at edge 2. The target took 7.5
+minutes, of which about 4.5 were the Icarus compile, and peaked at 15.97
+GB in that compile. The run itself held about 6 GB.
+
+top_smoke_reduced (``make gate-test-mi_top``) has not run, because its
+Verilator build does not fit in the 18 GB that runs may take here. The
+build was run with ``JOBS=2``, and the memory in use on the machine was
+sampled every 15 s. Verilator's first run read the whole netlist in about
+3.5 minutes, with the memory in use at about 9.5 GB in the read and 14.3
+GB after it, and stays resident while the runs of the hierarchical blocks
+of ``dv/gate/gate_mi_top.vlt`` proceed. Each block run is given the file
+list of the whole build and reads the whole netlist again. The memory in
+use passed 19 GB when the first two block runs (mi_stage and mi_csr) had
+started, and the build was stopped there. With one job, the first run and
+one block run would still need about 24 GB by these figures. The earlier
+netlist of 2,338,376 cells failed both targets at the 4.5 GB cap
+(``GATE_TOP_MEM_KB``) before simulating a cycle.
+The glue of mi_top has therefore run as a netlist only in the reset check.
 
 6. Simulation and Elaboration Builds
 ====================================

@@ -124,7 +124,7 @@ stages.
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
 | Timing at 360 MHz, slow corner, full size | no negative slack | +25.9 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, with every reset path timed (+113.6 ps from `i_rst_n` at 278 ps) and every unit boundary within the 556 ps rule, on the RTL of this tree (section Synthesis); after placement the full-size mi_fw of RTL commit 2364e76, with the record index register of this tree, has +250.9 ps (access decode to a hysteresis entry) and its flow-record read +480.8 ps | make synth, make pnr-place-full-mi_fw |
 | Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +95.3 ps, hold +32.2 ps) and mi_tmd (setup +397.7 ps, hold +19.2 ps) pass on the RTL of this tree with no DRC and every net routed. mi_rx, mi_fw and the hierarchical mi_stage and mi_rpt are not yet laid out on it, and mi_prs and mi_dep are not laid out (Known issues) | make pnr (pnr-mi_csr, pnr-mi_tmd) |
-| Gate-level netlist | one top-level test passes, known outputs after reset from X | On the RTL of this tree, with one unit as its netlist of `make synth-reduced` and the others as RTL, every control output is known after reset from X and every test of the unit's list passes (top_smoke_reduced and two to four reduced tests of tables, actions, flow records, reports, FIFO fill and the shim, section Gate-level checks), for each of mi_csr, mi_rx, mi_prs, mi_tmd, mi_fw, mi_stage and mi_rpt. mi_dep and the whole reduced top (1,601,942 cells) have not yet run as netlists | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`) |
+| Gate-level netlist | one top-level test passes, known outputs after reset from X | On the RTL of this tree, with one unit as its netlist of `make synth-reduced` and the others as RTL, every control output is known after reset from X and every test of the unit's list passes (top_smoke_reduced and two to four reduced tests of tables, actions, flow records, reports, FIFO fill and the shim, section Gate-level checks), for each of mi_csr, mi_rx, mi_prs, mi_tmd, mi_fw, mi_stage and mi_rpt. With mi_dep as its netlist and with the whole reduced top (1,601,942 cells) as one netlist, every control output is known after reset from X. top_smoke_reduced has not run with mi_dep or the whole top as netlist, because their Verilator builds did not finish or did not fit (Known issues) | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`, gate-reset-mi_top) |
 
 ### CI
 
@@ -317,8 +317,9 @@ cells.
 | mi_csr | Outputs against the RTL over 199,976 cycles of random inputs (seed 11), with 29,758 register-bus requests and 575 maintenance slots | Equal in every cycle | make gate (gate-compare-mi_csr) |
 | mi_tmd | Control outputs after reset from unknown state | Known from the first reset edge | make gate (gate-reset-mi_tmd) |
 | mi_tmd | tmd_all_reduced | Passes | make gate (gate-test-mi_tmd) |
-| mi_top, reduced | Reset from unknown state, top_smoke_reduced | Not run on the RTL of release 1.0. Its netlist needs about 15 GB in Icarus, which the machine holds only with nothing else running (Known issues) | make gate (gate-reset-mi_top, gate-test-mi_top) |
-| mi_top, reduced, with one unit of `GATE_UNITS` as its netlist and the others as RTL | Control outputs after reset from unknown state | Known from the first reset edge, for each unit in the next table but mi_dep | make gate (`gate-unit-reset-<unit>`) |
+| mi_top, reduced | Control outputs after reset from unknown state | Known from the first reset edge, with RAM macro enables unknown in 282 macro cycles, the last at edge 2 (7.5 min, of which the Icarus compile took about 4.5 min and peaked at 15.97 GB) | make gate (gate-reset-mi_top) |
+| mi_top, reduced | top_smoke_reduced | Not run: the Verilator build does not fit in the machine's 18 GB. Its first run read the whole netlist in about 3.5 minutes, and the memory in use on the machine stood at 14.3 GB while that run started the runs of the hierarchical blocks, each of which reads the whole netlist again, and the machine passed 19 GB when the first two started (Known issues) | make gate (gate-test-mi_top) |
+| mi_top, reduced, with one unit of `GATE_UNITS` as its netlist and the others as RTL | Control outputs after reset from unknown state | Known from the first reset edge, for each unit in the next table | make gate (`gate-unit-reset-<unit>`) |
 | mi_top, reduced, with one unit of `GATE_UNITS` as its netlist and the others as RTL | Tests of the unit's list (`GATE_UNIT_TESTS_<unit>`) | Every test passes, for each unit but mi_dep (second table below) | make gate (`gate-unit-<unit>`) |
 
 The one-unit checks gave the following figures. Cells are counted by `make
@@ -341,7 +342,7 @@ neither of its checks has a result (Known issues).
 | mi_fw | 47,855 | 31 s, 0.24 GB | 2.2 min, 1.21 GB | 18 s, 1.31 GB; 4.4 min, 1.26 GB; 11 s, 0.39 GB | Known from the first reset edge | 20 cycles, the last at edge 2 |
 | mi_stage | 129,310 | 2.3 min, 0.62 GB | 5.3 min, 2.63 GB | 14 s, 1.16 GB; 4.5 min, 2.02 GB; 18 s, 0.69 GB | Known from the first reset edge | 108 cycles, the last at edge 2 |
 | mi_rpt | 157,955 | 1.4 min, 0.59 GB | 7.8 min, 3.10 GB | 19 s, 1.23 GB; 6.1 min, 2.31 GB; 22 s, 0.78 GB | Known from the first reset edge | none |
-| mi_dep | 775,909 | 8.0 min over 5 runs, 1.56 GB | Stopped after 38 min in Verilator's front end, single-threaded at 7.0 GB resident, before any C++ was written | not run | not run | not run |
+| mi_dep | 775,909 | 8.0 min over 5 runs, 1.56 GB | Stopped after 38 min in Verilator's front end, single-threaded at 7.0 GB resident, before any C++ was written | 12 s, 0.79 GB; 7.1 min, 8.03 GB; 1.1 min, 2.94 GB | Known from the first reset edge | 108 cycles, the last at edge 2 |
 
 The tests of each list gave the following results in `make
 gate-unit-<unit>`, with the frames and reports that the testbench checked
@@ -389,7 +390,7 @@ Each line gives an open item and its reason.
 | mi_fw and mi_rx not laid out on the RTL of release 1.0 (make pnr) | mi_fw missed after two attempts on RTL commit 1c0ba12, because its detailed routing stopped twice at the 18 GB address-space cap (`PNR_MEMORY_mi_fw`) with six and four threads. mi_rx passed on earlier RTL under an earlier SDC. Neither has been laid out on this RTL (Implementation, section 3.2). |
 | mi_prs and mi_dep not laid out (make pnr) | Their submodules alone (mi_dep_wb has 164,126 cells reduced, `make synth-reduced`) are past the 60,000 cells that one layout routes here in 18 GB. No RTL is split only to fit a layout, so their timing rests on `make synth` before placement (Implementation, section 3.1). |
 | Hierarchical layouts of mi_stage and mi_rpt not run (make pnr-hier-mi_stage, make pnr-hier-mi_rpt) | Only the five block floorplans have run, each with positive setup slack under its own port budget, in runs at commit 36b4113 of a target since removed (pnr-hier-block). The unit floorplans around their abstracts passed the power-grid check in runs at commit 612229a. The budgets carry no wire delay, and hold across a block boundary rests on the unit run (Implementation, sections 2.2, 3.4 and 3.6). |
-| Whole reduced top not run as a netlist (make gate, gate-reset-mi_top, gate-test-mi_top) | Its netlist (1,601,942 cells from `make synth-reduced`) needs about 15 GB in Icarus, so it runs only with nothing else on the machine, and it has not yet run on the RTL of release 1.0. The reset check and each unit's list pass with one unit at a time as its netlist for seven units, but mi_dep and the glue of mi_top have not run as netlists (Implementation, sections 5.2 and 5.4). |
+| top_smoke_reduced not run on the whole reduced top's netlist (make gate-test-mi_top) | The reset check passes on the netlist of the whole reduced top (1,601,942 cells), but its Verilator build for top_smoke_reduced does not fit in the 18 GB that runs may take here. Verilator's first run read the whole netlist, after which the memory in use stood at 14.3 GB, and it stays resident while the hierarchical block runs proceed, each of which is given the file list of the whole build and reads the whole netlist again, and the machine passed 19 GB with two block runs started, where the run was stopped. The glue of mi_top has therefore run as a netlist only in the reset check, and mi_dep only in its one-unit reset check (Implementation, sections 5.2 and 5.4). |
 | One-unit gate-level test scope (make gate, `gate-unit-<unit>`) | A unit's list leaves out the tests that flip bits in its RAMs, so exact-match hits, cuckoo moves, the stateful ALU, flow-record correction and scrub, the bucket, eviction and hysteresis reasons and report drops have not run on a netlist. Two of those tests, run by hand on the netlist builds, failed on their refused bit flips while every frame and report matched the model (Implementation, section 5.3). |
 | OpenSTA start on wide ports (make synth) | The start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA (Implementation, section 1.2). |
 | Synthesis figures before placement (make synth) | Every figure of the synthesis tables is before placement and without wire load. Wire delay is seen only in the layouts and the full-size placements. |
