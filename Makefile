@@ -535,8 +535,9 @@ PNR_MEMORY  ?= 10000000000
 
 # Address-space cap of one layout run. Detailed routing of mi_rx peaked at
 # 14.1 GB and died under the default cap, and that of mi_tmd reached 10.9 GB
-# with the default cap as its limit. mi_fw has not been measured and gets
-# the largest cap. The cap of a hierarchical unit holds for each of its
+# with the default cap as its limit. mi_fw gets the largest cap, at which its
+# detailed routing stopped with two, four and six threads (Implementation,
+# section 3.2). The cap of a hierarchical unit holds for each of its
 # block runs and its own, and mi_em (42,786 cells) is near mi_tmd in size.
 PNR_MEMORY_mi_rx ?= 18000000000
 PNR_MEMORY_mi_tmd ?= 16000000000
@@ -593,9 +594,10 @@ GATE_SOURCES_mi_tmd := dv/unit/tmd/tb_tmd.vlt rtl/mi_pkg.sv $(TB_COMMON)/mi_tb_p
 # The netlist has about 1.6 million cells. On unit netlists Icarus took about
 # 10 KB a cell to compile and Verilator about 17 KB a cell to verilate, so
 # the units are verilated as hierarchical blocks (dv/gate/gate_mi_top.vlt)
-# rather than flat. On the earlier netlist of 2.3 million cells both checks
-# failed at the 4.5 GB cap, Icarus in its compile and Verilator in its first
-# read of the whole netlist, before any block.
+# rather than flat. Even so, Verilator's first run holds about 14 GB after its
+# read of the whole netlist while every block run reads it again, so the
+# build needs more than the 18 GB that a run may take here (Implementation,
+# section 5.4).
 GATE_TOP_NETLIST := $(synth_reduced_netlist)
 GATE_TOP_MODELS  := $(MACRO_MODELS)
 GATE_TOP_TESTS   := top_smoke_reduced
@@ -667,8 +669,8 @@ gate-test-mi_top: $(GATE_TOP_NETLIST)
 	  dv/tb/tb_pkg.sv dv/tb/tb_top.sv dv/tb/tb_pcap.c dv/tb/tb_prog.c $(TB_MODEL_C)
 	@$(call gate_top_run,$(GATE_TOP_DIR),gate-test-mi_top,$(GATE_TOP_TESTS),mi_top)
 
-# The whole reduced top does not fit in memory beside the other runs of this
-# machine, so gate-unit-<unit> runs the tests of GATE_UNIT_TESTS_<unit> on the
+# The Verilator build of the whole reduced top does not fit in memory here,
+# so gate-unit-<unit> runs the tests of GATE_UNIT_TESTS_<unit> on the
 # reduced top with one unit as its netlist of make synth-reduced and the
 # others as RTL. The netlist
 # module is renamed <unit>_netlist and takes the place of the unit's own RTL

@@ -372,20 +372,31 @@ empty build folder with ``PNR_CORES=4``, mi_csr beside the full-size
 synthesis and the one-unit gate-level checks, and mi_tmd beside the
 full-size walk tests. Their detailed routing peaked at 6.4 GB and 14.3 GB.
 
-mi_fw (50,164 cells after the flow's synthesis, five fakeregfile_64x64)
-missed after two attempts on RTL commit 1c0ba12, and its RTL has changed
-since. Its best figure is +247.8 ps setup at WC after global routing,
-reached in 18 minutes. Its detailed routing stopped with "out of memory" at
-the 18 GB address-space cap (``PNR_MEMORY_mi_fw``) both times. With 6
-threads it stopped after 10 minutes (17.1 GB resident, 70% of the first
-iteration), and with 4 threads after 20 minutes (17.2 GB resident, 90% of
-the first iteration, 12,649 violations left at 80%). It needs a machine
-with more memory, or a router run with fewer threads for longer than the
-runs here allowed.
+mi_fw has not been laid out. Its two attempts on RTL commit 1c0ba12
+(50,164 cells after the flow's synthesis, five fakeregfile_64x64) reached
++247.8 ps setup at WC after global routing, in 18 minutes, and their
+detailed routing stopped with "out of memory" at the 18 GB address-space
+cap (``PNR_MEMORY_mi_fw``) both times: with 6 threads after 10 minutes
+(17.1 GB resident, 70% of the first iteration), and with 4 threads after
+20 minutes (17.2 GB resident, 90% of the first iteration, 12,649
+violations left at 80%).
+
+On the RTL of release 1.0 (tree of commit 71f209b, ``make pnr-mi_fw
+PNR_CORES=2``, from an empty build folder, beside the one-unit reset check
+of mi_dep in its first minutes and alone after that) the flow's synthesis
+gave 57,022 cells, and global routing 59,539 instances (9,170.3 um2, five
+macros) with +396.9 ps setup and +20.3 ps hold at WC, 21.9 minutes after
+the start. Detailed routing with two threads stopped the same way after
+36.2 minutes, at 17.34 GB resident, with 10,357 violations left at 90% of
+the first iteration. Its memory rose from 12.8 GB at 30% of the iteration
+to 16.7 GB at 80%, and its peak is within 0.2 GB of the 4-thread run, so
+fewer threads do not lower the need. The flow's hierarchical mode with
+mi_fw_rec and its tiles as the block, the next step after this miss, has
+not been run, and no configuration for it exists in ``config.mk``.
 
 mi_rx passed on RTL from before the register bus and the maintenance ready
 were registered, under the earlier SDC of section 2.1, and has not been
-laid out on 1c0ba12. It needs a die at 20% utilization for its 5,928 pins
+laid out on 1c0ba12 or on the RTL of release 1.0. It needs a die at 20% utilization for its 5,928 pins
 (``config.mk``). Its detailed routing needed 14.1 GB resident with 3
 threads, so the Makefile gives it 18 GB (``PNR_MEMORY_mi_rx``).
 
@@ -675,11 +686,12 @@ For the reduced top, ``make gate`` takes the netlist of ``make
 synth-reduced``, because the flow's synthesis of the reduced top does not
 finish. It does the same reset check and runs top_smoke_reduced on the
 netlist against the reference model built for the reduced sizes
-(``gate-reset-mi_top``, ``gate-test-mi_top``). The whole reduced top does
-not fit in memory (section 5.4), so ``make gate`` also runs the reset check
-and a list of top-level tests on the reduced top with one unit as its
-netlist of ``make synth-reduced`` and the other units as RTL, for each unit
-of ``GATE_UNITS`` (``gate-unit-reset-<unit>`` and ``gate-unit-<unit>``).
+(``gate-reset-mi_top``, ``gate-test-mi_top``). The Verilator build of the
+whole reduced top does not fit in memory (section 5.4), so ``make gate``
+also runs the reset check and a list of top-level tests on the reduced top
+with one unit as its netlist of ``make synth-reduced`` and the other units
+as RTL, for each unit of ``GATE_UNITS`` (``gate-unit-reset-<unit>`` and
+``gate-unit-<unit>``).
 
 Each unit has its own list (``GATE_UNIT_TESTS_<unit>`` in the Makefile),
 which holds top_smoke_reduced and the reduced tests that reach the unit's

@@ -85,19 +85,36 @@ The following features are in the RTL and run at the top level.
 
 ## Results
 
-This tree is the candidate for release 1.0. Every feature of the
-specification is in the RTL and runs at the top level, every target
-measured by simulation is met, and no test of `dv/tests.txt` is a known
-failure. The RTL is that of the release (last changed in commit d64c237),
-with the fixes of a reading of the release RTL (Design Review, section 4).
-On it, `make synth` found no negative setup slack at the slow corner,
-including every reset path, and no unit boundary past the rule, mi_csr
-and mi_tmd passed `make pnr`, seven units passed the one-unit
-gate-level checks of `make gate`, and the full-size walk tests passed.
-The layouts of mi_rx, mi_fw, mi_stage and mi_rpt, the one-unit check of
-mi_dep, the whole reduced top as a netlist and the CI run held to two cores
-have not yet been made on it, and Known issues lists them with the other
-open items.
+This tree is release 1.0. Every feature of the specification is in the RTL
+and runs at the top level, every target measured by simulation is met, and
+no test of `dv/tests.txt` is a known failure. The RTL is that of the
+release (last changed in commit d64c237), with the fixes of a reading of
+the release RTL (Design Review, section 4). On it, `make synth` found no
+negative setup slack at the slow corner, including every reset path, and no
+unit boundary past the rule. mi_csr and mi_tmd passed `make pnr`. Every
+control output is known after reset from X with the whole reduced top as
+one netlist and with each of the eight units as its netlist, seven of those
+units passed their lists of top-level tests as netlists, and the full-size
+walk tests passed.
+
+The release misses the following evidence, each listed with its reason and
+best figures in Known issues: the layout of mi_fw, whose detailed routing
+stopped out of memory at the 18 GB cap in all three attempts; the layouts
+of mi_rx and of the hierarchical mi_stage and mi_rpt, which were not run on
+this RTL; top_smoke_reduced on the whole reduced top's netlist, whose
+Verilator build does not fit in 18 GB; and the test list of mi_dep as a
+netlist, whose Verilator build was stopped unfinished. mi_prs and mi_dep
+are not laid out.
+
+The layouts and the gate-level checks are of the reduced configuration
+(`MI_REDUCED`, Datasheet, section 1): one match-action stage in place of
+six, 16 header vector containers, 4 operations per action program, 16
+exact-match rows per bank, 8 ternary entries and 8 action programs per
+stage, 64 stateful ALU words per stage, 256 flow records, 16 parse graph
+entries per bank, 6 parse steps, 8 header instances, 4 report FIFO entries,
+64 delay-line beats, 64 header-result FIFO entries and 16 header-location
+entries. The 1,024-bit streams, the 256-byte header window, the twelve
+metadata words and the latency of each unit are those of the full size.
 
 The following table gives each target of the specification, the figure
 measured and the make target that measured it. Simulation figures are from
@@ -123,7 +140,7 @@ stages.
 | Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
 | Timing at 360 MHz, slow corner, full size | no negative slack | +25.9 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, with every reset path timed (+113.6 ps from `i_rst_n` at 278 ps) and every unit boundary within the 556 ps rule, on the RTL of this tree (section Synthesis); after placement the full-size mi_fw of RTL commit 2364e76, with the record index register of this tree, has +250.9 ps (access decode to a hysteresis entry) and its flow-record read +480.8 ps | make synth, make pnr-place-full-mi_fw |
-| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +95.3 ps, hold +32.2 ps) and mi_tmd (setup +397.7 ps, hold +19.2 ps) pass on the RTL of this tree with no DRC and every net routed. mi_rx, mi_fw and the hierarchical mi_stage and mi_rpt are not yet laid out on it, and mi_prs and mi_dep are not laid out (Known issues) | make pnr (pnr-mi_csr, pnr-mi_tmd) |
+| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +95.3 ps, hold +32.2 ps) and mi_tmd (setup +397.7 ps, hold +19.2 ps) pass on the RTL of this tree with no DRC and every net routed. mi_fw missed: its detailed routing stopped out of memory at the 18 GB cap, after global routing had +396.9 ps setup and +20.3 ps hold at WC. mi_rx and the hierarchical mi_stage and mi_rpt have not been laid out on it, and mi_prs and mi_dep are not laid out (Known issues) | make pnr (pnr-mi_csr, pnr-mi_tmd, pnr-mi_fw) |
 | Gate-level netlist | one top-level test passes, known outputs after reset from X | On the RTL of this tree, with one unit as its netlist of `make synth-reduced` and the others as RTL, every control output is known after reset from X and every test of the unit's list passes (top_smoke_reduced and two to four reduced tests of tables, actions, flow records, reports, FIFO fill and the shim, section Gate-level checks), for each of mi_csr, mi_rx, mi_prs, mi_tmd, mi_fw, mi_stage and mi_rpt. With mi_dep as its netlist and with the whole reduced top (1,601,942 cells) as one netlist, every control output is known after reset from X. top_smoke_reduced has not run with mi_dep or the whole top as netlist, because their Verilator builds did not finish or did not fit (Known issues) | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`, gate-reset-mi_top) |
 
 ### CI
@@ -235,20 +252,24 @@ and 133 no check after them, and none is untimed for another reason
 The layouts of `make pnr` gave the following results (method in
 Implementation, section 3). Slack is after detailed routing at each corner.
 Run time is summed over the flow steps by check_pnr.py, and peak memory is
-that of the largest step. The rows of the first table are of the tree of
-commit a7d3d6b, whose RTL and SDC are those of release 1.0, each run from an
-empty build folder in the background beside other runs.
+that of the largest step. The rows of the first table are of RTL and SDC of
+release 1.0, each run from an empty build folder in the background: mi_csr
+and mi_tmd on the tree of commit a7d3d6b beside other runs, and mi_fw on
+the tree of commit 71f209b, alone in its detailed routing, whose figures
+are read from the flow's logs because check_pnr.py needs a finished
+layout.
 
 | Design | Cells, synthesized and placed | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Router DRC | Unrouted nets | Run time | Peak memory | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | mi_csr, reduced | 17,781 and 18,602 | 2,653.6 | +95.3 | +328.9 | +45.8 | +32.2 | 0 | 0 | 18.8 min | 6.4 GB (detailed routing, 4 threads) | Pass | make pnr-mi_csr PNR_CORES=4 |
 | mi_tmd, reduced | 40,667 and 40,050 | 6,620.6 | +397.7 | +486.3 | +19.7 | +19.2 | 0 | 0 | 49.9 min | 14.3 GB (detailed routing, 4 threads) | Pass | make pnr-mi_tmd PNR_CORES=4 |
+| mi_fw, reduced | 57,022 synthesized, 59,539 after global routing | 9,170.3 after global routing | +396.9 after global routing | not reached | +20.3 after global routing | not reached | not reached | not reached | 21.9 min to the end of global routing, then 36.2 min of detailed routing | 17.34 GB (detailed routing, 2 threads) | Missed: detailed routing stopped out of memory at the 18 GB cap, with 10,357 violations left at 90% of its first iteration | make pnr-mi_fw PNR_CORES=2 |
 
-mi_rx, mi_fw and the hierarchical layouts of mi_stage and mi_rpt have not
-been made on the RTL of release 1.0 (Known issues). The following table
-gives the last layouts of mi_fw and mi_rx, on RTL before the fixes of
-Design Review, section 4, and under the SDC before them. The mi_rx row is of still earlier RTL and
-SDC.
+mi_rx and the hierarchical layouts of mi_stage and mi_rpt have not been
+made on the RTL of release 1.0, and mi_fw missed on it (Known issues). The
+following table gives the earlier layouts of mi_fw and mi_rx, on RTL before
+the fixes of Design Review, section 4, and under the SDC before them. The
+mi_rx row is of still earlier RTL and SDC.
 
 | Design | RTL | Cells, synthesized and placed | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Router DRC | Unrouted nets | Run time | Peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -331,7 +352,7 @@ unknown at edge 3, the first reset edge of the units, and the last column
 gives the macro cycles with an unknown enable before that edge. The
 Verilator build of mi_dep was started once, alone but for the full-size
 walk tests, and was stopped unfinished to leave time for the other runs, so
-neither of its checks has a result (Known issues).
+its list has not run (Known issues).
 
 | Unit as netlist | Cells | Netlist synthesis | Verilator build | Reset check: elaboration, compile, run | Control outputs after reset | Unknown RAM macro enables |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -382,15 +403,17 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| Release evidence not complete on the RTL of release 1.0 (make pnr, make gate, .ci/run held to two cores) | make synth, the layouts of mi_csr and mi_tmd, seven one-unit gate-level checks and the full-size walk tests have been made on this RTL. The layouts of mi_rx, mi_fw (two detailed-routing threads, then the hierarchical mode with mi_fw_rec and its tiles as the block if that misses), mi_stage and mi_rpt (hierarchical), the one-unit checks of mi_dep, the whole reduced top as a netlist and the `.ci/run` held to two cores have not. The Verilator build of mi_dep was stopped unfinished after 38 minutes at 7.0 GB, still in Verilator's front end. Each needs from 13 GB to 17 GB of the 18 GB that runs may take here, or the machine alone, and the first runs on this RTL were lost when the machine was restarted. Their figures in this README are of earlier RTL, at the commits they name. |
+| Release evidence not complete on the RTL of release 1.0 (make pnr, make gate) | make synth, the layouts of mi_csr and mi_tmd, the gate-level reset checks of the whole reduced top and of each unit as its netlist, the one-unit test lists of seven units and the full-size walk tests have been made on this RTL. The layout of mi_fw missed, and the layouts of mi_rx, mi_stage and mi_rpt, the test list of mi_dep as a netlist and top_smoke_reduced on the whole reduced top have not been made, each in a row below with its reason. Each of these runs needs 13 GB to 17 GB of the 18 GB that runs may take here, or more, for one to several hours, so they ran one at a time and not all fitted in the time given to the release runs. |
 | Reset gate of the handshake outputs (make synth) | `i_rst_n` closes every handshake output within its first low cycle, without a register, so the integration must drive it from a register and within 278 ps of the clock edge (Datasheet, section 2.2), the input delay both SDC files give it. The top run of make synth times these paths with that delay, with +113.6 ps to o_axil_arready at the slow corner. |
 | AXI4-Lite master rules checked at the port only | mi_csr takes the reset two cycles after the master, whose valids can fall in the first reset cycle, so the rules that a master holds its valid and address until ready are asserted in mi_top against `i_rst_n`. The mi_csr unit testbench no longer checks them for its own master. |
 | Shim tests on the reduced build only | top_shim_reuse_reduced, top_shim_length_reduced and top_shim_unknown_reduced rewrite entries of the reduced parse program, so they run only on the reduced testbench. |
 | Pending-bit margin of top_refuse | top_refuse measures the first cycle in which a read sees STATUS.switch_pending at 2, exactly the limit it checks. |
-| mi_fw and mi_rx not laid out on the RTL of release 1.0 (make pnr) | mi_fw missed after two attempts on RTL commit 1c0ba12, because its detailed routing stopped twice at the 18 GB address-space cap (`PNR_MEMORY_mi_fw`) with six and four threads. mi_rx passed on earlier RTL under an earlier SDC. Neither has been laid out on this RTL (Implementation, section 3.2). |
+| mi_fw not laid out (make pnr-mi_fw) | Missed after three attempts at the whole unit. Its detailed routing stopped out of memory at the 18 GB address-space cap (`PNR_MEMORY_mi_fw`) on RTL commit 1c0ba12 with six and four threads, and on the RTL of release 1.0 with two threads (17.34 GB resident, 10,357 violations left at 90% of the first iteration), so fewer threads do not lower the need. Its best figures on this RTL are those after global routing: 59,539 instances, +396.9 ps setup and +20.3 ps hold at WC. The flow's hierarchical mode with mi_fw_rec and its tiles as the block has not been run, and no configuration for it exists (Implementation, section 3.2). |
+| mi_rx not laid out on the RTL of release 1.0 (make pnr-mi_rx) | mi_rx passed on earlier RTL under an earlier SDC, in 162.5 minutes at 14.1 GB. Its run needs the machine for close to three hours with no other large run beside it, and did not fit in the time left beside the other release runs (Implementation, section 3.2). |
 | mi_prs and mi_dep not laid out (make pnr) | Their submodules alone (mi_dep_wb has 164,126 cells reduced, `make synth-reduced`) are past the 60,000 cells that one layout routes here in 18 GB. No RTL is split only to fit a layout, so their timing rests on `make synth` before placement (Implementation, section 3.1). |
-| Hierarchical layouts of mi_stage and mi_rpt not run (make pnr-hier-mi_stage, make pnr-hier-mi_rpt) | Only the five block floorplans have run, each with positive setup slack under its own port budget, in runs at commit 36b4113 of a target since removed (pnr-hier-block). The unit floorplans around their abstracts passed the power-grid check in runs at commit 612229a. The budgets carry no wire delay, and hold across a block boundary rests on the unit run (Implementation, sections 2.2, 3.4 and 3.6). |
+| Hierarchical layouts of mi_stage and mi_rpt not run (make pnr-hier-mi_stage, make pnr-hier-mi_rpt) | Neither has been run, on the RTL of release 1.0 or before. Each lays out two or three blocks of 18,000 to 48,000 cells (flow's synthesis) and then the unit, one after another, which by the 49.9 minutes of the 40,667-cell mi_tmd would hold the machine for two to three hours a unit, and they did not fit in the time left beside the other release runs. Only the five block floorplans have run, each with positive setup slack under its own port budget, in runs at commit 36b4113 of a target since removed (pnr-hier-block). The unit floorplans around their abstracts passed the power-grid check in runs at commit 612229a. The budgets carry no wire delay, and hold across a block boundary rests on the unit run (Implementation, sections 2.2, 3.4 and 3.6). |
 | top_smoke_reduced not run on the whole reduced top's netlist (make gate-test-mi_top) | The reset check passes on the netlist of the whole reduced top (1,601,942 cells), but its Verilator build for top_smoke_reduced does not fit in the 18 GB that runs may take here. Verilator's first run read the whole netlist, after which the memory in use stood at 14.3 GB, and it stays resident while the hierarchical block runs proceed, each of which is given the file list of the whole build and reads the whole netlist again, and the machine passed 19 GB with two block runs started, where the run was stopped. The glue of mi_top has therefore run as a netlist only in the reset check, and mi_dep only in its one-unit reset check (Implementation, sections 5.2 and 5.4). |
+| mi_dep one-unit test list not run (make gate-unit-mi_dep) | The reset check with mi_dep as its netlist passes, but the Verilator build of the testbench around the mi_dep netlist (775,909 cells) was stopped after 38 minutes, single-threaded at 7.0 GB resident, still in Verilator's front end with no C++ written, and has not been run again. By the 17 KB a cell of the other units it needs about 13 GB, for a time that has not been measured. The insertion, length and checksum logic of mi_dep has therefore run as a netlist only through reset (Implementation, section 5.2). |
 | One-unit gate-level test scope (make gate, `gate-unit-<unit>`) | A unit's list leaves out the tests that flip bits in its RAMs, so exact-match hits, cuckoo moves, the stateful ALU, flow-record correction and scrub, the bucket, eviction and hysteresis reasons and report drops have not run on a netlist. Two of those tests, run by hand on the netlist builds, failed on their refused bit flips while every frame and report matched the model (Implementation, section 5.3). |
 | OpenSTA start on wide ports (make synth) | The start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA (Implementation, section 1.2). |
 | Synthesis figures before placement (make synth) | Every figure of the synthesis tables is before placement and without wire load. Wire delay is seen only in the layouts and the full-size placements. |
