@@ -396,9 +396,10 @@ not been run, and no configuration for it exists in ``config.mk``.
 
 mi_rx passed on RTL from before the register bus and the maintenance ready
 were registered, under the earlier SDC of section 2.1, and has not been
-laid out on 1c0ba12 or on the RTL of release 1.0. It needs a die at 20% utilization for its 5,928 pins
-(``config.mk``). Its detailed routing needed 14.1 GB resident with 3
-threads, so the Makefile gives it 18 GB (``PNR_MEMORY_mi_rx``).
+laid out on 1c0ba12 or on the RTL of release 1.0. It needs a die at 20%
+utilization for its 5,928 pins (``config.mk``). Its detailed routing needed
+14.1 GB resident with 3 threads, so the Makefile gives it 18 GB
+(``PNR_MEMORY_mi_rx``).
 
 3.3 Hierarchical Units
 ----------------------

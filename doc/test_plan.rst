@@ -620,7 +620,8 @@ the model, and the model itself must refuse every access to an absent
 stage.
 
 The test ``smoke_reduced`` (seed 65) runs on the reduced build and is the
-test that ``make gate`` runs on the reduced top's netlist, and on the
+test that ``make gate`` runs on the reduced top's netlist, where its build
+does not fit in memory here (Implementation, section 5.4), and on the
 reduced top with one unit at a time as its netlist. Its frames carry
 the telemetry block behind UDP and TCP over IPv4 and IPv6, with IPv4 and
 TCP options, take every accepting path of the reduced program without a
