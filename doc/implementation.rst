@@ -947,14 +947,29 @@ copy compiles from the cache. Each check has its own log in ``build/ci``.
 The run prints each check's result, minutes and CPU minutes, and ends with
 ``N passed, N failed``.
 
-The two runs of commit 27e097f whose figures the README gives were made on
+The 2-core run whose figures the README gives is of commit 0d3a12a, on a
+clean clone with an empty HOME, held to cores 0 and 1 with ``taskset -c
+0,1`` on an otherwise idle 8-core machine with 23 GB free. It ended ``176
+passed, 0 failed`` in 47.7 minutes and 95.2 CPU minutes by
+``/usr/bin/time``, which saw 199% of a core, so both cores were busy to the
+end. With 23 GB free, ``.ci/run`` started every check at once (tests with
+two jobs, one proof and one mutant row at a time), and the tests and the
+mutants ended last, after 47.6 and 45.5 minutes. tshark and ccache were
+already installed, so the installs took under a minute. The largest process
+held 5.4 GB.
+
+Two earlier runs of commit 27e097f were made on
 clean clones with an empty HOME, one after the other on an otherwise idle
 8-core machine with 23 GB free. The 2-core run was held to cores 0 and 1
 with ``taskset -c 0,1``, so that ``nproc`` gave 2. Both ended ``148 passed,
 0 failed``: the 143 tests of ``dv/tests.txt``, and lint, coverage, elab,
 formal and mutants as one check each. Since that commit the register
 boundaries, the reduced parse sizes, the FIFO and action splits and ten
-tests have been added (150 tests in ``dv/tests.txt``).
+tests have been added (171 tests in ``dv/tests.txt`` at release 1.0). The
+2-core run of 27e097f took 73.3 minutes and 145.9 CPU minutes, against
+47.7 and 95.2 for 0d3a12a with 28 more tests. The tree, the build options
+and the machine have changed between the two, and which of them made the
+difference has not been measured.
 
 tshark and ccache were already installed by an earlier start on the same
 machine, so the installs took under a minute, and the whole-run wall time

@@ -147,23 +147,23 @@ stages.
 
 A `.ci/run` of commit 1666ed6 on a clean clone, on this 8-core machine
 with nothing else running, ended `176 passed, 0 failed` (171 tests and the
-five other checks) in 24.3 minutes and 184.9 CPU minutes. The commits after
-it change the README, the design review and the implementation document
-only. The 2-core figures are from two `.ci/run` of the earlier commit
-27e097f (143 tests), on 8 cores and held to 2 cores, which both ended `148
-passed, 0 failed` (Implementation, section 6.5). The 2-core time of the
-current tree has not been measured. The following table gives the minutes
-of each check in the three runs.
+five other checks) in 24.3 minutes and 184.9 CPU minutes. A `.ci/run` of
+commit 0d3a12a, whose later commits change only documents and Makefile
+comments, on a clean clone held to two cores (`taskset -c 0,1`, so that
+`nproc` gives 2) with nothing else running, ended `176 passed, 0 failed`
+in 47.7 minutes and 95.2 CPU minutes, with both cores busy to the end
+(Implementation, section 6.5). The following table gives the minutes of
+each check in the two runs, as `.ci/run` prints them.
 
-| Check | Make target | Minutes, 8 cores, 1666ed6 | Minutes, 8 cores, 27e097f | CPU minutes, 8 cores, 27e097f | Minutes, 2 cores, 27e097f | CPU minutes, 2 cores, 27e097f |
-| --- | --- | --- | --- | --- | --- | --- |
-| Lint, four linters at once | lint | 1.5 (1.7 CPU minutes) | 4.5 | 1.9 | 6.8 | 2.0 |
-| Tests of `dv/tests.txt` (171, and 143 for 27e097f) | test | 23.1 (143.5 CPU minutes) | 16.8 | 103.3 | 73.1 | 108.2 |
-| Coverage check | coverage-report | 0.1 (0.1 CPU minutes) | 0.1 | 0.0 | 0.1 | 0.0 |
-| Elaboration, both builds | elab | 11.2 (4.7 CPU minutes) | 10.7 | 4.9 | 16.0 | 4.7 |
-| Proofs | formal | 11.0 (11.1 CPU minutes) | 10.0 | 10.1 | 27.0 | 10.8 |
-| Mutants, 30 rows | mutants | 13.0 (23.7 CPU minutes) | 9.8 | 19.9 | 71.4 | 20.2 |
-| Whole run, with the installs | .ci/run | 24.3 (184.9 CPU minutes) | 20.0 | 140.2 | 73.3 | 146.1 |
+| Check | Make target | Minutes, 8 cores, 1666ed6 | Minutes, 2 cores, 0d3a12a | CPU minutes, 2 cores, 0d3a12a |
+| --- | --- | --- | --- | --- |
+| Lint, four linters at once | lint | 1.5 (1.7 CPU minutes) | 3.2 | 1.0 |
+| Tests of `dv/tests.txt` (171) | test | 23.1 (143.5 CPU minutes) | 47.6 | 71.4 |
+| Coverage check | coverage-report | 0.1 (0.1 CPU minutes) | 0.1 | 0.0 |
+| Elaboration, both builds | elab | 11.2 (4.7 CPU minutes) | 10.8 | 3.0 |
+| Proofs | formal | 11.0 (11.1 CPU minutes) | 17.0 | 6.0 |
+| Mutants, 30 rows | mutants | 13.0 (23.7 CPU minutes) | 45.5 | 13.7 |
+| Whole run, with the installs | .ci/run | 24.3 (184.9 CPU minutes) | 47.7 | 95.2 |
 
 ### Synthesis
 
@@ -439,4 +439,4 @@ Each line gives an open item and its reason.
 | Receive slot width | mi_rx still carries the maintenance request beside the header window in its own slot. |
 | Elaboration time (make elab-rtl) | Yosys's `check` pass still takes 148 of the 236 CPU seconds of the behavioural read. `mi_prs_bank` accounts for 4 seconds of it when read alone, and the modules that take the rest have not been found (Implementation, section 6.4). |
 | Hysteresis placement check | top_race_hyst finds where each table write fell among the frames from the reports, with a margin of eight frames on the output timing, so the placement it finds is not exact. |
-| CI time on other machines (.ci/run) | The 2-core run of commit 27e097f took 73.3 minutes for 146.1 CPU minutes. The run of commit 1666ed6 took 184.9 CPU minutes on 8 cores, so held to 2 cores it needs at least 92 minutes, past the 90-minute aim, and on a machine much slower than this one it can near the 120-minute limit. The 2-core time of this tree has not been measured. |
+| CI time on other machines (.ci/run) | Held to two cores on this machine, the run of commit 0d3a12a took 47.7 minutes for 95.2 CPU minutes, within the 90-minute aim. The checks of commit 1666ed6 took 184.9 CPU minutes on 8 cores, about twice as many, and CPU minutes have differed by more than half from one machine to another, so a 2-core machine much slower than this one can still pass 90 minutes (Implementation, section 6.5). |
