@@ -967,9 +967,9 @@ formal and mutants as one check each. Since that commit the register
 boundaries, the reduced parse sizes, the FIFO and action splits and ten
 tests have been added (171 tests in ``dv/tests.txt`` at release 1.0). The
 2-core run of 27e097f took 73.3 minutes and 145.9 CPU minutes, against
-47.7 and 95.2 for 0d3a12a with 28 more tests. The tree, the build options
-and the machine have changed between the two, and which of them made the
-difference has not been measured.
+47.7 and 95.2 for 0d3a12a with 28 more tests. The tree has changed
+between the two runs, and whether the machine did is not known, so the
+cause of the difference has not been found.
 
 tshark and ccache were already installed by an earlier start on the same
 machine, so the installs took under a minute, and the whole-run wall time

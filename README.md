@@ -94,8 +94,8 @@ negative setup slack at the slow corner, including every reset path, and no
 unit boundary past the rule. mi_csr and mi_tmd passed `make pnr`. Every
 control output is known after reset from X with the whole reduced top as
 one netlist and with each of the eight units as its netlist, seven of those
-units passed their lists of top-level tests as netlists, and the full-size
-walk tests passed.
+units passed their lists of top-level tests as netlists, the full-size walk
+tests passed, and `.ci/run` held to two cores passed in 47.7 minutes.
 
 The release misses the following evidence, each listed with its reason and
 best figures in Known issues: the layout of mi_fw, whose detailed routing
