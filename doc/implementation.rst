@@ -848,16 +848,16 @@ top_smoke_reduced (``make gate-test-mi_top``) has not run, because its
 Verilator build does not fit in the 18 GB that runs may take here. The
 build was run with ``JOBS=2``, and the memory in use on the machine was
 sampled every 15 s. Verilator's first run read the whole netlist in about
-3.5 minutes, with the memory in use at about 9.5 GB in the read and 14.3
-GB after it, and stays resident while the runs of the hierarchical blocks
-of ``dv/gate/gate_mi_top.vlt`` proceed. Each block run is given the file
-list of the whole build and reads the whole netlist again. The memory in
-use passed 19 GB when the first two block runs (mi_stage and mi_csr) had
+3.5 minutes, with the memory in use at about 9.5 GB in the read and 14.3 GB
+after it, and stays resident while the runs of the hierarchical blocks of
+``dv/gate/gate_mi_top.vlt`` proceed. Each block run is given the file list
+of the whole build and reads the whole netlist again. The memory in use
+passed 19 GB when the first two block runs (mi_stage and mi_csr) had
 started, and the build was stopped there. With one job, the first run and
 one block run would still need about 24 GB by these figures. The earlier
 netlist of 2,338,376 cells failed both targets at the 4.5 GB cap
-(``GATE_TOP_MEM_KB``) before simulating a cycle.
-The glue of mi_top has therefore run as a netlist only in the reset check.
+(``GATE_TOP_MEM_KB``) before simulating a cycle. The glue of mi_top has
+therefore run as a netlist only in the reset check.
 
 6. Simulation and Elaboration Builds
 ====================================
@@ -958,18 +958,18 @@ mutants ended last, after 47.6 and 45.5 minutes. tshark and ccache were
 already installed, so the installs took under a minute. The largest process
 held 5.4 GB.
 
-Two earlier runs of commit 27e097f were made on
-clean clones with an empty HOME, one after the other on an otherwise idle
-8-core machine with 23 GB free. The 2-core run was held to cores 0 and 1
-with ``taskset -c 0,1``, so that ``nproc`` gave 2. Both ended ``148 passed,
-0 failed``: the 143 tests of ``dv/tests.txt``, and lint, coverage, elab,
-formal and mutants as one check each. Since that commit the register
-boundaries, the reduced parse sizes, the FIFO and action splits and ten
-tests have been added (171 tests in ``dv/tests.txt`` at release 1.0). The
-2-core run of 27e097f took 73.3 minutes and 145.9 CPU minutes, against
-47.7 and 95.2 for 0d3a12a with 28 more tests. The tree has changed
-between the two runs, and whether the machine did is not known, so the
-cause of the difference has not been found.
+Two earlier runs of commit 27e097f were made on clean clones with an empty
+HOME, one after the other on an otherwise idle 8-core machine with 23 GB
+free. The 2-core run was held to cores 0 and 1 with ``taskset -c 0,1``, so
+that ``nproc`` gave 2. Both ended ``148 passed, 0 failed``: the 143 tests
+of ``dv/tests.txt``, and lint, coverage, elab, formal and mutants as one
+check each. Since that commit the register boundaries, the reduced parse
+sizes, the FIFO and action splits and ten tests have been added (171 tests
+in ``dv/tests.txt`` at release 1.0). The 2-core run of 27e097f took 73.3
+minutes and 145.9 CPU minutes, against 47.7 and 95.2 for 0d3a12a with 28
+more tests. The tree has changed between the two runs, and whether the
+machine did is not known, so the cause of the difference has not been
+found.
 
 tshark and ccache were already installed by an earlier start on the same
 machine, so the installs took under a minute, and the whole-run wall time
