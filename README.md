@@ -103,8 +103,8 @@ stopped out of memory at the 18 GB cap in all three attempts; the layouts
 of mi_rx and of the hierarchical mi_stage and mi_rpt, which were not run on
 this RTL; top_smoke_reduced on the whole reduced top's netlist, whose
 Verilator build does not fit in 18 GB; and the test list of mi_dep as a
-netlist, whose Verilator build was stopped unfinished. mi_prs and mi_dep
-are not laid out.
+netlist, whose Verilator build was stopped unfinished twice. mi_prs and
+mi_dep are not laid out.
 
 The layouts and the gate-level checks are of the reduced configuration
 (`MI_REDUCED`, Datasheet, section 1): one match-action stage in place of
@@ -350,9 +350,10 @@ gate-unit-<unit>` and the reset check of `make gate-unit-reset-<unit>`
 (Implementation, section 5.2). The check fails on a RAM macro enable still
 unknown at edge 3, the first reset edge of the units, and the last column
 gives the macro cycles with an unknown enable before that edge. The
-Verilator build of mi_dep was started once, alone but for the full-size
-walk tests, and was stopped unfinished to leave time for the other runs, so
-its list has not run (Known issues).
+Verilator build of mi_dep was started twice, alone but for the full-size
+walk tests the first time and alone the second, and was stopped unfinished
+both times to leave time for the other runs, so its list has not run (Known
+issues).
 
 | Unit as netlist | Cells | Netlist synthesis | Verilator build | Reset check: elaboration, compile, run | Control outputs after reset | Unknown RAM macro enables |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -363,7 +364,7 @@ its list has not run (Known issues).
 | mi_fw | 47,855 | 31 s, 0.24 GB | 2.2 min, 1.21 GB | 18 s, 1.31 GB; 4.4 min, 1.26 GB; 11 s, 0.39 GB | Known from the first reset edge | 20 cycles, the last at edge 2 |
 | mi_stage | 129,310 | 2.3 min, 0.62 GB | 5.3 min, 2.63 GB | 14 s, 1.16 GB; 4.5 min, 2.02 GB; 18 s, 0.69 GB | Known from the first reset edge | 108 cycles, the last at edge 2 |
 | mi_rpt | 157,955 | 1.4 min, 0.59 GB | 7.8 min, 3.10 GB | 19 s, 1.23 GB; 6.1 min, 2.31 GB; 22 s, 0.78 GB | Known from the first reset edge | none |
-| mi_dep | 775,909 | 8.0 min over 5 runs, 1.56 GB | Stopped after 38 min in Verilator's front end, single-threaded at 7.0 GB resident, before any C++ was written | 12 s, 0.79 GB; 7.1 min, 8.03 GB; 1.1 min, 2.94 GB | Known from the first reset edge | 108 cycles, the last at edge 2 |
+| mi_dep | 775,909 | 8.0 min over 5 runs, 1.56 GB | Stopped twice, after 38 and 32 min, single-threaded at 7.0 GB resident, before any file was written into its build folder | 12 s, 0.79 GB; 7.1 min, 8.03 GB; 1.1 min, 2.94 GB | Known from the first reset edge | 108 cycles, the last at edge 2 |
 
 The tests of each list gave the following results in `make
 gate-unit-<unit>`, with the frames and reports that the testbench checked
@@ -413,7 +414,7 @@ Each line gives an open item and its reason.
 | mi_prs and mi_dep not laid out (make pnr) | Their submodules alone (mi_dep_wb has 164,126 cells reduced, `make synth-reduced`) are past the 60,000 cells that one layout routes here in 18 GB. No RTL is split only to fit a layout, so their timing rests on `make synth` before placement (Implementation, section 3.1). |
 | Hierarchical layouts of mi_stage and mi_rpt not run (make pnr-hier-mi_stage, make pnr-hier-mi_rpt) | Neither has been run, on the RTL of release 1.0 or before. Each lays out two or three blocks of 18,000 to 48,000 cells (flow's synthesis) and then the unit, one after another, which by the 49.9 minutes of the 40,667-cell mi_tmd would hold the machine for two to three hours a unit, and they did not fit in the time left beside the other release runs. Only the five block floorplans have run, each with positive setup slack under its own port budget, in runs at commit 36b4113 of a target since removed (pnr-hier-block). The unit floorplans around their abstracts passed the power-grid check in runs at commit 612229a. The budgets carry no wire delay, and hold across a block boundary rests on the unit run (Implementation, sections 2.2, 3.4 and 3.6). |
 | top_smoke_reduced not run on the whole reduced top's netlist (make gate-test-mi_top) | The reset check passes on the netlist of the whole reduced top (1,601,942 cells), but its Verilator build for top_smoke_reduced does not fit in the 18 GB that runs may take here. Verilator's first run read the whole netlist, after which the memory in use stood at 14.3 GB, and it stays resident while the hierarchical block runs proceed, each of which is given the file list of the whole build and reads the whole netlist again, and the machine passed 19 GB with two block runs started, where the run was stopped. The glue of mi_top has therefore run as a netlist only in the reset check, and mi_dep only in its one-unit reset check (Implementation, sections 5.2 and 5.4). |
-| mi_dep one-unit test list not run (make gate-unit-mi_dep) | The reset check with mi_dep as its netlist passes, but the Verilator build of the testbench around the mi_dep netlist (775,909 cells) was stopped after 38 minutes, single-threaded at 7.0 GB resident, still in Verilator's front end with no C++ written, and has not been run again. By the 17 KB a cell of the other units it needs about 13 GB, for a time that has not been measured. The insertion, length and checksum logic of mi_dep has therefore run as a netlist only through reset (Implementation, section 5.2). |
+| mi_dep one-unit test list not run (make gate-unit-mi_dep) | The reset check with mi_dep as its netlist passes, but the Verilator build of the testbench around the mi_dep netlist (775,909 cells) was stopped twice unfinished, after 38 and 32 minutes, single-threaded at 7.0 GB resident with no file written into its build folder. In the second run the memory in use stood still from the second minute on, which suggests that the time goes into one of Verilator's passes over the netlist. How long it needs has not been found. The insertion, length and checksum logic of mi_dep has therefore run as a netlist only through reset (Implementation, section 5.2). |
 | One-unit gate-level test scope (make gate, `gate-unit-<unit>`) | A unit's list leaves out the tests that flip bits in its RAMs, so exact-match hits, cuckoo moves, the stateful ALU, flow-record correction and scrub, the bucket, eviction and hysteresis reasons and report drops have not run on a netlist. Two of those tests, run by hand on the netlist builds, failed on their refused bit flips while every frame and report matched the model (Implementation, section 5.3). |
 | OpenSTA start on wide ports (make synth) | The start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA (Implementation, section 1.2). |
 | Synthesis figures before placement (make synth) | Every figure of the synthesis tables is before placement and without wire load. Wire delay is seen only in the layouts and the full-size placements. |
