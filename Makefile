@@ -605,9 +605,10 @@ GATE_TOP_DIR     := $(BUILD)/gate_test_mi_top
 
 # Every tool run of a gate-level target on the top is held under the cap of
 # its netlist unit and fails plainly past it, so that a runaway run dies. A
-# unit without its own cap gets GATE_TOP_MEM_KB. The caps are set about 2 GB
-# above the need of the netlist, measured or estimated from 17 KB a cell in
-# Verilator and 10 KB a cell in Icarus (Implementation, section 5.2).
+# unit without its own cap gets GATE_TOP_MEM_KB. The caps were set about 2 GB
+# above an estimate from 17 KB a cell in Verilator and 10 KB a cell in
+# Icarus, and Implementation, section 5.2 gives them with the needs measured
+# since.
 GATE_TOP_MEM_KB    ?= 4718592
 GATE_MEM_KB_mi_prs := 6815744
 GATE_MEM_KB_mi_dep := 15728640

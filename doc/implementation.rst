@@ -717,7 +717,7 @@ two targets of mi_prs pass on the RTL of release 1.0. The reset check of
 mi_dep passes on it, with its elaboration in 12 s and 0.79 GB, the Icarus
 compile in 7.1 minutes and 8.03 GB and the run in 1.1 minutes and 2.94 GB.
 Its Verilator build ran twice, single-threaded, for 38 and 32 minutes,
-and each time was stopped at 7.0 GB resident without writing any file into
+and each time was stopped at 7.0 GB resident without writing any C++ into
 its build folder. In the second run, with nothing else on the machine, the
 memory in use reached 7.3 GB within two minutes and stayed there, which
 suggests that the run was past its read of the netlist and in one of

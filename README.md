@@ -339,7 +339,7 @@ cells.
 | mi_tmd | Control outputs after reset from unknown state | Known from the first reset edge | make gate (gate-reset-mi_tmd) |
 | mi_tmd | tmd_all_reduced | Passes | make gate (gate-test-mi_tmd) |
 | mi_top, reduced | Control outputs after reset from unknown state | Known from the first reset edge, with RAM macro enables unknown in 282 macro cycles, the last at edge 2 (7.5 min, of which the Icarus compile took about 4.5 min and peaked at 15.97 GB) | make gate (gate-reset-mi_top) |
-| mi_top, reduced | top_smoke_reduced | Not run: the Verilator build does not fit in the machine's 18 GB. Its first run read the whole netlist in about 3.5 minutes, and the memory in use on the machine stood at 14.3 GB while that run started the runs of the hierarchical blocks, each of which reads the whole netlist again, and the machine passed 19 GB when the first two started (Known issues) | make gate (gate-test-mi_top) |
+| mi_top, reduced | top_smoke_reduced | Not run: the Verilator build needs more than the 18 GB that runs may take here (Known issues) | make gate (gate-test-mi_top) |
 | mi_top, reduced, with one unit of `GATE_UNITS` as its netlist and the others as RTL | Control outputs after reset from unknown state | Known from the first reset edge, for each unit in the next table | make gate (`gate-unit-reset-<unit>`) |
 | mi_top, reduced, with one unit of `GATE_UNITS` as its netlist and the others as RTL | Tests of the unit's list (`GATE_UNIT_TESTS_<unit>`) | Every test passes, for each unit but mi_dep (second table below) | make gate (`gate-unit-<unit>`) |
 
@@ -364,7 +364,7 @@ issues).
 | mi_fw | 47,855 | 31 s, 0.24 GB | 2.2 min, 1.21 GB | 18 s, 1.31 GB; 4.4 min, 1.26 GB; 11 s, 0.39 GB | Known from the first reset edge | 20 cycles, the last at edge 2 |
 | mi_stage | 129,310 | 2.3 min, 0.62 GB | 5.3 min, 2.63 GB | 14 s, 1.16 GB; 4.5 min, 2.02 GB; 18 s, 0.69 GB | Known from the first reset edge | 108 cycles, the last at edge 2 |
 | mi_rpt | 157,955 | 1.4 min, 0.59 GB | 7.8 min, 3.10 GB | 19 s, 1.23 GB; 6.1 min, 2.31 GB; 22 s, 0.78 GB | Known from the first reset edge | none |
-| mi_dep | 775,909 | 8.0 min over 5 runs, 1.56 GB | Stopped twice, after 38 and 32 min, single-threaded at 7.0 GB resident, before any file was written into its build folder | 12 s, 0.79 GB; 7.1 min, 8.03 GB; 1.1 min, 2.94 GB | Known from the first reset edge | 108 cycles, the last at edge 2 |
+| mi_dep | 775,909 | 8.0 min over 5 runs, 1.56 GB | Stopped twice, after 38 and 32 min, single-threaded at 7.0 GB resident, before Verilator wrote any C++ | 12 s, 0.79 GB; 7.1 min, 8.03 GB; 1.1 min, 2.94 GB | Known from the first reset edge | 108 cycles, the last at edge 2 |
 
 The tests of each list gave the following results in `make
 gate-unit-<unit>`, with the frames and reports that the testbench checked
@@ -414,7 +414,7 @@ Each line gives an open item and its reason.
 | mi_prs and mi_dep not laid out (make pnr) | Their submodules alone (mi_dep_wb has 164,126 cells reduced, `make synth-reduced`) are past the 60,000 cells that one layout routes here in 18 GB. No RTL is split only to fit a layout, so their timing rests on `make synth` before placement (Implementation, section 3.1). |
 | Hierarchical layouts of mi_stage and mi_rpt not run (make pnr-hier-mi_stage, make pnr-hier-mi_rpt) | Neither has been run, on the RTL of release 1.0 or before. Each lays out two or three blocks of 18,000 to 48,000 cells (flow's synthesis) and then the unit, one after another, which by the 49.9 minutes of the 40,667-cell mi_tmd would hold the machine for two to three hours a unit, and they did not fit in the time left beside the other release runs. Only the five block floorplans have run, each with positive setup slack under its own port budget, in runs at commit 36b4113 of a target since removed (pnr-hier-block). The unit floorplans around their abstracts passed the power-grid check in runs at commit 612229a. The budgets carry no wire delay, and hold across a block boundary rests on the unit run (Implementation, sections 2.2, 3.4 and 3.6). |
 | top_smoke_reduced not run on the whole reduced top's netlist (make gate-test-mi_top) | The reset check passes on the netlist of the whole reduced top (1,601,942 cells), but its Verilator build for top_smoke_reduced does not fit in the 18 GB that runs may take here. Verilator's first run read the whole netlist, after which the memory in use stood at 14.3 GB, and it stays resident while the hierarchical block runs proceed, each of which is given the file list of the whole build and reads the whole netlist again, and the machine passed 19 GB with two block runs started, where the run was stopped. The glue of mi_top has therefore run as a netlist only in the reset check, and mi_dep only in its one-unit reset check (Implementation, sections 5.2 and 5.4). |
-| mi_dep one-unit test list not run (make gate-unit-mi_dep) | The reset check with mi_dep as its netlist passes, but the Verilator build of the testbench around the mi_dep netlist (775,909 cells) was stopped twice unfinished, after 38 and 32 minutes, single-threaded at 7.0 GB resident with no file written into its build folder. In the second run the memory in use stood still from the second minute on, which suggests that the time goes into one of Verilator's passes over the netlist. How long it needs has not been found. The insertion, length and checksum logic of mi_dep has therefore run as a netlist only through reset (Implementation, section 5.2). |
+| mi_dep one-unit test list not run (make gate-unit-mi_dep) | The reset check with mi_dep as its netlist passes, but the Verilator build of the testbench around the mi_dep netlist (775,909 cells) was stopped twice unfinished, after 38 and 32 minutes, single-threaded at 7.0 GB resident with no C++ written. In the second run the memory in use stood still from the second minute on, which suggests that the time goes into one of Verilator's passes over the netlist. How long it needs has not been found. The insertion, length and checksum logic of mi_dep has therefore run as a netlist only through reset (Implementation, section 5.2). |
 | One-unit gate-level test scope (make gate, `gate-unit-<unit>`) | A unit's list leaves out the tests that flip bits in its RAMs, so exact-match hits, cuckoo moves, the stateful ALU, flow-record correction and scrub, the bucket, eviction and hysteresis reasons and report drops have not run on a netlist. Two of those tests, run by hand on the netlist builds, failed on their refused bit flips while every frame and report matched the model (Implementation, section 5.3). |
 | OpenSTA start on wide ports (make synth) | The start grows with the square of the port count (297 s for the 22,780 port bits of mi_prs_step, 10 s without input delays). A unit's ports are timed as they are, so the fix belongs in OpenSTA (Implementation, section 1.2). |
 | Synthesis figures before placement (make synth) | Every figure of the synthesis tables is before placement and without wire load. Wire delay is seen only in the layouts and the full-size placements. |
