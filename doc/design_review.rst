@@ -174,3 +174,38 @@ No.   Finding                                     Fix                           
       16,383, and the MD_LENGTH of a longer IP    from the IP header saturates at 16,383.     ``oversize_reduced``
       length is not given.
 ====  ==========================================  ==========================================  ==============================
+
+5. Sink Mode
+============
+
+The plan for sink mode (Architecture, section 10.1) and for reports of any
+length (section 10.0) was reviewed in the same way before its design work.
+The findings are listed in the following table. A covering test that is not
+yet in the test list, or that is in the known issues list of the README,
+does not yet cover its finding.
+
+====  ==========================================  ========  ==========================================  ==============================
+No.   Failing case                                Severity  Fix                                         Covered by
+====  ==========================================  ========  ==========================================  ==============================
+S1    An IPv6 and UDP carrier with the shim at    High      The sink strips any legal block, up to      Top-level tests ``sink_*``:
+      byte 62 and four hops of twelve words has             byte 1,264. The deparser learns each        round trip, blocks ending
+      a block of 204 bytes that ends at byte                frame's block end from the parser output,   before, at and past byte 256
+      266, past the window. Leaving such a frame            sums the block's words in each beat it      and in the tenth beat, sink
+      unchanged would never deliver it to the               reads ahead past the window, and edits      latency and the sink sweep
+      host or export its stack, though the stack            the frame only once it has read the beat
+      is legal.                                             that holds the block end. The body queue
+                                                            holds the nine beats past the window that
+                                                            the longest block spans.
+S2    IPv6 and UDP sink frames with two full      High      Reports are beat-granular: the report       Top-level tests
+      hops at 200 Gb/s are 130.2 Mpps with an               FIFO holds beats, a report needs one        ``sink_exports``,
+      export of three beats each. With a report             token per beat and room for all of its      ``sink_report_rate`` and
+      FIFO of whole reports and one token per               beats, RPT_RATE and RPT_BURST count beats,  ``sink_report_stall``
+      report, 7.8% of the exports that hold a               and the rates together are capped at one
+      token are dropped for a full FIFO, so                 beat per cycle.
+      reports are missed below the limit.
+S3    A frame whose IP length promises more       Medium    The deparser, which reads the frame up to   Top-level test
+      bytes than arrive can carry a block that              the block end before the edit, finds the    ``sink_errors``
+      the header-path length says is complete,              short frame and treats it as a sink
+      while its received frame ends inside the              error: no edit, no export, counted in
+      block.                                                SINK_ERR.
+====  ==========================================  ========  ==========================================  ==============================

@@ -49,7 +49,7 @@ FW_RECORDS        Flow records                                65,536     256
 PG_ENTRIES        Parse graph entries per bank                64         16
 PRS_STEPS         Parse steps                                 12         6
 NUM_INST          Header instances                            16         8
-RPT_FIFO_DEPTH    Report FIFO entries                         16         4
+RPT_FIFO_BEATS    Report FIFO beats                           32         16
 DL_BEATS          Delay line beats                            256        64
 HRF_DEPTH         Header-result FIFO entries                  128        64
 SIDE_DEPTH        Header-location entries                     64         16
@@ -258,7 +258,11 @@ The output beats of a frame are the input beats with the edits of section 7
 and, when insertion takes place, 4*n* bytes inserted at the stack offset,
 where *n* is the hop word count. The output length is the received length,
 before its saturation, plus 4*n*. When the output needs more beats than the input, the extra beat
-follows directly. While frames and their header results are waiting, the
+follows directly. A sink frame (section 6.5) leaves with its telemetry block
+of 4*L* bytes removed, where *L* is its shim length, so its output length is
+the received length minus 4*L*. The input beats that the removal leaves
+without a byte are read and dropped, and the output beats follow each other
+directly. While frames and their header results are waiting, the
 output presents a new beat in every cycle in which the previous one was
 accepted, so no idle cycle separates two frames.
 
@@ -369,10 +373,12 @@ MD_SHIM       77     Shim word as received (zero without a telemetry block)
 MD_TEL0       78     Telemetry header word 0 as received
 MD_TEL1       79     Telemetry header word 1 as received
 MD_CTRL       80     Control word: 7:0 predicates, 9:8 collector,
-                     10 insertion disable, 11 flow watch enable
+                     10 insertion disable, 11 flow watch enable, 12 sink
 ============  =====  ===========================================================
 
-The control word is zero when a frame enters the first stage.
+When a frame enters the first stage its control word is zero except bit
+12 (sink), which is SINK_PORTS bit *p* for egress port bits 2:0 equal to
+*p*. SINK_PORTS is sampled when the frame's slot leaves the parser.
 
 MD_STATUS bits 0, 1, 2 and 17 hold the early receive errors of section
 3.2. A frame with an early error is a bypass frame and no program runs on
@@ -574,7 +580,7 @@ Code   Name    Result
 6      SHR     dst = A >> B[4:0]
 7      MIN     dst = min(A, B)
 8      MAX     dst = max(A, B)
-9      CTRL    Control word bits 11:0 = (old and not A) or (B and A)
+9      CTRL    Control word bits 12:0 = (old and not A) or (B and A)
 =====  ======  ====================================================
 
 Codes 10 to 15 write nothing. A destination at or above the container
@@ -721,7 +727,10 @@ The hop word count *n* is the number of words the bitmap gives (section
 6.2). A frame is processed for telemetry when it has a telemetry block,
 the shim type and header version are 1, it is not bypassed, truncated or
 parse-errored, and insertion is not disabled in its control word. Such a
-frame takes the first case of the following table that applies.
+frame is a sink frame when its control word has the sink bit set as it
+leaves the last stage, and it then takes the decision of section 6.5.
+Every other frame processed for telemetry is a transit frame and takes the
+first case of the following table that applies.
 
 ====================================================  ===================================  ==============
 Condition                                             Action                               Counter
@@ -740,11 +749,41 @@ word is valid, so the hop then decrements rhc and inserts nothing. A frame
 that is not processed for telemetry leaves with its telemetry fields
 unchanged.
 
+6.5 Sink decision
+-----------------
+
+A sink frame is at the last hop of its telemetry domain. Instead of pushing
+its words, the hop removes the whole telemetry block, the *L* words that
+start at the shim (*L* is the shim length as received), and exports it to
+the collector (section 9). The block ends at byte *E* = shim offset + 4*L*,
+which can lie past the window, up to byte 1,264. hop_ml, rhc and the MTU are
+not checked, and the hop's metadata words are built from the bitmap as for
+a transit frame, for the export. A sink frame takes the first case of the
+following table that applies.
+
+=====================================================  ====================================  ==============
+Condition                                              Action                                Counter
+=====================================================  ====================================  ==============
+*L* below 3, length unknown, or *E* > length           Sink error: no edit, no export        SINK_ERR
+*E* past the end of the received frame                 Sink error: no edit, no export        SINK_ERR
+otherwise                                              Strip the block (section 7), export   SINK_STRIP
+=====================================================  ====================================  ==============
+
+The length is the header-path length (section 3.4). The second case can
+only arise for a frame whose length was taken from its IP header
+(len_from_ip) and whose received frame is shorter than that header says.
+It is found by the deparser, which reads the frame's beats up to the end of
+the block before it edits the frame. A sink error frame leaves with no
+telemetry edit, as a frame that is not processed for telemetry, and sends
+no export. When the flow watch raises a reason for it, its report is sent as
+for a transit frame. A sink frame counts in none of the counters of section
+6.4.
+
 7. Header Edits, Lengths and Checksums
 ======================================
 
-The deparser edits the frame in the following order, and nothing else in
-the frame changes.
+The deparser edits a transit frame in the following order, and nothing else
+in the frame changes.
 
 #. Every dirty container with a location is written back at its location
    under its byte mask, containers in increasing order, so the higher
@@ -762,6 +801,33 @@ the frame changes.
    wrong by the same amount. A UDP checksum that comes out as 0x0000 is
    sent as 0xFFFF. A UDP checksum that was zero on input is not updated.
 #. The *n* words are inserted directly behind the telemetry header.
+
+A sink frame that is stripped (section 6.5) is edited in the following
+order. Its carrier is the header of class UDP or TCP with the highest
+offset below the shim offset.
+
+#. Every dirty container with a location is written back, as for a transit
+   frame.
+#. The carrier field is restored from the shim's next field as received.
+   For a UDP carrier the UDP destination port becomes next. For a TCP
+   carrier the DSCP of the header of class IPv4 or IPv6 with the highest
+   offset below the carrier becomes next bits 5:0 (IPv4 byte 1 bits 7:2,
+   IPv6 word 0 bits 27:22), and its ECN bits are kept. Without a carrier,
+   or a TCP carrier without such an IP header, nothing is restored.
+#. 4\ *L* is subtracted, modulo 2^16, from the total length of every IPv4
+   header, the payload length of every IPv6 header and the length of every
+   UDP header that lies before the shim.
+#. The checksums are updated as in step 4 for a transit frame, for every
+   word that changed, for the removed words and for the length change in
+   the pseudo-header, with the same rules for UDP checksums of zero.
+#. The block's 4\ *L* bytes are removed, and the bytes behind it move
+   forward by 4\ *L*.
+
+The block starts at an even offset and holds a whole number of words, so the
+bytes behind it keep their 16-bit alignment and the incremental update is
+exact. A frame that a source instrumented and that passed transit hops and
+then a sink with no other edit leaves the sink byte for byte as the source
+received it.
 
 A checksum covers its own header for IPv4, and for UDP and TCP the
 pseudo-header, the header and everything behind it. A checksum field that
@@ -860,9 +926,15 @@ Bytes                        Part        Contents
 then                         Clone       First bytes of the frame as received
 ===========================  ==========  ========================================
 
-The metadata words follow the frame's bitmap when it has a telemetry block
-processed for telemetry, and REPORT_BITMAP otherwise. The clone is the
-first min(128, received length) bytes of the frame before any edit. In the
+A report is 58 + 4\ *m* bytes plus its clone, and takes one to eleven
+beats. The metadata words follow the frame's bitmap when it has a telemetry
+block processed for telemetry, and REPORT_BITMAP otherwise. The clone is
+the first min(128, received length) bytes of the frame before any edit,
+except for a stripped sink frame, whose report (its export) clones the
+frame as received from its first byte to byte *E* - 1, the end of its
+telemetry block (section 6.5). The export thus carries the flow's headers,
+the shim, the telemetry header and the whole stack, in up to 1,264 bytes.
+In the
 template, the IPv4 total length is set to the report length minus 14, the
 IPv4 header checksum is computed over bytes 14 to 33, the UDP length is set
 to the report length minus 34 and the UDP checksum is set to zero. The
@@ -871,32 +943,46 @@ report header has the fields of the following table.
 =====  =======  ==============================================================
 Word   Bits     Field
 =====  =======  ==============================================================
-0      31:28    Version, 1
-0      23:16    Reasons: 0 latency bucket, 1 depth bucket, 2 new flow,
-                3 eviction, 4 refresh, 5 upward crossing, 6 downward crossing
-0      11:8     Metadata word count *m*
-0      7:0      Clone length in bytes
+0      31:28    Version, 2
+0      27:16    Reasons: 0 latency bucket, 1 depth bucket, 2 new flow,
+                3 eviction, 4 refresh, 5 upward crossing, 6 downward
+                crossing, 7 sink export
+0      15:12    Metadata word count *m*
+0      10:0     Clone length in bytes
 1      31:0     Sequence number of the collector
 2      31:0     NODE_ID
 3      29:24    Queue ID
 3      13:0     Header-path length
 =====  =======  ==============================================================
 
-Reserved bits are zero.
+Reserved bits are zero. A frame raises at most one report, which carries
+every reason that applies to it, so a stripped sink frame for which the
+flow watch raises reasons sends one export with all of them. A frame with
+a late receive error is reported as any other frame (section 3.2), and a
+stripped sink frame with a late error sends its export.
 
 9.2 Collectors and rate
 -----------------------
 
 There are four collectors. Each has a template, a sequence number and a
-token bucket. A reported frame takes one token from its collector's bucket
-and its report is placed in the report FIFO with the collector's next
-sequence number, which then increments. When the bucket has no whole token,
-the report FIFO (RPT_FIFO_DEPTH reports) is full, or CTRL.rpt_enable is
-low, the report is dropped and counted by cause. The main path never waits
-for the report path. Each bucket gains RPT_RATE x 2^-32 tokens per
-nanosecond of ``i_time_ns`` and holds at most RPT_BURST tokens. Which
-reports a bucket or a full FIFO drops depends on timing at the output, so a
-reference model predicts them only when neither limit is reached.
+token bucket. Tokens are counted in report beats. A report of *b* beats
+needs *b* whole tokens in its collector's bucket and *b* free beats in the
+report FIFO (RPT_FIFO_BEATS beats). It then takes the *b* tokens and is
+placed in the FIFO with the collector's next sequence number, which then
+increments. A report is placed only when all of its beats fit, and is
+otherwise dropped whole. When the bucket has fewer than *b* tokens, the
+FIFO has fewer than *b* free beats, or CTRL.rpt_enable is low, the report is
+dropped and counted by cause. The main path never waits for the report
+path. Each bucket gains RPT_RATE x 2^-32 tokens per nanosecond of
+``i_time_ns`` and holds at most RPT_BURST tokens, so RPT_BURST must be at
+least the beats of the longest report a collector is to receive. The
+report port carries one beat per cycle, so the four RPT_RATE settings
+together must not exceed 1,546,188,226 (one beat per 2.778 ns); within that
+cap a report that holds its tokens finds the FIFO drained in the long run.
+For reports of one length the rate in beats is the rate in reports times
+that length. Which reports a bucket or a full FIFO drops depends on timing
+at the output, so a reference model predicts them only when neither limit
+is reached.
 
 A report is counted in RPT_SENT when it is placed in the report FIFO. The
 report path behind the FIFO takes reports from its head while it has room,
@@ -1208,6 +1294,12 @@ The output carries one beat per cycle. A frame of *L* output bytes takes
 ceil(*L* / 128) cycles, so the worst case of 129-byte frames carries 214.6
 Gb/s counted as (*L* + 20) x 8 bits per frame.
 
+A sink frame leaves shorter than it arrived. The deparser reads one input
+beat per cycle whether or not the beat gives an output beat, so a stream of
+sink frames is taken at the rate of its input beats, ceil(*L* / 128) cycles
+for a frame of *L* received bytes, and its rate is counted on the received
+bytes. The latency of section 13.1 holds for sink frames.
+
 14. Registers
 =============
 
@@ -1303,6 +1395,8 @@ Offset           Name            Type  Reset       Fields
 0x040C           UTIL_INTERVAL   RW    0x10000     23:0 interval in cycles (0 is read as 1)
 0x0410           TMD_USER_CONT   RW    0x3F        5:0 container of the User word
 0x0414           REPORT_BITMAP   RW    0x0         15:0 bitmap for frames without a block
+0x0418           SINK_PORTS      RW    0x0         7:0 sink bit of the control word, one bit per
+                                                   local egress port (egress port bits 2:0)
 0x0420 + 4\ *p*  MTU\ *p*        RW    9216        13:0 largest output frame, port *p*
 ===============  ==============  ====  ==========  ================================================
 
@@ -1365,6 +1459,8 @@ Offset             Name                 Counts
 0x083C             RPT_DROP_TOKEN       Reports dropped for lack of a token
 0x0840             RPT_DROP_FULL        Reports dropped because the FIFO was full
 0x0844             RPT_DROP_OFF         Reports dropped while reports were disabled
+0x0848             SINK_STRIP           Sink frames whose telemetry block was removed
+0x084C             SINK_ERR             Sink frames with a sink error (section 6.5)
 0x0880 + 16\ *s*   EM_HIT\ *s*          Exact-match hits of stage *s*
 0x0884 + 16\ *s*   EM_MISS\ *s*         Exact-match misses of stage *s*
 0x0888 + 16\ *s*   TCM_HIT\ *s*         Ternary hits of stage *s*

@@ -262,7 +262,29 @@ in its own registers, has room.
 
 mi_dep hands mi_rpt one ``rpt_req_t`` per frame whose result has
 ``tel.report`` set, with a one-cycle valid and no ready. mi_rpt never
-refuses the handshake. It drops reports itself when it has no room.
+refuses the handshake. It drops reports itself when it has no room. The
+request carries the window as received and the clone length. A sink export
+clones more than the window, and its later bytes follow on the clone beat
+stream (``o_rpt_beat_valid``, ``o_rpt_beat``): beats 2 up to
+ceil(clone length / 128) - 1 of the frame as received, in order, one per
+cycle at most, each after its request. mi_dep sends them as it reads those
+beats for the output, so they can follow later requests, and every beat
+belongs to the oldest request that still lacks beats. mi_rpt discards the
+beats of a request that it dropped.
+
+5.6 Telemetry blocks
+--------------------
+
+mi_top pushes one ``block_info_t`` for every frame slot that leaves mi_prs
+into the block FIFO (``u_block``, mi_fifo_dw of HRF_DEPTH entries): the
+block flag, the shim offset, the shim length as received and the tag.
+mi_dep takes the head entry when it reads the first beat of a frame from
+the delay line, so it knows where the frame's block ends before it reads
+the frame's later beats. An entry is held from the parser output until that
+read, while its frame is counted against the header-result credits, so the
+FIFO never overflows. The deparser's read of a frame waits for its entry,
+which arrives PRS_LAT cycles after its slot, long before the header result
+that the frame needs to leave.
 
 6. Unit Ports
 =============
@@ -304,11 +326,13 @@ o_events            out  frame_events_t  rx_* fields
 
 mi_prs has ``i_slot`` (``rx_slot_t``), ``o_slot`` (``hp_slot_t``,
 PRS_LAT later), ``o_side`` (``hp_side_t``, with ``o_slot``), ``i_rb_req``
-and ``o_rb_rsp`` for the parse banks, ``i_switch_pending`` and
-``o_active_bank``. It fills every field of the header-path slot: the
-header vector or the maintenance request, ``meta`` (sideband, lengths, rx
-flags and tag copied from the receive slot), ``ctrl`` zero and ``dirty``
-zero. ``o_side`` carries the container locations and the tag of a frame
+and ``o_rb_rsp`` for the parse banks, ``i_switch_pending``,
+``o_active_bank`` and ``i_sink_ports``. It fills every field of the
+header-path slot: the header vector or the maintenance request, ``meta``
+(sideband, lengths, rx flags and tag copied from the receive slot),
+``dirty`` zero and ``ctrl`` zero but for ``ctrl.sink``, which is the bit of
+``i_sink_ports`` for the frame's local egress port, taken into the output
+register. ``o_side`` carries the container locations and the tag of a frame
 slot and means nothing for other slots.
 
 The telemetry block is decided during the walk (Datasheet, section 4.3).
@@ -339,14 +363,20 @@ pulses ``o_em_hit``, ``o_em_miss``, ``o_tcm_hit`` and ``o_tcm_miss``.
 
 mi_tmd has ``i_time_ns``, ``i_slot`` and ``o_slot`` (TMD_LAT later),
 ``o_tel`` (``tel_result_t`` beside ``o_slot``, with the report fields
-zero), the register bus, ``o_node_id`` for mi_rpt, the output-beat inputs
-``i_tx_beat``, ``i_tx_lport`` and ``i_tx_bytes`` for utilization, and
-``o_events``.
+zero), the register bus, ``o_node_id`` for mi_rpt, ``o_sink_ports`` (the
+SINK_PORTS register, for mi_prs), the output-beat inputs ``i_tx_beat``,
+``i_tx_lport`` and ``i_tx_bytes`` for utilization, and ``o_events``. It
+makes the sink decision of the specification (section 6.5) from the
+header-path length and sets ``o_tel.sink`` for a frame to strip and
+``o_tel.sink_err`` for a sink error. mi_dep counts both, because only it
+sees a frame that ends before its block.
 
 mi_fw has ``i_time_ns``, ``i_slot`` (the same slot as mi_tmd), the global
 ``i_fw_enable``, ``o_report``, ``o_reasons``, ``o_collector`` and
-``o_maint`` (FW_LAT later), the register bus, the sweep inputs and
-``o_ecc``. mi_top holds the ``o_slot`` and ``o_tel`` of mi_tmd for one
+``o_maint`` (FW_LAT later), the register bus, the sweep inputs,
+``o_ecc`` and ``i_sink``. ``i_sink`` is ``o_tel.sink`` of mi_tmd, which
+shows the same frame one cycle before mi_fw's output, and mi_fw merges it
+into its report as the sink reason. mi_top holds the ``o_slot`` and ``o_tel`` of mi_tmd for one
 cycle, so that they meet the mi_fw result of the same slot, then takes the
 report fields from mi_fw and the maintenance slot from mi_fw when its table
 is a flow-watch table.
@@ -366,12 +396,35 @@ and ``meta.shim_off`` and does not search the header instances for it.
 The shim and telemetry header edits, the lengths in front of the shim and
 the insertion point at ``meta.shim_off`` + 12 follow from that offset.
 
+mi_dep also has the block FIFO pop side (``i_blk_valid``, ``i_blk``,
+``o_blk_ready``) and the clone beat stream to mi_rpt (``o_rpt_beat_valid``,
+``o_rpt_beat``). Its edit is one word-granular span edit: *I* words
+inserted or *D* words deleted at a byte offset, with one shifter across two
+beats. A transit frame inserts its hop words at ``meta.shim_off`` + 12, a
+stripped sink frame deletes its shim length in words at ``meta.shim_off``,
+and input beats that lie wholly inside a deleted span are read and dropped.
+The sink checksum update needs the sum of the removed words, which can
+reach the tenth beat, before the first beat leaves. The read-ahead
+therefore sums, for each beat past the window, its 16-bit words below the
+block end, adds them per frame, and pushes the frame's window into the
+window queue only once it has read the beat that holds the block end or the
+frame's last beat. The window entry carries that sum and a flag that the
+frame ended before its block did. The header pipeline adds the words of the
+block that lie in the window. The body queue holds the nine beats past the
+window that the longest block spans, so a frame's window is never held
+behind its own body beats.
+
 6.6 mi_rpt
 ----------
 
-mi_rpt has ``i_time_ns``, ``i_req_valid`` and ``i_req``, the report stream
-ports of mi_top, driven by its output slice, ``i_rpt_enable``,
-``i_node_id``, the register bus and ``o_events``.
+mi_rpt has ``i_time_ns``, ``i_req_valid`` and ``i_req``, the clone beat
+stream (``i_beat_valid``, ``i_beat``), the report stream ports of mi_top,
+driven by its output slice, ``i_rpt_enable``, ``i_node_id``, the register
+bus and ``o_events``. Reports are built beat by beat into the report FIFO,
+which holds RPT_FIFO_BEATS beats in SRAM. A request is admitted when its
+collector's bucket holds one token per beat of the report and the FIFO,
+counting the beats reserved for admitted reports not yet built, has room for
+all of its beats.
 
 The token buckets are filled through a pipeline. A request in cycle *c*
 finds in its collector's bucket the gain up to the ``i_time_ns`` of cycle

@@ -23,6 +23,7 @@ package mi_pkg;
   localparam int PG_ENTRIES     = 16;
   localparam int PRS_STEPS      = 6;
   localparam int NUM_INST       = 8;
+  localparam int RPT_FIFO_BEATS = 16;
   localparam int RPT_FIFO_DEPTH = 4;
 `else
   localparam int NUM_STAGES     = 6;
@@ -39,6 +40,7 @@ package mi_pkg;
   localparam int PG_ENTRIES     = 64;
   localparam int PRS_STEPS      = 12;
   localparam int NUM_INST       = 16;
+  localparam int RPT_FIFO_BEATS = 32;
   localparam int RPT_FIFO_DEPTH = 16;
 `endif
 
@@ -108,7 +110,7 @@ package mi_pkg;
   // Report collectors and the reason bit field of a report request
   localparam int NUM_COLLECTORS = 4;
   localparam int COLL_W         = $clog2(NUM_COLLECTORS);
-  localparam int RSN_W          = 8;
+  localparam int RSN_W          = 12;
 
   // Source space above the containers, one 32-bit word each
   typedef enum logic [SRC_W-1:0] {
@@ -186,8 +188,9 @@ package mi_pkg;
     logic [TAG_W-1:0]           tag;
   } meta_t;
 
-  // Writable control word (MD_CTRL bits 11:0)
+  // Writable control word (MD_CTRL bits 12:0)
   typedef struct packed {
+    logic              sink;
     logic              fw_enable;
     logic              ins_disable;
     logic [COLL_W-1:0] collector;
@@ -283,12 +286,23 @@ package mi_pkg;
   localparam int RSN_REFRESH      = 4;
   localparam int RSN_HYST_UP      = 5;
   localparam int RSN_HYST_DOWN    = 6;
-
+  localparam int RSN_SINK         = 7;
   localparam int RPT_CLONE_BYTES  = 128;
-  localparam int CLONE_BYTES_W    = $clog2(RPT_CLONE_BYTES + 1);
   localparam int RPT_HDR_BYTES    = 16;
   localparam int RPT_TMPL_BYTES   = 42;
-  localparam int RPT_VERSION      = 1;
+  localparam int RPT_VERSION      = 2;
+
+  // A sink export clones the frame up to the end of its telemetry block: the
+  // shim starts at most 12 bytes before the end of the window, and a block
+  // holds at most 255 words.
+  localparam int SHIM_LEN_W       = 8;
+  localparam int BLOCK_MAX_BYTES  = ((1 << SHIM_LEN_W) - 1) * 4;
+  localparam int RPT_CLONE_MAX    = WIN_BYTES - SHIM_BYTES - TEL_BYTES + BLOCK_MAX_BYTES;
+  localparam int CLONE_BYTES_W    = $clog2(RPT_CLONE_MAX + 1);
+  localparam int BLOCK_END_W      = $clog2(RPT_CLONE_MAX + 1);
+  localparam int RPT_MAX_BYTES    = RPT_TMPL_BYTES + RPT_HDR_BYTES + MD_MAX_WORDS * 4 + RPT_CLONE_MAX;
+  localparam int RPT_MAX_BEATS    = (RPT_MAX_BYTES + BEAT_BYTES - 1) / BEAT_BYTES;
+  localparam int RPT_BEATS_W      = $clog2(RPT_MAX_BEATS + 1);
 
   // ===========================================================================
   // Match-action tables
@@ -514,6 +528,8 @@ package mi_pkg;
     logic                                  report;
     logic [RSN_W-1:0]                      reasons;
     logic [COLL_W-1:0]                     collector;
+    logic                                  sink;
+    logic                                  sink_err;
   } tel_result_t;
 
   // Header-result FIFO entry
@@ -525,6 +541,15 @@ package mi_pkg;
     tel_result_t                           tel;
   } hrf_entry_t;
 
+  // Telemetry block of a frame, from the parser output to the deparser's
+  // read-ahead
+  typedef struct packed {
+    logic                  found;
+    logic [WIN_OFF_W-1:0]  shim_off;
+    logic [SHIM_LEN_W-1:0] shim_len;
+    logic [TAG_W-1:0]      tag;
+  } block_info_t;
+
   // Delay line beat
   typedef struct packed {
     logic [DATA_W-1:0] data;
@@ -533,9 +558,10 @@ package mi_pkg;
     logic              late_err;
   } dl_beat_t;
 
-  // mi_dep to mi_rpt
+  // mi_dep to mi_rpt. The clone field holds the window as received. The
+  // bytes of a longer clone follow as beats on a separate stream.
   typedef struct packed {
-    logic [RPT_CLONE_BYTES*8-1:0]          clone;
+    logic [WIN_W-1:0]                      clone;
     logic [CLONE_BYTES_W-1:0]              clone_bytes;
     logic [MD_CNT_W-1:0]                   md_words;
     logic [MD_MAX_WORDS-1:0][31:0]         md;
@@ -621,6 +647,8 @@ package mi_pkg;
     logic rpt_drop_token;
     logic rpt_drop_full;
     logic rpt_drop_off;
+    logic sink_strip;
+    logic sink_err;
   } frame_events_t;
 
   // Global control from mi_csr

@@ -302,6 +302,7 @@
 #define MI_UTIL_INTERVAL            0x040Cu
 #define MI_TMD_USER_CONT            0x0410u
 #define MI_REPORT_BITMAP            0x0414u
+#define MI_SINK_PORTS               0x0418u
 #define MI_MTU(p)                   (0x0420u + 4u * (unsigned)(p))
 
 #define MI_QAVG_K_MASK              0x0000000Fu
@@ -311,6 +312,7 @@
 #define MI_TMD_USER_CONT_MASK       0x0000003Fu
 #define MI_TMD_USER_CONT_RESET      0x3Fu
 #define MI_REPORT_BITMAP_MASK       0x0000FFFFu
+#define MI_SINK_PORTS_MASK          0x000000FFu
 #define MI_MTU_MASK                 0x00003FFFu
 #define MI_MTU_RESET                9216u
 
@@ -368,6 +370,8 @@
 #define MI_CNT_RPT_DROP_TOKEN       0x083Cu
 #define MI_CNT_RPT_DROP_FULL        0x0840u
 #define MI_CNT_RPT_DROP_OFF         0x0844u
+#define MI_CNT_SINK_STRIP           0x0848u
+#define MI_CNT_SINK_ERR             0x084Cu
 #define MI_CNT_EM_HIT(s)            (0x0880u + 16u * (unsigned)(s))
 #define MI_CNT_EM_MISS(s)           (0x0884u + 16u * (unsigned)(s))
 #define MI_CNT_TCM_HIT(s)           (0x0888u + 16u * (unsigned)(s))
@@ -568,5 +572,23 @@
 #define MI_SRC_MD_TEL0              78u
 #define MI_SRC_MD_TEL1              79u
 #define MI_SRC_MD_CTRL              80u
+
+/* Control word (MD_CTRL) fields */
+#define MI_MD_CTRL_PRED_MASK        0x000000FFu
+#define MI_MD_CTRL_COLLECTOR_SHIFT  8
+#define MI_MD_CTRL_COLLECTOR_MASK   0x00000300u
+#define MI_MD_CTRL_INS_DISABLE_MASK 0x00000400u
+#define MI_MD_CTRL_FW_ENABLE_MASK   0x00000800u
+#define MI_MD_CTRL_SINK_MASK        0x00001000u
+
+/* Report header word 0 */
+#define MI_RPT_HDR_VERSION_SHIFT    28
+#define MI_RPT_HDR_VERSION          2u
+#define MI_RPT_HDR_REASONS_SHIFT    16
+#define MI_RPT_HDR_REASONS_MASK     0x0FFF0000u
+#define MI_RPT_HDR_WORDS_SHIFT      12
+#define MI_RPT_HDR_WORDS_MASK       0x0000F000u
+#define MI_RPT_HDR_CLONE_MASK       0x000007FFu
+#define MI_RPT_REASON_SINK          (1u << 7)
 
 #endif /* MI_REGS_H */

@@ -44,6 +44,8 @@ module mi_csr_counters
     increment[15] = i_events.rpt_drop_token;
     increment[16] = i_events.rpt_drop_full;
     increment[17] = i_events.rpt_drop_off;
+    increment[18] = i_events.sink_strip;
+    increment[19] = i_events.sink_err;
     for (int s = 0; s < NUM_STAGES; s++) begin
       increment[NUM_EVENTS+STAGE_COUNTERS*s+STAGE_EM_HIT]   = i_em_hit[s];
       increment[NUM_EVENTS+STAGE_COUNTERS*s+STAGE_EM_MISS]  = i_em_miss[s];

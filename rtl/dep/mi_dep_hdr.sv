@@ -200,7 +200,7 @@ module mi_dep_hdr
   end
 
   always_ff @(posedge i_clk) begin
-    o_rpt.clone       <= i_win.data[BEAT_BYTES-1:0];
+    o_rpt.clone       <= i_win.data;
     o_rpt.clone_bytes <= i_win.shape.two_beats ? CLONE_BYTES_W'(BEAT_BYTES) :
         CLONE_BYTES_W'(i_win.shape.last_bytes);
     o_rpt.md_words    <= i_entry.tel.md_words;

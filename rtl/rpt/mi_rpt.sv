@@ -118,7 +118,7 @@ module mi_rpt
   end
 
   always_comb begin
-    entry.clone       = i_req.clone;
+    entry.clone       = i_req.clone[RPT_CLONE_BYTES*8-1:0];
     entry.clone_bytes = i_req.clone_bytes;
     entry.md_words    = i_req.md_words;
     entry.md          = i_req.md;

@@ -105,7 +105,7 @@ module mi_rpt_build
     head[RPT_HDR_OFF]     = {4'(RPT_VERSION), 4'h0};
     head[RPT_HDR_OFF+1]   = 8'(i_entry.reasons);
     head[RPT_HDR_OFF+2]   = 8'(md_words);
-    head[RPT_HDR_OFF+3]   = clone_bytes;
+    head[RPT_HDR_OFF+3]   = clone_bytes[7:0];
     for (int b = 0; b < 4; b++) begin
       head[RPT_HDR_OFF+4+b] = i_entry.seq[31-8*b-:8];
       head[RPT_HDR_OFF+8+b] = i_entry.node_id[31-8*b-:8];

@@ -62,7 +62,6 @@ package mi_tmd_pkg;
   localparam int SHIM_TYPE_LSB = 28;
   localparam int SHIM_TYPE_W   = 4;
   localparam int SHIM_LEN_LSB  = 16;
-  localparam int SHIM_LEN_W    = 8;
   localparam int TEL_VER_LSB   = 28;
   localparam int TEL_VER_W     = 4;
   localparam int TEL_E_BIT     = 25;
