@@ -100,8 +100,10 @@ module mi_dep_hdr
   always_comb begin
     info.shape     = i_win.shape;
     info.early_err = i_entry.meta.rx != '0;
-    info.ins_off   = {1'b0, shim_half, 1'b0} + INS_OFF_W'(TEL_BLOCK_BYTES);
-    info.ins_words = ins_words;
+    info.span_delete = 1'b0;
+    info.span_off    = {1'b0, shim_half, 1'b0} + INS_OFF_W'(TEL_BLOCK_BYTES);
+    info.span_words  = SHIM_LEN_W'(ins_words);
+    info.clone_beats = '0;
     info.md        = md_bytes;
     info.eg_port   = i_entry.meta.sb.eg_port;
     info.qid       = i_entry.meta.sb.qid;
@@ -217,7 +219,7 @@ module mi_dep_hdr
   // Insertion offsets stay inside the window the checksum logic sees
   a_tel_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_valid && ins_words != '0) || info.ins_off <= INS_OFF_W'(WIN_BYTES))
+      !(i_valid && ins_words != '0) || info.span_off <= INS_OFF_W'(WIN_BYTES))
   else $error("mi_dep_hdr: telemetry block passes the window");
 
   a_block_even :

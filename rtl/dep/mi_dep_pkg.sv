@@ -87,13 +87,17 @@ package mi_dep_pkg;
     logic [HALF_IDX_W-1:0] half;
   } dep_hdr_t;
 
-  // What the inserter needs for the rest of the frame
+  // What the span edit needs for the rest of the frame: span_words words
+  // inserted (the metadata) or deleted at byte span_off, and the number of
+  // beats past the window that follow a report request on the clone stream
   typedef struct packed {
-    dep_shape_t            shape;
-    logic                  early_err;
-    logic [INS_OFF_W-1:0]  ins_off;
-    logic [WORDS_W-1:0]    ins_words;
-    logic [MD_BYTES*8-1:0] md;
+    dep_shape_t              shape;
+    logic                    early_err;
+    logic                    span_delete;
+    logic [INS_OFF_W-1:0]    span_off;
+    logic [SHIM_LEN_W-1:0]   span_words;
+    logic [MD_BYTES*8-1:0]   md;
+    logic [RPT_BEATS_W-1:0]  clone_beats;
     logic [PORT_W-1:0]     eg_port;
     logic [QID_W-1:0]      qid;
   } dep_info_t;
