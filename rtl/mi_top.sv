@@ -166,6 +166,7 @@ module mi_top
   /* verilator lint_on UNUSEDSIGNAL */
   slot_kind_e                          tail_kind_r;
   tel_result_t                         tmd_tel;
+  logic           [   NUM_LPORTS-1:0]  sink_ports;
   tel_result_t                         tail_tel_r;
   logic                                fw_report;
   logic           [        RSN_W-1:0]  fw_reasons;
@@ -399,7 +400,8 @@ module mi_top
       .i_rb_req        (rb_req_r),
       .o_rb_rsp        (rsp_prs),
       .i_switch_pending(switch_pending),
-      .o_active_bank   (active_bank)
+      .o_active_bank   (active_bank),
+      .i_sink_ports    (sink_ports)
   );
 
   for (genvar s = 0; s < NUM_STAGES; s++) begin : g_stage
@@ -432,6 +434,7 @@ module mi_top
       .i_rb_req  (rb_req_r),
       .o_rb_rsp  (rsp_tmd),
       .o_node_id (node_id),
+      .o_sink_ports(sink_ports),
       .i_tx_beat (tx_beat),
       .i_tx_lport(tx_lport),
       .i_tx_bytes(tx_bytes),
@@ -444,6 +447,7 @@ module mi_top
       .i_time_ns     (i_time_ns),
       .i_slot        (stage_slot[NUM_STAGES]),
       .i_fw_enable   (global_ctrl.fw_enable),
+      .i_sink        (tmd_tel.sink),
       .o_report      (fw_report),
       .o_reasons     (fw_reasons),
       .o_collector   (fw_collector),

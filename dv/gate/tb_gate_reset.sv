@@ -114,7 +114,8 @@ module tb_gate_reset;
   tel_result_t                               o_tel;
   rb_rsp_t                                   o_rb_rsp;
   frame_events_t                             o_events;
-  logic          [$bits(frame_events_t)+7:0] control_flags;
+  logic          [            NUM_LPORTS-1:0] o_sink_ports;
+  logic          [$bits(frame_events_t)+16:0] control_flags;
   logic                                      maint_known;
 
   mi_tmd u_dut (
@@ -127,6 +128,7 @@ module tb_gate_reset;
       .i_rb_req  ('0),
       .o_rb_rsp  (o_rb_rsp),
       .o_node_id (),
+      .o_sink_ports(o_sink_ports),
       .i_tx_beat (1'b0),
       .i_tx_lport('0),
       .i_tx_bytes('0),
@@ -134,7 +136,16 @@ module tb_gate_reset;
   );
 
   assign control_flags = {
-    o_slot.kind, o_tel.insert, o_tel.tel_edit, o_tel.report, o_rb_rsp.ack, o_rb_rsp.err, o_events
+    o_slot.kind,
+    o_tel.insert,
+    o_tel.tel_edit,
+    o_tel.report,
+    o_tel.sink,
+    o_tel.sink_err,
+    o_sink_ports,
+    o_rb_rsp.ack,
+    o_rb_rsp.err,
+    o_events
   };
 
   // Maintenance fields count only in a maintenance slot

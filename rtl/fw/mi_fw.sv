@@ -15,6 +15,7 @@ module mi_fw
     input  hp_slot_t                      i_slot,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          i_fw_enable,
+    input  logic                          i_sink,
     output logic                          o_report,
     output logic       [       RSN_W-1:0] o_reasons,
     output logic       [      COLL_W-1:0] o_collector,
@@ -339,6 +340,16 @@ module mi_fw
     reasons[RSN_HYST_DOWN]    = hyst_down_exec;
   end
 
+  // The sink export of mi_tmd joins the flow watch reasons of its frame
+  logic             frame_report;
+  logic [RSN_W-1:0] frame_reasons;
+
+  always_comb begin
+    frame_reasons           = (access_exec.record == FW_ACC_FRAME) ? reasons : '0;
+    frame_reasons[RSN_SINK] = i_sink;
+    frame_report            = (frame_reasons != '0);
+  end
+
   // Words past the table's own read as zero
   always_comb begin
     maint_nxt                             = '0;
@@ -394,8 +405,8 @@ module mi_fw
       o_collector <= '0;
       o_maint     <= '0;
     end else begin
-      o_report    <= (access_exec.record == FW_ACC_FRAME) && (reasons != '0);
-      o_reasons   <= (access_exec.record == FW_ACC_FRAME) ? reasons : '0;
+      o_report    <= frame_report;
+      o_reasons   <= frame_reasons;
       o_collector <= at_exec.collector;
       o_maint     <= maint_nxt;
     end
@@ -409,10 +420,17 @@ module mi_fw
   // Assertions
   // ===========================================================================
   a_report_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report && !o_reasons[RSN_SINK] |->
+      $past(
       watched_in, FW_CYC_OUT
   ))
   else $error("mi_fw: report without a watched frame %0d cycles earlier", FW_CYC_OUT);
+
+  a_sink_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sink |-> $past(
+      frame_in, FW_CYC_OUT - 1
+  ))
+  else $error("mi_fw: sink export without a frame %0d cycles earlier", FW_CYC_OUT - 1);
 
   a_done_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint.done |-> $past(

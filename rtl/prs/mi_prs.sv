@@ -6,15 +6,16 @@ module mi_prs
   import mi_pkg::*;
   import mi_prs_pkg::*;
 (
-    input  logic     i_clk,
-    input  logic     i_rst_n,
-    input  rx_slot_t i_slot,
-    output hp_slot_t o_slot,
-    output hp_side_t o_side,
-    input  rb_req_t  i_rb_req,
-    output rb_rsp_t  o_rb_rsp,
-    input  logic     i_switch_pending,
-    output logic     o_active_bank
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  rx_slot_t                  i_slot,
+    output hp_slot_t                  o_slot,
+    output hp_side_t                  o_side,
+    input  rb_req_t                   i_rb_req,
+    output rb_rsp_t                   o_rb_rsp,
+    input  logic                      i_switch_pending,
+    output logic                      o_active_bank,
+    input  logic     [NUM_LPORTS-1:0] i_sink_ports
 );
 
   if (EXTRA_STAGES < 0) begin : g_latency_check
@@ -141,16 +142,17 @@ module mi_prs
   hp_side_t extract_side;
 
   mi_prs_extract u_extract (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_cmap  (cmap),
-      .i_kind  (step_kind[PRS_STEPS]),
-      .i_active(step_active[PRS_STEPS]),
-      .i_ctx   (step_ctx[PRS_STEPS]),
-      .i_info  (step_info[PRS_STEPS]),
-      .i_window(step_window[PRS_STEPS]),
-      .o_slot  (extract_slot),
-      .o_side  (extract_side)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cmap      (cmap),
+      .i_kind      (step_kind[PRS_STEPS]),
+      .i_active    (step_active[PRS_STEPS]),
+      .i_ctx       (step_ctx[PRS_STEPS]),
+      .i_info      (step_info[PRS_STEPS]),
+      .i_window    (step_window[PRS_STEPS]),
+      .i_sink_ports(i_sink_ports),
+      .o_slot      (extract_slot),
+      .o_side      (extract_side)
   );
 
   // ===========================================================================
@@ -173,6 +175,27 @@ module mi_prs
       end
     end
 
+    // The sink bit is taken again into the last register, so SINK_PORTS is
+    // sampled as the slot leaves, as without padding.
+    slot_kind_e pad_last_kind;
+    hp_slot_t   pad_last;
+
+    if (EXTRA_STAGES > 1) begin : g_last_from_pad
+      assign pad_last_kind = pad_kind_r[EXTRA_STAGES-2];
+      assign pad_last      = pad_r[EXTRA_STAGES-2];
+    end else begin : g_last_from_extract
+      assign pad_last_kind = extract_slot.kind;
+      assign pad_last      = extract_slot;
+    end
+
+    hp_slot_t pad_last_sink;
+
+    always_comb begin
+      pad_last_sink = pad_last;
+      pad_last_sink.ctrl.sink = (pad_last_kind == SLOT_FRAME) &&
+          i_sink_ports[pad_last.meta.sb.eg_port[LPORT_W-1:0]];
+    end
+
     always_ff @(posedge i_clk) begin
       pad_r[0]      <= extract_slot;
       pad_side_r[0] <= extract_side;
@@ -180,6 +203,7 @@ module mi_prs
         pad_r[p]      <= pad_r[p-1];
         pad_side_r[p] <= pad_side_r[p-1];
       end
+      pad_r[EXTRA_STAGES-1] <= pad_last_sink;
     end
 
     always_comb begin
@@ -234,8 +258,22 @@ module mi_prs
 
   a_frame_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_slot.kind == SLOT_FRAME |-> o_slot.dirty == '0 && o_slot.ctrl == '0)
+      o_slot.kind == SLOT_FRAME |-> o_slot.dirty == '0 && o_slot.ctrl.pred == '0 &&
+      o_slot.ctrl.collector == '0 && !o_slot.ctrl.ins_disable && !o_slot.ctrl.fw_enable)
   else $error("mi_prs: frame leaves with dirty or control bits set");
+
+  // The sink bit follows SINK_PORTS of the cycle before the slot leaves
+  logic [NUM_LPORTS-1:0] sink_ports_r;
+
+  always_ff @(posedge i_clk) begin
+    sink_ports_r <= i_sink_ports;
+  end
+
+  a_sink_bit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_slot.kind == SLOT_FRAME |->
+      o_slot.ctrl.sink == sink_ports_r[o_slot.meta.sb.eg_port[LPORT_W-1:0]])
+  else $error("mi_prs: sink bit differs from SINK_PORTS of the egress port");
 
   a_side_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,16 +6,17 @@ module mi_prs_extract
   import mi_pkg::*;
   import mi_prs_pkg::*;
 (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  cmap_entry_t [      1:0][NUM_CONT-1:0] i_cmap,
-    input  slot_kind_e                            i_kind,
-    input  logic                                  i_active,
-    input  prs_ctx_t                              i_ctx,
-    input  prs_info_t                             i_info,
-    input  logic        [WIN_W-1:0]               i_window,
-    output hp_slot_t                              o_slot,
-    output hp_side_t                              o_side
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  cmap_entry_t [           1:0][NUM_CONT-1:0] i_cmap,
+    input  slot_kind_e                                 i_kind,
+    input  logic                                       i_active,
+    input  prs_ctx_t                                   i_ctx,
+    input  prs_info_t                                  i_info,
+    input  logic        [     WIN_W-1:0]               i_window,
+    input  logic        [NUM_LPORTS-1:0]               i_sink_ports,
+    output hp_slot_t                                   o_slot,
+    output hp_side_t                                   o_side
 );
 
   localparam logic [LEN_W-1:0] LEN_MAX = '1;
@@ -257,6 +258,8 @@ module mi_prs_extract
     slot_nxt.meta.tel1 = block.tel1;
     slot_nxt.meta.bank = info_addr_r.bank;
     slot_nxt.meta.tag = info_addr_r.tag;
+    slot_nxt.ctrl.sink = (kind_addr_r == SLOT_FRAME) &&
+        i_sink_ports[info_addr_r.sb.eg_port[LPORT_W-1:0]];
   end
 
   always_ff @(posedge i_clk) begin

@@ -18,6 +18,7 @@ module mi_tmd
     input  rb_req_t                        i_rb_req,
     output rb_rsp_t                        o_rb_rsp,
     output logic          [    WORD_W-1:0] o_node_id,
+    output logic          [NUM_LPORTS-1:0] o_sink_ports,
     input  logic                           i_tx_beat,
     input  logic          [   LPORT_W-1:0] i_tx_lport,
     input  logic          [KEEP_CNT_W-1:0] i_tx_bytes,
@@ -44,7 +45,8 @@ module mi_tmd
       .o_regs  (regs)
   );
 
-  assign o_node_id = regs.node_id;
+  assign o_node_id    = regs.node_id;
+  assign o_sink_ports = regs.sink_ports;
 
   // ===========================================================================
   // Input classification
@@ -172,9 +174,11 @@ module mi_tmd
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_eligible   (eligible_read_r),
+      .i_sink       (slot_r[ST_READ].ctrl.sink),
       .i_words      (words_read_r),
       .i_shim       (slot_r[ST_READ].meta.shim),
       .i_tel0       (slot_r[ST_READ].meta.tel0),
+      .i_shim_off   (slot_r[ST_READ].meta.shim_off),
       .i_frame_len  (slot_r[ST_READ].meta.frame_len),
       .i_len_unknown(slot_r[ST_READ].meta.len_unknown),
       .i_lport      (slot_r[ST_READ].meta.sb.eg_port[LPORT_W-1:0]),
@@ -264,6 +268,8 @@ module mi_tmd
       decision_result_r.hop_exceeded <= 1'b0;
       decision_result_r.mtu_exceeded <= 1'b0;
       decision_result_r.tel_mismatch <= 1'b0;
+      decision_result_r.sink         <= 1'b0;
+      decision_result_r.sink_err     <= 1'b0;
       events_result_r                <= '0;
     end else begin
       decision_result_r.insert       <= decision.insert;
@@ -272,6 +278,8 @@ module mi_tmd
       decision_result_r.hop_exceeded <= decision.hop_exceeded;
       decision_result_r.mtu_exceeded <= decision.mtu_exceeded;
       decision_result_r.tel_mismatch <= decision.tel_mismatch;
+      decision_result_r.sink         <= decision.sink;
+      decision_result_r.sink_err     <= decision.sink_err;
       events_result_r                <= events_pack;
     end
   end
@@ -294,6 +302,8 @@ module mi_tmd
       tel_nxt.tel_edit        = decision_result_r.tel_edit;
       tel_nxt.shim_new        = decision_result_r.shim_new;
       tel_nxt.tel0_new        = decision_result_r.tel0_new;
+      tel_nxt.sink            = decision_result_r.sink;
+      tel_nxt.sink_err        = decision_result_r.sink_err;
       events_nxt              = events_result_r;
       events_nxt.inserted     = decision_result_r.insert;
       events_nxt.hop_exceeded = decision_result_r.hop_exceeded;
@@ -367,6 +377,23 @@ module mi_tmd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_tel.report == 1'b0 && o_tel.reasons == '0 && o_tel.collector == '0)
   else $error("mi_tmd: report fields belong to the flow watch");
+
+  a_sink_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tel.sink || o_tel.sink_err |-> o_slot.ctrl.sink && o_slot.meta.prs.shim_found &&
+      !o_slot.ctrl.ins_disable && !o_tel.tel_edit && !o_tel.insert && !(o_tel.sink && o_tel.sink_err))
+  else $error("mi_tmd: sink outcome on a frame that is not a sink frame, or with an edit");
+
+  a_sink_no_counter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tel.sink || o_tel.sink_err |-> !o_events.inserted && !o_events.hop_exceeded &&
+      !o_events.mtu_exceeded && !o_events.tel_mismatch)
+  else $error("mi_tmd: sink frame counted as a transit outcome");
+
+  a_sink_events_elsewhere :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_events.sink_strip && !o_events.sink_err)
+  else $error("mi_tmd: sink events belong to the deparser");
 
   a_md_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(o_tel.md_words) <= MD_MAX_WORDS)

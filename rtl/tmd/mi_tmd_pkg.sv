@@ -25,12 +25,13 @@ package mi_tmd_pkg;
     logic [INTERVAL_W-1:0]            util_interval;
     logic [USER_W-1:0]                user_cont;
     logic [BITMAP_W-1:0]              report_bitmap;
+    logic [NUM_LPORTS-1:0]            sink_ports;
     logic [NUM_LPORTS-1:0][LEN_W-1:0] mtu;
   } tmd_regs_t;
 
-  // Register numbers: six single registers, then the MTU of local port p as
+  // Register numbers: seven single registers, then the MTU of local port p as
   // register MTU_FIRST + p, so the port is the low bits of the number
-  localparam int NUM_SINGLE   = 6;
+  localparam int NUM_SINGLE   = 7;
   localparam int MTU_FIRST    = 1 << LPORT_W;
   localparam int NUM_REGS     = 2 * MTU_FIRST;
   localparam int REG_INDEX_W  = $clog2(NUM_REGS);
@@ -43,7 +44,8 @@ package mi_tmd_pkg;
     REG_UTIL_K        = REG_INDEX_W'(2),
     REG_UTIL_INTERVAL = REG_INDEX_W'(3),
     REG_USER_CONT     = REG_INDEX_W'(4),
-    REG_REPORT_BITMAP = REG_INDEX_W'(5)
+    REG_REPORT_BITMAP = REG_INDEX_W'(5),
+    REG_SINK_PORTS    = REG_INDEX_W'(6)
   } reg_e;
 
   // ===========================================================================
@@ -71,7 +73,7 @@ package mi_tmd_pkg;
   localparam int RHC_W         = 8;
   localparam int BITMAP_LSB    = 16;
 
-  // Insertion outcome and field edits of one frame
+  // Insertion or sink outcome and field edits of one frame
   typedef struct packed {
     logic                insert;
     logic [MD_CNT_W-1:0] words;
@@ -79,6 +81,8 @@ package mi_tmd_pkg;
     logic                hop_exceeded;
     logic                mtu_exceeded;
     logic                tel_mismatch;
+    logic                sink;
+    logic                sink_err;
     logic [WORD_W-1:0]   shim_new;
     logic [WORD_W-1:0]   tel0_new;
   } tel_decision_t;

@@ -98,6 +98,7 @@ module mi_tmd_regs
           REG_UTIL_INTERVAL: regs_nxt.util_interval = write_data[INTERVAL_W-1:0];
           REG_USER_CONT:     regs_nxt.user_cont = write_data[USER_W-1:0];
           REG_REPORT_BITMAP: regs_nxt.report_bitmap = write_data[BITMAP_W-1:0];
+          REG_SINK_PORTS:    regs_nxt.sink_ports = write_data[NUM_LPORTS-1:0];
           default:           regs_nxt = regs_r;
         endcase
       end
@@ -117,6 +118,7 @@ module mi_tmd_regs
         REG_UTIL_INTERVAL: read_data = WORD_W'(regs_nxt.util_interval);
         REG_USER_CONT:     read_data = WORD_W'(regs_nxt.user_cont);
         REG_REPORT_BITMAP: read_data = WORD_W'(regs_nxt.report_bitmap);
+        REG_SINK_PORTS:    read_data = WORD_W'(regs_nxt.sink_ports);
         default:           read_data = '0;
       endcase
     end
@@ -130,6 +132,7 @@ module mi_tmd_regs
       regs_r.util_interval <= UTIL_INTERVAL_RESET;
       regs_r.user_cont     <= USER_CONT_RESET;
       regs_r.report_bitmap <= '0;
+      regs_r.sink_ports    <= '0;
       regs_r.mtu           <= {NUM_LPORTS{MTU_RESET_VALUE}};
     end else begin
       regs_r <= regs_nxt;
