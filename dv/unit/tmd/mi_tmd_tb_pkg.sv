@@ -21,6 +21,7 @@ package mi_tmd_tb_pkg;
   localparam logic [15:0] A_UTIL_INTERVAL = 16'h040C;
   localparam logic [15:0] A_USER_CONT = 16'h0410;
   localparam logic [15:0] A_REPORT_BITMAP = 16'h0414;
+  localparam logic [15:0] A_SINK_PORTS = 16'h0418;
   localparam logic [15:0] A_MTU0 = 16'h0420;
 
   // Telemetry header word 0
@@ -82,6 +83,7 @@ package mi_tmd_tb_pkg;
     int          util_interval;
     int          user_cont;
     logic [15:0] report_bitmap;
+    logic [ 7:0] sink_ports;
     int          mtu           [NUM_LPORTS];
 
     function new();
@@ -95,6 +97,7 @@ package mi_tmd_tb_pkg;
       util_interval = UTIL_INTERVAL_RESET;
       user_cont = 63;
       report_bitmap = '0;
+      sink_ports = '0;
       for (int p = 0; p < NUM_LPORTS; p++) begin
         mtu[p] = MTU_DEFAULT;
       end
@@ -112,6 +115,7 @@ package mi_tmd_tb_pkg;
         A_UTIL_INTERVAL: util_interval = int'(data[23:0]);
         A_USER_CONT:     user_cont = int'(data[5:0]);
         A_REPORT_BITMAP: report_bitmap = data[15:0];
+        A_SINK_PORTS:    sink_ports = data[7:0];
         default: begin
           if (!is_mtu(addr)) begin
             return 1'b0;
@@ -131,6 +135,7 @@ package mi_tmd_tb_pkg;
         A_UTIL_INTERVAL: data = 32'(util_interval);
         A_USER_CONT:     data = 32'(user_cont);
         A_REPORT_BITMAP: data = 32'(report_bitmap);
+        A_SINK_PORTS:    data = 32'(sink_ports);
         default: begin
           if (!is_mtu(addr)) begin
             return 1'b0;
@@ -192,6 +197,12 @@ package mi_tmd_tb_pkg;
     int            n_shim_overflow;
     int            n_no_words;
     int            n_twelve_words;
+    int            n_sink;
+    int            n_sink_err;
+    int            n_sink_at_length;
+    int            n_sink_past_length;
+    int            n_sink_short;
+    int            n_sink_unknown;
     int            last_qid;
     longint        last_qid_cycle;
 
@@ -245,6 +256,7 @@ package mi_tmd_tb_pkg;
       logic   [ 7:0] rhc;
       int            shim_len;
       int            grown;
+      int            block_end;
 
       tel = '0;
       ev = '0;
@@ -295,7 +307,24 @@ package mi_tmd_tb_pkg;
       // Insertion decision, first case that applies
       tel.shim_new = slot.meta.shim;
       tel.tel0_new = slot.meta.tel0;
-      if (eligible) begin
+      // Sink decision: fields unchanged, none of the transit counters
+      if (eligible && slot.ctrl.sink) begin
+        shim_len  = int'(slot.meta.shim[23:16]);
+        block_end = int'(slot.meta.shim_off) + 4 * shim_len;
+        if (shim_len >= 3 && !slot.meta.len_unknown && block_end <= int'(slot.meta.frame_len)) begin
+          tel.sink = 1'b1;
+          n_sink++;
+          n_sink_at_length += int'(block_end == int'(slot.meta.frame_len));
+        end else begin
+          tel.sink_err = 1'b1;
+          n_sink_err++;
+          n_sink_short += int'(shim_len < 3 && !slot.meta.len_unknown &&
+                               block_end <= int'(slot.meta.frame_len));
+          n_sink_unknown += int'(shim_len >= 3 && slot.meta.len_unknown);
+          n_sink_past_length += int'(shim_len >= 3 && !slot.meta.len_unknown &&
+                                     block_end == int'(slot.meta.frame_len) + 1);
+        end
+      end else if (eligible) begin
         n        = bitmap_words(slot.meta.tel1[31:16]);
         rhc      = slot.meta.tel0[7:0];
         shim_len = int'(slot.meta.shim[23:16]);
@@ -438,12 +467,15 @@ package mi_tmd_tb_pkg;
     // -------------------------------------------------------------------------
     function void check(input hp_slot_t slot_out, input tel_result_t tel_out,
                         input frame_events_t events, input rb_rsp_t rb_rsp,
-                        input logic [31:0] node_id);
+                        input logic [31:0] node_id, input logic [7:0] sink_ports);
       int index;
       index = exp_index(cycle);
 
       if (node_id !== cfg_eff.node_id) begin
         error($sformatf("o_node_id %h, expected %h", node_id, cfg_eff.node_id));
+      end
+      if (sink_ports !== cfg_eff.sink_ports) begin
+        error($sformatf("o_sink_ports %h, expected %h", sink_ports, cfg_eff.sink_ports));
       end
 
       if (exp_rsp_valid[index]) begin
@@ -481,12 +513,13 @@ package mi_tmd_tb_pkg;
       if (tel_out !== exp_tel[index]) begin
         error("telemetry result differs");
         if (errors <= MAX_PRINTED) begin
-          $display("  got      insert %0d words %0d md_words %0d edit %0d shim %h tel0 %h",
+          $display("  got      insert %0d words %0d md_words %0d edit %0d shim %h tel0 %h sink %0d%0d",
                    tel_out.insert, tel_out.words, tel_out.md_words, tel_out.tel_edit,
-                   tel_out.shim_new, tel_out.tel0_new);
-          $display("  expected insert %0d words %0d md_words %0d edit %0d shim %h tel0 %h",
+                   tel_out.shim_new, tel_out.tel0_new, tel_out.sink, tel_out.sink_err);
+          $display("  expected insert %0d words %0d md_words %0d edit %0d shim %h tel0 %h sink %0d%0d",
                    exp_tel[index].insert, exp_tel[index].words, exp_tel[index].md_words,
-                   exp_tel[index].tel_edit, exp_tel[index].shim_new, exp_tel[index].tel0_new);
+                   exp_tel[index].tel_edit, exp_tel[index].shim_new, exp_tel[index].tel0_new,
+                   exp_tel[index].sink, exp_tel[index].sink_err);
           for (int w = 0; w < MD_MAX_WORDS; w++) begin
             if (tel_out.md[w] !== exp_tel[index].md[w]) begin
               $display("  md[%0d] %h, expected %h", w, tel_out.md[w], exp_tel[index].md[w]);
@@ -512,6 +545,9 @@ package mi_tmd_tb_pkg;
                n_latency_sat, n_wrap, n_same_queue_b2b);
       $display("tb_tmd: interval ends %0d, nonzero port averages %0d, util words read %0d",
                n_util_updates, n_util_nonzero, n_util_read);
+      $display("tb_tmd: sink %0d (block ends at the length %0d), sink error %0d (short %0d, %s %0d, %s %0d)",
+               n_sink, n_sink_at_length, n_sink_err, n_sink_short, "length unknown",
+               n_sink_unknown, "one byte past", n_sink_past_length);
     endfunction
   endclass
 
@@ -593,6 +629,7 @@ package mi_tmd_tb_pkg;
       bitmap = random_bitmap();
       n = bitmap_words(bitmap);
       slot.meta.tel1[31:16] = bitmap;
+      slot.ctrl.sink = rng.chance(25);
       if (rng.chance(eligible_pct)) begin
         slot.meta.prs.shim_found = 1'b1;
         slot.meta.shim[31:28] = 4'd1;
@@ -641,6 +678,14 @@ package mi_tmd_tb_pkg;
       if (slot.meta.len_unknown && rng.chance(75)) begin
         slot.meta.frame_len = '0;
       end
+
+      // A sink block that ends near the length
+      if (slot.ctrl.sink && rng.chance(40)) begin
+        slot.meta.shim_off = 8'(2 * rng.below(128));
+        if (rng.chance(10)) slot.meta.shim[23:16] = 8'(rng.below(3));
+        slot.meta.frame_len = LEN_W'(int'(slot.meta.shim_off) + 4 * int'(slot.meta.shim[23:16]) +
+                                     int'(rng.below(3)) - 1);
+      end
       return slot;
     endfunction
 
@@ -667,6 +712,19 @@ package mi_tmd_tb_pkg;
       slot.meta.shim[23:16] = 8'(3 + rng.below(100));
       slot.meta.frame_len = LEN_W'(60 + rng.below(1400));
       slot.meta.len_unknown = 1'b0;
+      slot.ctrl.sink = 1'b0;
+      return slot;
+    endfunction
+
+    // Sink frame whose block of length words ends delta bytes past the
+    // header-path length
+    function hp_slot_t sink_frame(input int length, input int delta);
+      hp_slot_t slot;
+      slot = clean_frame(random_bitmap());
+      slot.ctrl.sink = 1'b1;
+      slot.meta.shim[23:16] = 8'(length);
+      slot.meta.shim_off = 8'(2 * rng.below(128));
+      slot.meta.frame_len = LEN_W'(int'(slot.meta.shim_off) + 4 * length - delta);
       return slot;
     endfunction
   endclass

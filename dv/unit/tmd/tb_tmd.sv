@@ -11,22 +11,23 @@ module tb_tmd;
   // ===========================================================================
   // Clock, watchdog and DUT
   // ===========================================================================
-  logic                        clk;
-  logic                        rst_n;
-  logic          [ TIME_W-1:0] time_ns;
-  hp_slot_t                    slot_in;
-  hp_slot_t                    slot_out;
-  tel_result_t                 tel_out;
-  rb_req_t                     rb_req;
-  rb_rsp_t                     rb_rsp;
-  logic          [       31:0] node_id;
-  logic                        tx_beat;
-  logic          [LPORT_W-1:0] tx_lport;
-  logic          [BYTES_W-1:0] tx_bytes;
-  frame_events_t               events;
+  logic                           clk;
+  logic                           rst_n;
+  logic          [    TIME_W-1:0] time_ns;
+  hp_slot_t                       slot_in;
+  hp_slot_t                       slot_out;
+  tel_result_t                    tel_out;
+  rb_req_t                        rb_req;
+  rb_rsp_t                        rb_rsp;
+  logic          [          31:0] node_id;
+  logic          [NUM_LPORTS-1:0] sink_ports;
+  logic                           tx_beat;
+  logic          [   LPORT_W-1:0] tx_lport;
+  logic          [   BYTES_W-1:0] tx_bytes;
+  frame_events_t                  events;
 
-  int unsigned                 cycle_limit;
-  int unsigned                 cycles_run;
+  int unsigned                    cycle_limit;
+  int unsigned                    cycles_run;
 
   initial begin
     clk = 1'b0;
@@ -46,19 +47,20 @@ module tb_tmd;
   end
 
   mi_tmd u_dut (
-      .i_clk     (clk),
-      .i_rst_n   (rst_n),
-      .i_time_ns (time_ns),
-      .i_slot    (slot_in),
-      .o_slot    (slot_out),
-      .o_tel     (tel_out),
-      .i_rb_req  (rb_req),
-      .o_rb_rsp  (rb_rsp),
-      .o_node_id (node_id),
-      .i_tx_beat (tx_beat),
-      .i_tx_lport(tx_lport),
-      .i_tx_bytes(tx_bytes),
-      .o_events  (events)
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_time_ns   (time_ns),
+      .i_slot      (slot_in),
+      .o_slot      (slot_out),
+      .o_tel       (tel_out),
+      .i_rb_req    (rb_req),
+      .o_rb_rsp    (rb_rsp),
+      .o_node_id   (node_id),
+      .o_sink_ports(sink_ports),
+      .i_tx_beat   (tx_beat),
+      .i_tx_lport  (tx_lport),
+      .i_tx_bytes  (tx_bytes),
+      .o_events    (events)
   );
 
   // ===========================================================================
@@ -91,7 +93,7 @@ module tb_tmd;
     @(negedge clk);
     ref_model.advance();
     gen.time_now = gen.time_now + TIME_W'(1 + rng.below(time_step_max));
-    ref_model.check(slot_out, tel_out, events, rb_rsp, node_id);
+    ref_model.check(slot_out, tel_out, events, rb_rsp, node_id, sink_ports);
   endtask
 
   task automatic reset_cycles(input int count);
@@ -134,7 +136,15 @@ module tb_tmd;
     $display("tb_tmd: registers");
 
     // Reset values, read in the first cycle after reset
-    addresses = '{A_NODE_ID, A_QAVG_K, A_UTIL_K, A_UTIL_INTERVAL, A_USER_CONT, A_REPORT_BITMAP};
+    addresses = '{
+        A_NODE_ID,
+        A_QAVG_K,
+        A_UTIL_K,
+        A_UTIL_INTERVAL,
+        A_USER_CONT,
+        A_REPORT_BITMAP,
+        A_SINK_PORTS
+    };
     for (int p = 0; p < NUM_LPORTS; p++) begin
       addresses.push_back(A_MTU0 + 16'(4 * p));
     end
@@ -168,7 +178,7 @@ module tb_tmd;
     foreach (addresses[i]) begin
       step(gen.empty_slot(), read_req(addresses[i] + 16'h2));
     end
-    addresses = '{16'h0418, 16'h041C, 16'h0440, 16'h04FC, 16'h0000, 16'h0500, 16'h1400, 16'h0C00};
+    addresses = '{16'h041C, 16'h0440, 16'h04FC, 16'h0000, 16'h0500, 16'h1400, 16'h0C00};
     foreach (addresses[i]) begin
       step(gen.empty_slot(), read_req(addresses[i]));
       step(gen.empty_slot(), write_req(addresses[i], 32'(rng.next())));
@@ -183,6 +193,7 @@ module tb_tmd;
     quiet_write(A_UTIL_INTERVAL, 32'd50);
     quiet_write(A_USER_CONT, 32'(rng.below(64)));
     quiet_write(A_REPORT_BITMAP, 32'hFFC0);
+    quiet_write(A_SINK_PORTS, 32'(rng.below(256)));
     for (int p = 0; p < NUM_LPORTS; p++) begin
       quiet_write(A_MTU0 + 16'(4 * p), 32'(1000 + 1000 * p + rng.below(100)));
     end
@@ -308,6 +319,68 @@ module tb_tmd;
         default: slot.meta.tel0[31:28] = 4'd2;
       endcase
       step(slot);
+    end
+  endtask
+
+  task automatic test_sink();
+    hp_slot_t slot;
+    $display("tb_tmd: sink decision");
+
+    // Block lengths 0 to 5, then up to 255, ending before, at and past the
+    // length
+    for (int length = 0; length <= 255; length += (length < 5) ? 1 : 50) begin
+      for (int delta = -2; delta <= 2; delta++) begin
+        step(gen.sink_frame(length, delta));
+      end
+    end
+
+    // Unknown length, whatever the length field says
+    repeat (8) begin
+      slot = gen.sink_frame(3 + int'(rng.below(20)), -int'(rng.below(3)));
+      slot.meta.len_unknown = 1'b1;
+      slot.meta.frame_len = rng.chance(50) ? '0 : slot.meta.frame_len;
+      step(slot);
+    end
+
+    // The transit checks do not apply: hop_ml mismatch, rhc 0, past the MTU
+    // and a full shim length
+    repeat (8) begin
+      slot = gen.sink_frame(3 + int'(rng.below(60)), -int'(rng.below(2)));
+      case (rng.below(
+          4
+      ))
+        0: slot.meta.tel0[12:8] = 5'(bitmap_words(slot.meta.tel1[31:16]) + 1);
+        1: slot.meta.tel0[7:0] = 8'd0;
+        2: slot.meta.frame_len = LEN_W'(ref_model.cfg_po.mtu[slot.meta.sb.eg_port[2:0]]);
+        default: slot.meta.shim[23:16] = 8'd255;
+      endcase
+      step(slot);
+    end
+
+    // Sink bit on frames that are not processed for telemetry
+    repeat (20) begin
+      slot = gen.sink_frame(3 + int'(rng.below(20)), 0);
+      case (rng.below(
+          5
+      ))
+        0: slot.meta.rx = 4'(1 << rng.below(4));
+        1: slot.meta.prs.truncated = 1'b1;
+        2: slot.ctrl.ins_disable = 1'b1;
+        3: slot.meta.shim[31:28] = 4'd0;
+        default: slot.meta.prs.shim_found = 1'b0;
+      endcase
+      step(slot);
+    end
+
+    // Back to back, mixed with transit frames, and SINK_PORTS changes
+    repeat (200) begin
+      if (rng.chance(10)) begin
+        step(gen.random_slot(90), write_req(A_SINK_PORTS, 32'(rng.next())));
+      end else if (rng.chance(50)) begin
+        step(gen.sink_frame(int'(rng.below(40)), int'(rng.below(5)) - 2));
+      end else begin
+        step(gen.clean_frame(gen.random_bitmap()));
+      end
     end
   endtask
 
@@ -472,13 +545,14 @@ module tb_tmd;
     for (int i = 0; i < count; i++) begin
       if (rng.chance(1)) begin
         case (rng.below(
-            6
+            7
         ))
           0: quiet_write(A_QAVG_K, 32'(rng.below(16)));
           1: quiet_write(A_MTU0 + 16'(4 * rng.below(8)), 32'(60 + rng.below(9157)));
           2: quiet_write(A_REPORT_BITMAP, 32'(gen.random_bitmap()));
           3: quiet_write(A_USER_CONT, 32'(rng.below(64)));
-          4: quiet_write(A_NODE_ID, 32'(rng.next()));
+          4: step(gen.random_slot(80), write_req(A_SINK_PORTS, 32'(rng.next())));
+          5: quiet_write(A_NODE_ID, 32'(rng.next()));
           default: step(gen.random_slot(80), write_req(A_UTIL_INTERVAL, 32'(rng.below(300))));
         endcase
       end
@@ -521,6 +595,7 @@ module tb_tmd;
       default_config();
       test_bitmaps();
       test_decisions();
+      test_sink();
       test_time();
       test_queues();
       test_utilization();
@@ -540,11 +615,14 @@ module tb_tmd;
         ref_model.n_util_nonzero == 0 || ref_model.n_util_read == 0 ||
         ref_model.n_mtu_exact == 0 || ref_model.n_mtu_plus_one == 0 ||
         ref_model.n_shim_overflow == 0 || ref_model.n_twelve_words == 0 ||
-        ref_model.n_len_unknown == 0) begin
+        ref_model.n_len_unknown == 0 || ref_model.n_sink == 0 || ref_model.n_sink_err == 0 ||
+        ref_model.n_sink_at_length == 0 || ref_model.n_sink_past_length == 0 ||
+        ref_model.n_sink_unknown == 0) begin
       ref_model.error("a planned case was never reached");
     end
-    if (directed && (ref_model.n_reg_reads == 0 || ref_model.n_no_words == 0)) begin
-      ref_model.error("no register read or no zero-word insertion was checked");
+    if (directed && (ref_model.n_reg_reads == 0 || ref_model.n_no_words == 0 ||
+                     ref_model.n_sink_short == 0)) begin
+      ref_model.error("no register read, zero-word insertion or short sink block was checked");
     end
 
     if (ref_model.errors == 0) begin
