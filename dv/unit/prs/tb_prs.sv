@@ -48,18 +48,19 @@ module tb_prs;
   // ===========================================================================
   // Clock, watchdog and DUT
   // ===========================================================================
-  logic     clk;
-  logic     rst_n;
-  rx_slot_t slot_in;
-  hp_slot_t slot_out;
-  hp_side_t side_out;
-  rb_req_t  rb_req;
-  rb_rsp_t  rb_rsp;
-  logic     switch_pending;
-  logic     active_bank;
+  logic                      clk;
+  logic                      rst_n;
+  rx_slot_t                  slot_in;
+  hp_slot_t                  slot_out;
+  hp_side_t                  side_out;
+  rb_req_t                   rb_req;
+  rb_rsp_t                   rb_rsp;
+  logic                      switch_pending;
+  logic                      active_bank;
+  logic     [NUM_LPORTS-1:0] sink_ports;
 
-  longint   cycle;
-  int       cycle_limit;
+  longint                    cycle;
+  int                        cycle_limit;
 
   initial begin
     clk = 1'b0;
@@ -83,7 +84,8 @@ module tb_prs;
       .i_rb_req        (rb_req),
       .o_rb_rsp        (rb_rsp),
       .i_switch_pending(switch_pending),
-      .o_active_bank   (active_bank)
+      .o_active_bank   (active_bank),
+      .i_sink_ports    (sink_ports)
   );
 
   // ===========================================================================
@@ -111,35 +113,38 @@ module tb_prs;
       bit [31:0] rdata;
     } exp_rsp_t;
 
-    exp_slot_t   ring            [RING];
-    exp_rsp_t    rsp_exp;
-    exp_rsp_t    rsp_next;
-    tb_bank_t    shadow          [   2];
-    bit          model_bank;
-    bit          model_bank_next;
-    mi_tb_random rng;
-    int          errors;
-    int          printed;
+    exp_slot_t                    ring              [RING];
+    exp_rsp_t                     rsp_exp;
+    exp_rsp_t                     rsp_next;
+    tb_bank_t                     shadow            [   2];
+    bit                           model_bank;
+    bit                           model_bank_next;
+    logic        [NUM_LPORTS-1:0] sink_ports_before;
+    mi_tb_random                  rng;
+    int                           errors;
+    int                           printed;
 
     // Register writes of a program load, issued while no switch is pending
-    rb_req_t     prog_queue      [   $];
-    int          prog_rate;
-    int          probe_rate;
+    rb_req_t                      prog_queue        [   $];
+    int                           prog_rate;
+    int                           probe_rate;
 
     // Outcome counts from the reference
-    int          n_frames;
-    int          n_clean;
-    int          n_truncated;
-    int          n_parse_err;
-    int          n_shim;
-    int          n_bypass;
-    int          n_full_steps;
-    int          n_maint;
-    int          n_switch;
-    int          n_refused;
-    int          n_reads;
-    int          n_long;
-    int          n_resets;
+    int                           n_frames;
+    int                           n_clean;
+    int                           n_truncated;
+    int                           n_parse_err;
+    int                           n_shim;
+    int                           n_bypass;
+    int                           n_full_steps;
+    int                           n_maint;
+    int                           n_switch;
+    int                           n_refused;
+    int                           n_reads;
+    int                           n_long;
+    int                           n_resets;
+    int                           n_sink;
+    int                           n_sink_changed;
 
     function void fail(input string message);
       errors++;
@@ -152,6 +157,7 @@ module tb_prs;
     function void check_frame(input hp_slot_t want, input hp_side_t want_side, input hp_slot_t got,
                               input hp_side_t got_side);
       string tag;
+      ctrl_t want_ctrl;
       tag = $sformatf("frame tag %0d", want.meta.tag);
       if (got_side.tag !== want_side.tag) begin
         fail($sformatf("%s side tag %0d", tag, got_side.tag));
@@ -243,9 +249,15 @@ module tb_prs;
              want.meta.rx
              ));
       end
-      if (got.dirty !== '0 || got.ctrl !== '0) begin
-        fail($sformatf("%s dirty %h ctrl %h not zero", tag, got.dirty, got.ctrl));
+      // The sink bit is SINK_PORTS as the slot leaves, for its local port
+      want_ctrl = '0;
+      want_ctrl.sink = sink_ports[want.meta.sb.eg_port[LPORT_W-1:0]];
+      if (got.dirty !== '0 || got.ctrl !== want_ctrl) begin
+        fail($sformatf(
+             "%s dirty %h ctrl %h, want dirty 0 ctrl %h", tag, got.dirty, got.ctrl, want_ctrl));
       end
+      n_sink += int'(want_ctrl.sink);
+      n_sink_changed += int'(sink_ports != sink_ports_before);
     endfunction
 
     function int ring_index(input int ahead);
@@ -328,6 +340,15 @@ module tb_prs;
       end
     endfunction
 
+    // SINK_PORTS changes now and then, so a frame can meet a change in its
+    // last cycle in the parser
+    function void drive_sink_ports();
+      sink_ports_before = sink_ports;
+      if (rng.chance(3)) begin
+        sink_ports = NUM_LPORTS'(rng.next());
+      end
+    endfunction
+
     function void drive(input rx_slot_t slot, input rb_req_t req);
       exp_slot_t     want;
       tb_walk_info_t info;
@@ -335,6 +356,7 @@ module tb_prs;
       rb_req = req;
       rst_n = 1'b1;
       model_bank_next = model_bank;
+      drive_sink_ports();
 
       want = '{
           valid: 1'b1,
@@ -370,6 +392,7 @@ module tb_prs;
 
     // Reset for the cycle being driven; the edge that ends it clears the unit.
     function void reset_cycle(input rx_slot_t slot, input rb_req_t req);
+      drive_sink_ports();
       slot_in        = slot;
       rb_req         = req;
       rst_n          = 1'b0;
@@ -1322,6 +1345,7 @@ module tb_prs;
       slot_in        = '0;
       rb_req         = '0;
       switch_pending = 1'b0;
+      sink_ports     = NUM_LPORTS'(rng.next());
       @(negedge clk);
       repeat (4) begin
         reset_cycle(empty_slot(), '0);
@@ -1355,6 +1379,11 @@ module tb_prs;
       $display(
           "tb_prs: %0d maintenance slots, %0d switches, %0d refused writes, %0d reads, %0d resets",
           n_maint, n_switch, n_refused, n_reads, n_resets);
+      $display("tb_prs: %0d frames with the sink bit, %0d leaving as SINK_PORTS changed", n_sink,
+               n_sink_changed);
+      if (name != "regs" && (n_sink < 10 || n_sink_changed < 3)) begin
+        fail("sink bit not exercised");
+      end
       case (name)
         "regs": begin
           if (n_refused < 300 || n_reads < 1000 || n_switch < 7) fail("register test too thin");
