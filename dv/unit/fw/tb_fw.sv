@@ -17,8 +17,9 @@ module tb_fw;
   logic        [TIME_W-1:0] time_ns;
   hp_slot_t                 slot_in;
   logic                     fw_enable;
+  logic                     sink;
   logic                     report;
-  logic        [       7:0] reasons;
+  logic        [ RSN_W-1:0] reasons;
   logic        [       1:0] collector;
   maint_t                   maint_out;
   rb_req_t                  rb_req;
@@ -47,6 +48,7 @@ module tb_fw;
       .i_time_ns     (time_ns),
       .i_slot        (slot_in),
       .i_fw_enable   (fw_enable),
+      .i_sink        (sink),
       .o_report      (report),
       .o_reasons     (reasons),
       .o_collector   (collector),
@@ -72,7 +74,7 @@ module tb_fw;
   ecc_t        ecc_expected[$];
 
   task automatic check_result(input expect_t e);
-    if (report !== e.report || reasons !== e.reasons) begin
+    if (report !== e.report || reasons !== RSN_W'(e.reasons)) begin
       $display("ERROR cycle %0d: slot %0d report %b reasons %b, expected %b %b", cycle, e.tag,
                report, reasons, e.report, e.reasons);
       errors++;
@@ -155,6 +157,8 @@ module tb_fw;
     if (item.check_rsp) begin
       check_response(item);
     end
+    // mi_tmd shows the sink outcome of a slot one cycle before the output
+    sink = (pipe.size() == LAT - 1) && pipe[0].sink;
     time_ns   = item.now;
     slot_in   = item.slot;
     fw_enable = item.fw_enable;
@@ -182,6 +186,7 @@ module tb_fw;
     cycle++;
     rst_n = 1'b0;
     slot_in.kind = SLOT_EMPTY;
+    sink = 1'b0;
     rb_req = '0;
     sweep_active = 1'b0;
     repeat (item.reset_cycles) begin
@@ -262,6 +267,7 @@ module tb_fw;
     time_ns = '0;
     slot_in = '0;
     fw_enable = 1'b1;
+    sink = 1'b0;
     rb_req = '0;
     sweep_active = 1'b0;
     sweep_addr = '0;
@@ -313,7 +319,7 @@ module tb_fw;
 
     // What the checks saw
     if (mode != "directed") begin
-      for (int r = 0; r < 7; r++) begin
+      for (int r = 0; r <= RSN_SINK; r++) begin
         if (env.reason_count[r] == 0) begin
           $display("ERROR: reason %0d never raised", r);
           errors++;
@@ -343,9 +349,10 @@ module tb_fw;
     $display("tb_fw: %0d ECC events checked, %0d injections, %0d directed checks, %0d resets",
              ecc_checks, env.injections, env.directed_checks, env.resets);
     $display("tb_fw: %0d disagreements of the two references", env.disagreements);
-    $display("tb_fw: reasons latency %0d depth %0d new %0d evict %0d refresh %0d up %0d down %0d",
-             env.reason_count[0], env.reason_count[1], env.reason_count[2], env.reason_count[3],
-             env.reason_count[4], env.reason_count[5], env.reason_count[6]);
+    $display(
+        "tb_fw: reasons latency %0d depth %0d new %0d evict %0d refresh %0d up %0d down %0d sink %0d",
+        env.reason_count[0], env.reason_count[1], env.reason_count[2], env.reason_count[3],
+        env.reason_count[4], env.reason_count[5], env.reason_count[6], env.reason_count[7]);
     if (errors == 0 && frames > 0) begin
       $display("TEST PASSED");
     end else begin

@@ -57,6 +57,7 @@ package tb_fw_env_pkg;
     bit               parse_err;
     bit               ctrl_enable;
     logic [1:0]       collector;
+    bit               sink;
     bit               global_enable;
     maint_op_e        op;
     table_e           table_id;
@@ -66,6 +67,7 @@ package tb_fw_env_pkg;
 
   typedef struct {
     bit                      frame;
+    bit                      sink;
     bit                      report;
     logic [7:0]              reasons;
     logic [1:0]              collector;
@@ -134,6 +136,7 @@ package tb_fw_env_pkg;
     int unsigned     injections;
     int unsigned     resets;
     int unsigned     reason_count              [         8];
+    int unsigned     sink_pct;
     int unsigned     disagreements;
 
     hv_t             flows                     [         $];
@@ -161,6 +164,7 @@ package tb_fw_env_pkg;
       maint_pct = 17;
       inject_pct = 0;
       time_step_max = 3;
+      sink_pct = 12;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -491,6 +495,13 @@ package tb_fw_env_pkg;
                  e, event_ecc), describe(sv, sv_ecc));
         disagreements++;
         errors++;
+      end
+      // The sink export of mi_tmd joins the reasons of its frame (Datasheet,
+      // section 9.1), to the collector of the control word
+      if (s.kind == ST_FRAME && s.sink) begin
+        e.sink = 1'b1;
+        e.reasons[RSN_SINK] = 1'b1;
+        e.report = 1'b1;
       end
       if (s.kind == ST_FRAME && e.frame && s.rx == '0 && !s.truncated && !s.parse_err &&
           s.global_enable && s.ctrl_enable) begin
@@ -854,6 +865,7 @@ package tb_fw_env_pkg;
             default: s.rx = rx_flags_t'(4'(rng.below(16)) | 4'd1);
           endcase
         end
+        s.sink = s.rx == '0 && !s.truncated && !s.parse_err && rng.chance(sink_pct);
       end else if (roll < watched_pct + skipped_pct + maint_pct) begin
         case (rng.below(
             9
@@ -1035,6 +1047,18 @@ package tb_fw_env_pkg;
     function expect_t send(input hv_t flow, input int unsigned qid, input logic [DEPTH_W-1:0] depth,
                            input longint unsigned latency, input longint unsigned advance = 3);
       return q_slot(frame_stim(flow, qid, depth, latency), advance);
+    endfunction
+
+    // A frame of mi_tmd's outcome sink, with or without the flow watch
+    // enable of its control word
+    function expect_t send_sink(input hv_t flow, input int unsigned qid,
+                                input logic [DEPTH_W-1:0] depth, input longint unsigned latency,
+                                input bit sink, input bit ctrl_enable);
+      stim_t s;
+      s = frame_stim(flow, qid, depth, latency);
+      s.sink = sink;
+      s.ctrl_enable = ctrl_enable;
+      return q_slot(s);
     endfunction
 
     function expect_t table_slot(input maint_op_e op, input table_e table_id,
@@ -1236,6 +1260,27 @@ package tb_fw_env_pkg;
       q_idle(1);
       expect_reasons(send(g, 0, 0, 0), bits_of(R_REFRESH), "refresh_due one cycle after");
       expect_reasons(send(e, 0, 0, 0), bits_of(R_REFRESH), "refresh_due three after");
+
+      // Sink exports alone and with flow watch reasons, on frames the flow
+      // watch does not track, and back to back with other frames
+      q_drain();
+      expect_reasons(send_sink(e, 3, 0, 0, 1'b1, 1'b1), bits_of(RSN_SINK), "sink export alone");
+      expect_reasons(send_sink(e, 3, 0, 0, 1'b0, 1'b1), 8'h0, "frame after a sink export");
+      expect_reasons(send_sink(e, 3, 0, 0, 1'b1, 1'b0), bits_of(RSN_SINK), "sink, untracked frame");
+      d = random_flow();
+      unused = table_slot(MOP_WRITE, TBL_FW_REC, model.record_index(d), '0);
+      expect_reasons(send_sink(d, 3, 0, 0, 1'b1, 1'b1), bits_of(R_NEW, RSN_SINK),
+                     "sink export of a new flow");
+      expect_reasons(send_sink(d, 3, 0, 0, 1'b1, 1'b1), bits_of(RSN_SINK), "sink back to back");
+      unused = table_slot(MOP_READ, TBL_FW_REC, model.record_index(d), '0);
+      expect_reasons(send_sink(d, 3, 0, 0, 1'b1, 1'b1), bits_of(RSN_SINK), "sink behind a read");
+      for (int gap = 0; gap < LAT + 2; gap++) begin
+        expect_reasons(send_sink(d, 4, 0, 0, 1'b1, 1'b1), bits_of(RSN_SINK), "sink at a gap");
+        q_idle(gap);
+        expect_reasons(send_sink(d, 4, 0, 0, 1'b0, 1'b1), 8'h0, "transit frame at a gap");
+        q_idle(gap);
+      end
+      q_drain();
 
       // Unknown operations on the flow watch tables are not done
       unused = table_slot(maint_op_e'(2'd3), TBL_FW_REC, 0, '0);
