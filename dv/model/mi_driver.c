@@ -472,6 +472,169 @@ void mi_drv_tcam(const mi_drv_bus_t *bus, int stage, int entry, const uint32_t v
 }
 
 /* ========================================================================= */
+/* Sink ports                                                                */
+/* ========================================================================= */
+
+void mi_drv_sink_ports(const mi_drv_bus_t *bus, uint8_t ports)
+{
+  bus_write(bus, MI_REG_SINK_PORTS, ports);
+}
+
+/* ========================================================================= */
+/* Telemetry source                                                          */
+/* ========================================================================= */
+
+#define SOURCE_BYTES 12
+
+static void word_change(uint64_t *sum, uint32_t old_word, uint32_t new_word)
+{
+  if (old_word != new_word) {
+    *sum += (~old_word & 0xFFFFu) + new_word;
+  }
+}
+
+/* RFC 1624 equation 3 on the field, with the zero rules of UDP */
+static void checksum_update(uint8_t *field, uint64_t sum, int udp)
+{
+  uint32_t old = mi_be16(field);
+  uint32_t result;
+
+  if (sum == 0 || (udp && old == 0)) {
+    return;
+  }
+  result = ~mi_cksum_fold((~old & 0xFFFFu) + sum) & 0xFFFFu;
+  if (udp && result == 0) {
+    result = 0xFFFFu;
+  }
+  mi_put_be16(field, (uint16_t)result);
+}
+
+/* Offsets of the outer IP header and the carrier, or -1 */
+static int source_carrier(const uint8_t *in, int len, int *ip_off, int *ip6, int *udp)
+{
+  int      off   = 14;
+  uint32_t etype;
+  uint32_t next;
+  int      tags;
+  int      ext;
+
+  if (len < 14) {
+    return -1;
+  }
+  etype = mi_be16(&in[12]);
+  for (tags = 0; tags < 2 && (etype == 0x8100u || etype == 0x88A8u) && off + 4 <= len; tags++) {
+    etype = mi_be16(&in[off + 2]);
+    off += 4;
+  }
+  *ip_off = off;
+  if (etype == 0x0800u && off + 20 <= len) {
+    *ip6 = 0;
+    if ((mi_be16(&in[off + 6]) & 0x1FFFu) != 0) {
+      return -1;
+    }
+    next = in[off + 9];
+    off += 4 * (in[off] & 0xF);
+  } else if (etype == 0x86DDu && off + 40 <= len) {
+    *ip6 = 1;
+    next = in[off + 6];
+    off += 40;
+    for (ext = 0; ext < 2 && (next == 0 || next == 43 || next == 60) && off + 8 <= len; ext++) {
+      next = in[off];
+      off += 8 + 8 * in[off + 1];
+    }
+  } else {
+    return -1;
+  }
+  if (next != 17 && next != 6) {
+    return -1;
+  }
+  *udp = next == 17;
+  if (off + (*udp ? 8 : 20) > len) {
+    return -1;
+  }
+  return off;
+}
+
+int mi_drv_source_frame(const mi_drv_source_t *source, const uint8_t *in, int len, uint8_t *out)
+{
+  uint32_t words[6];
+  uint64_t ip_sum = 0;
+  uint64_t l4_sum = 0;
+  uint32_t next;
+  uint32_t old_word;
+  int      ip_off;
+  int      ip6;
+  int      udp;
+  int      carrier = source_carrier(in, len, &ip_off, &ip6, &udp);
+  int      at;
+  int      i;
+
+  if (carrier < 0) {
+    return -1;
+  }
+  at = carrier + (udp ? 8 : 4 * (in[carrier + 12] >> 4));
+  if (at > len) {
+    return -1;
+  }
+
+  /* carrier field and next */
+  memmove(out, in, (size_t)at);
+  memmove(&out[at + SOURCE_BYTES], &in[at], (size_t)(len - at));
+  if (udp) {
+    next = mi_be16(&out[carrier + 2]);
+    mi_put_be16(&out[carrier + 2], source->shim_port);
+    word_change(&l4_sum, next, source->shim_port);
+  } else if (ip6) {
+    old_word = mi_be16(&out[ip_off]);
+    next     = (old_word >> 6) & 0x3Fu;
+    mi_put_be16(&out[ip_off], (uint16_t)((old_word & ~0x0FC0u) | ((source->shim_dscp & 0x3Fu) << 6)));
+  } else {
+    old_word = mi_be16(&out[ip_off]);
+    next     = (old_word >> 2) & 0x3Fu;
+    mi_put_be16(&out[ip_off], (uint16_t)((old_word & ~0x00FCu) | ((source->shim_dscp & 0x3Fu) << 2)));
+    word_change(&ip_sum, old_word, mi_be16(&out[ip_off]));
+  }
+
+  /* shim and telemetry header */
+  words[0] = (1u << 28) | (3u << 16) | next;
+  words[1] = (1u << 28) | ((uint32_t)mi_bitmap_words(source->bitmap) << 8) | source->rhc;
+  words[2] = ((uint32_t)source->bitmap << 16) | source->domain;
+  for (i = 0; i < 3; i++) {
+    mi_put_be32(&out[at + 4 * i], words[i]);
+    l4_sum += (words[i] >> 16) + (words[i] & 0xFFFFu);
+  }
+
+  /* lengths, the UDP one also in its pseudo-header */
+  if (ip6) {
+    old_word = mi_be16(&out[ip_off + 4]);
+    mi_put_be16(&out[ip_off + 4], (uint16_t)(old_word + SOURCE_BYTES));
+    if (!udp) {
+      word_change(&l4_sum, old_word, (old_word + SOURCE_BYTES) & 0xFFFFu);
+    }
+  } else {
+    old_word = mi_be16(&out[ip_off + 2]);
+    mi_put_be16(&out[ip_off + 2], (uint16_t)(old_word + SOURCE_BYTES));
+    word_change(&ip_sum, old_word, (old_word + SOURCE_BYTES) & 0xFFFFu);
+    if (!udp) {
+      word_change(&l4_sum, old_word, (old_word + SOURCE_BYTES) & 0xFFFFu);
+    }
+  }
+  if (udp) {
+    old_word = mi_be16(&out[carrier + 4]);
+    mi_put_be16(&out[carrier + 4], (uint16_t)(old_word + SOURCE_BYTES));
+    word_change(&l4_sum, old_word, (old_word + SOURCE_BYTES) & 0xFFFFu);
+    word_change(&l4_sum, old_word, (old_word + SOURCE_BYTES) & 0xFFFFu);
+  }
+
+  /* checksums */
+  if (!ip6) {
+    checksum_update(&out[ip_off + 10], ip_sum, 0);
+  }
+  checksum_update(&out[carrier + (udp ? 6 : 16)], l4_sum, udp);
+  return len + SOURCE_BYTES;
+}
+
+/* ========================================================================= */
 /* Exact-match cuckoo insert                                                 */
 /* ========================================================================= */
 

@@ -150,6 +150,36 @@ void mi_drv_tcam(const mi_drv_bus_t *bus, int stage, int entry, const uint32_t v
                  const uint32_t mask[4], int valid, int action, const uint32_t data[4]);
 
 /* ========================================================================= */
+/* Sink ports                                                                */
+/* ========================================================================= */
+
+/* Bit p of ports gives the sink bit of frames to local egress port p */
+void mi_drv_sink_ports(const mi_drv_bus_t *bus, uint8_t ports);
+
+/* ========================================================================= */
+/* Telemetry source for round-trip tests                                     */
+/* ========================================================================= */
+
+typedef struct {
+  uint16_t shim_port;
+  uint8_t  shim_dscp;
+  uint16_t bitmap;
+  uint8_t  rhc;
+  uint16_t domain;
+} mi_drv_source_t;
+
+/* Instruments a plain frame as a telemetry source would: shim and
+ * telemetry header inserted behind the carrier, the first UDP or TCP header
+ * behind Ethernet, up to two VLAN tags and IPv4 or IPv6 with up to two
+ * extension headers. The carrier's destination port (or the DSCP of its IP
+ * header for TCP) moves to the shim's next field, and lengths and
+ * checksums are updated incrementally, a UDP checksum of zero staying zero.
+ * Returns the new length, or -1 for a frame without a carrier. out needs
+ * room for len + 12 bytes. No register is written. */
+int mi_drv_source_frame(const mi_drv_source_t *source, const uint8_t *in, int len,
+                        uint8_t *out);
+
+/* ========================================================================= */
 /* Exact-match cuckoo insert                                                 */
 /* ========================================================================= */
 

@@ -18,6 +18,11 @@ extern "C" {
  * that the saturation can be modeled */
 #define MI_MAX_BEATS 144
 
+/* A sink export clones up to the end of a telemetry block that starts in
+ * the window, so the longest report takes eleven beats */
+#define MI_RPT_CLONE_MAX 1264
+#define MI_RPT_MAX_BEATS 11
+
 typedef struct {
   uint16_t ig_port;
   uint16_t eg_port;
@@ -58,7 +63,9 @@ enum {
   MI_TEL_MISMATCH = 1,
   MI_TEL_HOP      = 2,
   MI_TEL_MTU      = 3,
-  MI_TEL_INSERTED = 4
+  MI_TEL_INSERTED = 4,
+  MI_TEL_SINK_ERR = 5,
+  MI_TEL_STRIPPED = 6
 };
 
 typedef struct {
@@ -104,7 +111,7 @@ typedef struct {
   int     has_report;
   int     rpt_collector;
   int     rpt_len;
-  uint8_t rpt[256];
+  uint8_t rpt[MI_RPT_MAX_BEATS * 128];
 
   /* diagnostics */
   int      bypass;
@@ -112,6 +119,7 @@ typedef struct {
   int      truncated;
   int      skipped;
   int      inserted_words;
+  int      removed_words;
   int      hdr_len;
   int      rpt_raised;
   uint32_t rpt_reasons;
@@ -182,7 +190,9 @@ typedef struct {
 } mi_cont_t;
 
 /* shim_off is the offset of the telemetry block's shim, or -1 without a
- * block */
+ * block. A strip removes the block of strip_words words at shim_off and
+ * restores the carrier field from the shim's next field as received; it
+ * excludes the telemetry field edit and the insertion. */
 typedef struct {
   mi_hdr_t  hdr[16];
   mi_cont_t cont[64];
@@ -194,6 +204,8 @@ typedef struct {
   int       words;
   uint32_t  md[12];
   int       skip;
+  int       strip;
+  int       strip_words;
 } mi_edit_t;
 
 int mi_model_edit(const uint8_t *in, int len, const mi_edit_t *e, uint8_t *out);

@@ -190,6 +190,11 @@ unsigned int mi_dpi_out_rpt_reasons(void)
   return frame_out.rpt_reasons;
 }
 
+int mi_dpi_out_removed(void)
+{
+  return frame_out.removed_words;
+}
+
 /* ========================================================================= */
 /* Coverage record of the last frame_end                                     */
 /* ========================================================================= */
@@ -294,12 +299,12 @@ void mi_dpi_rpt_dropped(int collector, int cause, unsigned int count)
 /* Number of the first argument that differs from the model's size, or 0 */
 int mi_dpi_size_mismatch(int stages, int containers, int operations, int em_rows,
                          int tcm_entries, int programs, int sal_words, int flow_records,
-                         int pg_entries, int parse_steps, int instances, int rpt_fifo,
+                         int pg_entries, int parse_steps, int instances, int rpt_fifo_beats,
                          int dl_beats, int hrf_depth, int side_depth)
 {
   const int given[]  = {stages,      containers,  operations,   em_rows,     tcm_entries,
                         programs,    sal_words,   flow_records, pg_entries,  parse_steps,
-                        instances,   rpt_fifo,    dl_beats,     hrf_depth,
+                        instances,   rpt_fifo_beats, dl_beats,  hrf_depth,
                         side_depth};
   const int model[]  = {MI_STAGES,   MI_CONTS,    MI_OPS,       MI_EM_ROWS,  MI_TCM_ENTRIES,
                         MI_PROGS,    MI_SAL_REGS, MI_FW_RECORDS, MI_PG_ENTRIES, MI_PARSE_STEPS,
@@ -374,6 +379,12 @@ void mi_dpi_edit_tel(int tel_edit, unsigned int shim_new, unsigned int tel0_new,
   edit.skip     = skip;
 }
 
+void mi_dpi_edit_strip(int strip, int words)
+{
+  edit.strip       = strip;
+  edit.strip_words = words;
+}
+
 void mi_dpi_edit_md(int index, unsigned int value)
 {
   if (index >= 0 && index < 12) {
@@ -400,6 +411,42 @@ int mi_dpi_edit_run(int len)
 int mi_dpi_edit_out_byte(int index)
 {
   return index >= 0 && index < edit_len ? edit_out[index] : 0;
+}
+
+/* ========================================================================= */
+/* Telemetry source of the driver                                            */
+/* ========================================================================= */
+
+static uint8_t source_in[MI_MAX_BEATS * 128];
+static uint8_t source_out[MI_MAX_BEATS * 128 + 12];
+static int     source_len;
+
+void mi_dpi_source_in_byte(int index, int value)
+{
+  if (index >= 0 && index < (int)sizeof(source_in)) {
+    source_in[index] = (uint8_t)value;
+  }
+}
+
+int mi_dpi_source_run(int len, int shim_port, int shim_dscp, int bitmap, int rhc, int domain)
+{
+  mi_drv_source_t source;
+
+  if (len < 0 || len > (int)sizeof(source_in)) {
+    return -1;
+  }
+  source.shim_port = (uint16_t)shim_port;
+  source.shim_dscp = (uint8_t)shim_dscp;
+  source.bitmap    = (uint16_t)bitmap;
+  source.rhc       = (uint8_t)rhc;
+  source.domain    = (uint16_t)domain;
+  source_len       = mi_drv_source_frame(&source, source_in, len, source_out);
+  return source_len;
+}
+
+int mi_dpi_source_out_byte(int index)
+{
+  return index >= 0 && index < source_len ? source_out[index] : 0;
 }
 
 /* ========================================================================= */

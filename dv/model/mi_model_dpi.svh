@@ -15,7 +15,7 @@ import "DPI-C" function int mi_dpi_size_mismatch(
   input int pg_entries,
   input int parse_steps,
   input int instances,
-  input int rpt_fifo,
+  input int rpt_fifo_beats,
   input int dl_beats,
   input int hrf_depth,
   input int side_depth
@@ -37,7 +37,7 @@ function automatic void mi_model_check_sizes();
       mi_pkg::PG_ENTRIES,
       mi_pkg::PRS_STEPS,
       mi_pkg::NUM_INST,
-      mi_pkg::RPT_FIFO_DEPTH,
+      mi_pkg::RPT_FIFO_BEATS,
       mi_pkg::DL_BEATS,
       mi_pkg::HRF_DEPTH,
       mi_pkg::SIDE_DEPTH
@@ -109,10 +109,13 @@ import "DPI-C" function int mi_dpi_out_words();
 import "DPI-C" function int mi_dpi_out_hdr_len();
 import "DPI-C" function int mi_dpi_out_rpt_raised();
 import "DPI-C" function int unsigned mi_dpi_out_rpt_reasons();
+import "DPI-C" function int mi_dpi_out_removed();
 
 // Coverage record of the last frame_end. mi_dpi_cov_rx gives bit 0 sideband
-// error, 1 runt, 2 giant, 3 malformed keep, 4 abort. A parse edge is the
-// position of the step's entry in the default parse graph, or -1.
+// error, 1 runt, 2 giant, 3 malformed keep, 4 abort. mi_dpi_cov_tel_case
+// gives 0 none, 1 mismatch, 2 hop count, 3 MTU, 4 inserted, 5 sink error and
+// 6 stripped. A parse edge is the position of the step's entry in the
+// default parse graph, or -1.
 import "DPI-C" function int mi_dpi_cov_rx();
 import "DPI-C" function int mi_dpi_cov_tel_case();
 import "DPI-C" function int mi_dpi_cov_insert_off();
@@ -162,6 +165,10 @@ import "DPI-C" function void mi_dpi_edit_tel(
   input int          words,
   input int          skip
 );
+import "DPI-C" function void mi_dpi_edit_strip(
+  input int strip,
+  input int words
+);
 import "DPI-C" function void mi_dpi_edit_md(
   input int          index,
   input int unsigned value
@@ -172,6 +179,22 @@ import "DPI-C" function void mi_dpi_edit_in_byte(
 );
 import "DPI-C" function int mi_dpi_edit_run(input int len);
 import "DPI-C" function int mi_dpi_edit_out_byte(input int index);
+
+// Telemetry source of the driver, for round trips: push the plain frame
+// bytewise, run, and read the instrumented frame (-1 without a carrier)
+import "DPI-C" function void mi_dpi_source_in_byte(
+  input int index,
+  input int value
+);
+import "DPI-C" function int mi_dpi_source_run(
+  input int len,
+  input int shim_port,
+  input int shim_dscp,
+  input int bitmap,
+  input int rhc,
+  input int domain
+);
+import "DPI-C" function int mi_dpi_source_out_byte(input int index);
 
 // Table RAM errors the testbench injects, and where entries sit
 import "DPI-C" function void mi_dpi_ecc_inject(

@@ -150,6 +150,52 @@ static void add_length(uint8_t *bytes, int len, int offset, int add)
   }
 }
 
+/* The carrier is the last UDP or TCP header in front of the shim. A TCP
+ * carrier gets its DSCP back in the nearest IP header in front of it, with
+ * the ECN bits kept. */
+static void restore_carrier(const frame_pair_t *f, const mi_edit_t *e, int shim_off)
+{
+  uint32_t next;
+  int      carrier = -1;
+  int      hclass  = MI_CLASS_OTHER;
+  int      ip_class = 0;
+  int      ip;
+  int      h;
+
+  if (shim_off + 4 > f->len) {
+    return;
+  }
+  next = mi_be16(&f->before[shim_off + 2]);
+  for (h = 0; h < MI_HDRS; h++) {
+    const mi_hdr_t *hdr = &e->hdr[h];
+
+    if (hdr->valid && hdr->offset < shim_off && hdr->offset > carrier &&
+        (hdr->hclass == MI_CLASS_UDP || hdr->hclass == MI_CLASS_TCP)) {
+      carrier = hdr->offset;
+      hclass  = hdr->hclass;
+    }
+  }
+  if (carrier < 0) {
+    return;
+  }
+  if (hclass == MI_CLASS_UDP) {
+    if (carrier + 4 <= f->len) {
+      mi_put_be16(&f->after[carrier + 2], (uint16_t)next);
+    }
+    return;
+  }
+  ip = enclosing_ip(e, carrier, &ip_class);
+  if (ip < 0 || ip + 2 > f->len) {
+    return;
+  }
+  if (ip_class == MI_CLASS_IPV4) {
+    f->after[ip + 1] = (uint8_t)(((next & 0x3Fu) << 2) | (f->after[ip + 1] & 0x03u));
+  } else {
+    f->after[ip]     = (uint8_t)((f->after[ip] & 0xF0u) | ((next >> 2) & 0x0Fu));
+    f->after[ip + 1] = (uint8_t)(((next & 0x03u) << 6) | (f->after[ip + 1] & 0x3Fu));
+  }
+}
+
 /* ========================================================================= */
 /* Edit                                                                      */
 /* ========================================================================= */
@@ -163,6 +209,8 @@ int mi_model_edit(const uint8_t *in, int len, const mi_edit_t *e, uint8_t *out)
   int            shim_off = -1;
   int            tel_off  = -1;
   int            words    = 0;
+  int            block_end = -1;
+  int            change   = 0;
   int            at;
   int            c;
   int            h;
@@ -186,8 +234,13 @@ int mi_model_edit(const uint8_t *in, int len, const mi_edit_t *e, uint8_t *out)
     shim_off = e->shim_off;
     tel_off  = shim_off + MI_SHIM_BYTES;
   }
-  if (e->insert && tel_off >= 0) {
-    words = e->words < 0 ? 0 : (e->words > MI_MAX_MD ? MI_MAX_MD : e->words);
+  if (e->strip && shim_off >= 0) {
+    block_end = shim_off + 4 * (e->strip_words < 0 ? 0 : e->strip_words);
+    block_end = block_end > len ? len : block_end;
+    change    = -(block_end - shim_off);
+  } else if (e->insert && tel_off >= 0) {
+    words  = e->words < 0 ? 0 : (e->words > MI_MAX_MD ? MI_MAX_MD : e->words);
+    change = 4 * words;
   }
 
   /* write-back */
@@ -205,8 +258,10 @@ int mi_model_edit(const uint8_t *in, int len, const mi_edit_t *e, uint8_t *out)
     }
   }
 
-  /* telemetry fields */
-  if (e->tel_edit && shim_off >= 0 && tel_off >= 0) {
+  /* telemetry fields, or the carrier field of a strip */
+  if (block_end >= 0) {
+    restore_carrier(&f, e, shim_off);
+  } else if (e->tel_edit && shim_off >= 0 && tel_off >= 0) {
     if (shim_off + 4 <= len) {
       mi_put_be32(&after[shim_off], e->shim_new);
     }
@@ -216,7 +271,7 @@ int mi_model_edit(const uint8_t *in, int len, const mi_edit_t *e, uint8_t *out)
   }
 
   /* lengths in front of the shim */
-  if (words > 0) {
+  if (change != 0) {
     for (h = 0; h < MI_HDRS; h++) {
       const mi_hdr_t *hdr = &e->hdr[h];
 
@@ -224,11 +279,18 @@ int mi_model_edit(const uint8_t *in, int len, const mi_edit_t *e, uint8_t *out)
         continue;
       }
       if (hdr->hclass == MI_CLASS_IPV4) {
-        add_length(after, len, hdr->offset + 2, 4 * words);
+        add_length(after, len, hdr->offset + 2, change);
       } else if (hdr->hclass == MI_CLASS_IPV6 || hdr->hclass == MI_CLASS_UDP) {
-        add_length(after, len, hdr->offset + 4, 4 * words);
+        add_length(after, len, hdr->offset + 4, change);
       }
     }
+  }
+
+  /* Removed words count as words changed to zero, which leaves the sums
+   * that cover the block exact because the bytes behind it keep their
+   * alignment */
+  if (block_end >= 0) {
+    memset(&after[shim_off], 0, (size_t)(block_end - shim_off));
   }
 
   /* checksums, innermost first so outer sums see the new inner fields */
@@ -250,11 +312,21 @@ int mi_model_edit(const uint8_t *in, int len, const mi_edit_t *e, uint8_t *out)
   for (i = 0; i < count; i++) {
     const mi_hdr_t *hdr = &e->hdr[order[i]];
 
+    if (block_end >= 0 && hdr->offset >= shim_off && hdr->offset < block_end) {
+      continue;
+    }
     if (hdr->hclass == MI_CLASS_IPV4) {
       update_ipv4(&f, hdr->offset);
     } else if (hdr->hclass == MI_CLASS_UDP || hdr->hclass == MI_CLASS_TCP) {
       update_l4(&f, e, hdr->offset, hdr->hclass, words > 0 && hdr->offset < shim_off, words);
     }
+  }
+
+  /* block removal */
+  if (block_end >= 0) {
+    memmove(out, after, (size_t)shim_off);
+    memmove(&out[shim_off], &after[block_end], (size_t)(len - block_end));
+    return len - (block_end - shim_off);
   }
 
   /* insertion behind the telemetry header */

@@ -16,11 +16,14 @@
 #define REASON_REFRESH 0x10u
 #define REASON_UP      0x20u
 #define REASON_DOWN    0x40u
+#define REASON_SINK    0x80u
+#define REASON_MASK    0xFFFu
 
 /* Report layout */
 #define RPT_HEADER_OFF 42
 #define RPT_MD_OFF     58
 #define RPT_CLONE_MAX  128
+#define RPT_VERSION    2u
 
 typedef struct {
   uint64_t latency;
@@ -242,16 +245,19 @@ void mi_model_rpt_dropped(int collector, int cause, uint32_t count)
 /* Report                                                                    */
 /* ========================================================================= */
 
-static void build_report(const mi_frame_in_t *in, const mi_rx_t *rx, int hdr_len,
+static void build_report(const uint8_t *data, int clone, int qid, int hdr_len,
                          uint32_t reasons, const uint32_t *md, int words, int collector,
                          mi_frame_out_t *out)
 {
-  mi_model_t     *m     = mi_model;
-  mi_collector_t *c     = &m->collector[collector];
-  uint8_t        *r     = out->rpt;
-  int             clone = rx->len < RPT_CLONE_MAX ? rx->len : RPT_CLONE_MAX;
-  int             len   = RPT_MD_OFF + 4 * words + clone;
+  mi_model_t     *m = mi_model;
+  mi_collector_t *c = &m->collector[collector];
+  uint8_t        *r = out->rpt;
+  int             len;
   int             i;
+
+  clone = clone < 0 ? 0 : (clone > MI_RPT_CLONE_MAX ? MI_RPT_CLONE_MAX : clone);
+  words = words < 0 ? 0 : (words > MI_MAX_MD ? MI_MAX_MD : words);
+  len   = RPT_MD_OFF + 4 * words + clone;
 
   memset(r, 0, sizeof(out->rpt));
 
@@ -269,18 +275,18 @@ static void build_report(const mi_frame_in_t *in, const mi_rx_t *rx, int hdr_len
   mi_put_be16(&r[40], 0);
 
   /* report header */
-  mi_put_be32(&r[RPT_HEADER_OFF], (1u << 28) | ((reasons & 0x7Fu) << 16) |
-                                      ((uint32_t)words << 8) | (uint32_t)clone);
+  mi_put_be32(&r[RPT_HEADER_OFF], (RPT_VERSION << 28) | ((reasons & REASON_MASK) << 16) |
+                                      ((uint32_t)words << 12) | (uint32_t)clone);
   mi_put_be32(&r[RPT_HEADER_OFF + 4], c->seq);
   mi_put_be32(&r[RPT_HEADER_OFF + 8], m->node_id);
   mi_put_be32(&r[RPT_HEADER_OFF + 12],
-              ((uint32_t)(in->sb.qid & 0x3Fu) << 24) | ((uint32_t)hdr_len & 0x3FFFu));
+              ((uint32_t)(qid & 0x3F) << 24) | ((uint32_t)hdr_len & 0x3FFFu));
 
   /* metadata and clone */
   for (i = 0; i < words; i++) {
     mi_put_be32(&r[RPT_MD_OFF + 4 * i], md[i]);
   }
-  memcpy(&r[RPT_MD_OFF + 4 * words], in->data, (size_t)clone);
+  memcpy(&r[RPT_MD_OFF + 4 * words], data, (size_t)clone);
 
   c->seq++;
   out->has_report    = 1;
@@ -345,6 +351,8 @@ void mi_model_frame(const mi_frame_in_t *in, mi_frame_out_t *out)
   int         len_unknown;
   int         words;
   int         tel_processed = 0;
+  int         block_end     = -1;
+  int         clone;
   int         util_ok       = 1;
   int         wlen;
   int         s;
@@ -460,7 +468,7 @@ void mi_model_frame(const mi_frame_in_t *in, mi_frame_out_t *out)
   hv.md[MI_MD_SHIM - MI_MD_BASE] = shim;
   hv.md[MI_MD_TEL0 - MI_MD_BASE] = tel0;
   hv.md[MI_MD_TEL1 - MI_MD_BASE] = tel1;
-  hv.md[MI_MD_CTRL - MI_MD_BASE] = 0;
+  hv.md[MI_MD_CTRL - MI_MD_BASE] = ((m->sink_ports >> (in->sb.eg_port & 7u)) & 1u) << 12;
 
   /* stages */
   for (s = 0; s < MI_STAGES; s++) {
@@ -484,7 +492,7 @@ void mi_model_frame(const mi_frame_in_t *in, mi_frame_out_t *out)
     }
   }
 
-  /* insertion decision */
+  /* insertion or sink decision */
   memset(&edit, 0, sizeof(edit));
   bitmap = tel1 >> 16;
   words  = mi_bitmap_words(bitmap);
@@ -494,7 +502,20 @@ void mi_model_frame(const mi_frame_in_t *in, mi_frame_out_t *out)
     uint32_t mtu      = m->mtu[in->sb.eg_port & 7u];
 
     tel_processed = 1;
-    if (((tel0 >> 8) & 0x1Fu) != (uint32_t)words) {
+    if (ctrl & MI_CTRL_SINK) {
+      block_end = p.shim_off + 4 * (int)shim_len;
+      if (shim_len < MI_BLOCK_MIN || len_unknown || block_end > hdr_len ||
+          block_end > rx.bytes) {
+        mi_model_count(MI_CNT_SINK_ERR);
+        out->cover.tel_case = MI_TEL_SINK_ERR;
+      } else {
+        mi_model_count(MI_CNT_SINK_STRIP);
+        out->cover.tel_case = MI_TEL_STRIPPED;
+        edit.strip          = 1;
+        edit.strip_words    = (int)shim_len;
+        out->removed_words  = (int)shim_len;
+      }
+    } else if (((tel0 >> 8) & 0x1Fu) != (uint32_t)words) {
       mi_model_count(MI_CNT_TEL_MISMATCH);
       out->cover.tel_case = MI_TEL_MISMATCH;
     } else if ((tel0 & 0xFFu) == 0) {
@@ -530,16 +551,23 @@ void mi_model_frame(const mi_frame_in_t *in, mi_frame_out_t *out)
     out->inserted_words = edit.words;
   }
 
-  /* flow watch and report */
+  /* flow watch and report, one per frame with every reason; a stripped
+   * sink frame exports its block with the clone up to the block end */
   if ((m->ctrl & MI_CTRL_FW) && (ctrl & MI_CTRL_FW_ENABLE)) {
     reasons = flow_watch(&hv, in, &hop);
+  }
+  clone = rx.len < RPT_CLONE_MAX ? rx.len : RPT_CLONE_MAX;
+  if (edit.strip) {
+    reasons |= REASON_SINK;
+    clone = block_end;
   }
   out->rpt_reasons = reasons;
   out->rpt_raised  = reasons != 0;
   if (reasons != 0) {
     if (m->ctrl & MI_CTRL_RPT) {
       mi_model_count(MI_CNT_RPT_SENT);
-      build_report(in, &rx, hdr_len, reasons, md, words, (int)((ctrl >> 8) & 3u), out);
+      build_report(in->data, clone, in->sb.qid, hdr_len, reasons, md, words,
+                   (int)((ctrl >> 8) & 3u), out);
     } else {
       mi_model_count(MI_CNT_RPT_DROP_OFF);
       m->irq_status |= MI_IRQ_RPT_DROP;
@@ -576,20 +604,10 @@ void mi_model_rx_discard(int beats)
 /* ========================================================================= */
 #include "mi_model_rpt.h"
 
-/* The request carries the clone cut to 128 bytes, so the received length
- * is the clone length */
 void mi_model_rpt_frame(const mi_rpt_req_t *req, mi_frame_out_t *out)
 {
-  static mi_frame_in_t in;
-  mi_rx_t              rx;
-
-  memset(&in, 0, sizeof(in));
-  memset(&rx, 0, sizeof(rx));
-  memcpy(in.data, req->clone, (size_t)req->clone_bytes);
-  in.sb.qid = (uint8_t)(req->qid & 0x3Fu);
-  rx.len    = req->clone_bytes;
-  build_report(&in, &rx, (int)req->hdr_len, req->reasons, req->md, req->md_words,
-               req->collector & (MI_COLLECTORS - 1), out);
+  build_report(req->clone, req->clone_bytes, (int)req->qid, (int)req->hdr_len, req->reasons,
+               req->md, req->md_words, req->collector & (MI_COLLECTORS - 1), out);
 }
 
 /* ========================================================================= */

@@ -29,7 +29,7 @@ extern "C" {
 #define MI_PG_ENTRIES   16
 #define MI_PARSE_STEPS  6
 #define MI_HDRS         8
-#define MI_RPT_FIFO     4
+#define MI_RPT_FIFO     16
 #define MI_DL_BEATS     64
 #define MI_HRF_DEPTH    64
 #define MI_SIDE_DEPTH   16
@@ -45,7 +45,7 @@ extern "C" {
 #define MI_PG_ENTRIES   64
 #define MI_PARSE_STEPS  12
 #define MI_HDRS         16
-#define MI_RPT_FIFO     16
+#define MI_RPT_FIFO     32
 #define MI_DL_BEATS     256
 #define MI_HRF_DEPTH    128
 #define MI_SIDE_DEPTH   64
@@ -74,6 +74,7 @@ extern "C" {
 #define MI_MAX_LENGTH   16383
 #define MI_SHIM_BYTES   4
 #define MI_TEL_BYTES    8
+#define MI_BLOCK_MIN    3
 
 #define MI_EM_POLY0 0x04C11DB7u
 #define MI_EM_POLY1 0x1EDC6F41u
@@ -105,6 +106,7 @@ extern "C" {
 #define MI_REG_UTIL_INTERVAL  0x040Cu
 #define MI_REG_TMD_USER_CONT  0x0410u
 #define MI_REG_REPORT_BITMAP  0x0414u
+#define MI_REG_SINK_PORTS     0x0418u
 #define MI_REG_MTU            0x0420u
 #define MI_REG_FW_HASH_SEL    0x0500u
 #define MI_REG_FW_LAT_SHIFT   0x0530u
@@ -185,6 +187,8 @@ enum {
   MI_CNT_RPT_DROP_TOKEN,
   MI_CNT_RPT_DROP_FULL,
   MI_CNT_RPT_DROP_OFF,
+  MI_CNT_SINK_STRIP,
+  MI_CNT_SINK_ERR,
   MI_COUNTERS
 };
 
@@ -226,9 +230,10 @@ enum {
 };
 
 /* Control word fields */
-#define MI_CTRL_WORD_MASK   0xFFFu
+#define MI_CTRL_WORD_MASK   0x1FFFu
 #define MI_CTRL_INS_DISABLE 0x400u
 #define MI_CTRL_FW_ENABLE   0x800u
+#define MI_CTRL_SINK        0x1000u
 
 /* CTRL register fields */
 #define MI_CTRL_FW    0x1u
@@ -350,6 +355,7 @@ typedef struct {
   uint32_t util_interval;
   uint32_t user_cont;
   uint32_t report_bitmap;
+  uint32_t sink_ports;
   uint32_t mtu[MI_PORTS];
 
   /* flow watch */

@@ -550,6 +550,7 @@ static decode_t decode(uint32_t addr)
     case MI_REG_UTIL_INTERVAL:  return rw(&m->util_interval, 0xFFFFFFu);
     case MI_REG_TMD_USER_CONT:  return rw(&m->user_cont, 0x3Fu);
     case MI_REG_REPORT_BITMAP:  return rw(&m->report_bitmap, 0xFFFFu);
+    case MI_REG_SINK_PORTS:     return rw(&m->sink_ports, 0xFFu);
     case MI_REG_FW_LAT_SHIFT:   return rw(&m->fw_lat_shift, 0x3Fu);
     case MI_REG_FW_DEPTH_SHIFT: return rw(&m->fw_depth_shift, 0x1Fu);
     case MI_REG_FW_LAT_DELTA:   return rw(&m->fw_lat_delta, 0xFFu);

@@ -13,8 +13,14 @@
 static uint64_t bucket[MI_COLLECTORS];
 static uint64_t bucket_ns[MI_COLLECTORS];
 
-/* Reports placed in the report FIFO whose last beat has not left */
+/* Reports placed in the report FIFO whose last beat has not left, oldest
+ * first, as the beats each has not yet sent */
+#define HELD_MAX (MI_RPT_FIFO + MI_RPT_PATH_BEATS)
+
+static int held_beats[HELD_MAX];
+static int held_first;
 static int held;
+static int held_total;
 
 /* ========================================================================= */
 /* Buckets                                                                   */
@@ -24,7 +30,10 @@ void mi_model_rpt_reset(void)
 {
   memset(bucket, 0, sizeof(bucket));
   memset(bucket_ns, 0, sizeof(bucket_ns));
-  held = 0;
+  memset(held_beats, 0, sizeof(held_beats));
+  held_first = 0;
+  held       = 0;
+  held_total = 0;
 }
 
 void mi_model_rpt_advance(uint64_t now_ns)
@@ -62,11 +71,21 @@ int mi_model_rpt_write(uint32_t addr, uint32_t data, uint64_t now_ns)
 /* Requests                                                                  */
 /* ========================================================================= */
 
+int mi_model_rpt_beats(int md_words, int clone_bytes)
+{
+  int words = md_words < 0 ? 0 : (md_words > MI_MAX_MD ? MI_MAX_MD : md_words);
+  int clone = clone_bytes < 0 ? 0 : (clone_bytes > MI_RPT_CLONE_MAX ? MI_RPT_CLONE_MAX : clone_bytes);
+
+  return (58 + 4 * words + clone + 127) / 128;
+}
+
 int mi_model_rpt_request(const mi_rpt_req_t *req, uint64_t now_ns, int full, int follow,
                          mi_frame_out_t *out)
 {
-  mi_model_t *m = mi_model;
-  int         c = req->collector & (MI_COLLECTORS - 1);
+  mi_model_t *m     = mi_model;
+  int         c     = req->collector & (MI_COLLECTORS - 1);
+  int         beats = mi_model_rpt_beats(req->md_words, req->clone_bytes);
+  uint64_t    need  = (uint64_t)beats * ONE_TOKEN;
   int         outcome;
   int         applied;
 
@@ -74,13 +93,12 @@ int mi_model_rpt_request(const mi_rpt_req_t *req, uint64_t now_ns, int full, int
   out->rpt_len    = 0;
   mi_model_rpt_advance(now_ns);
 
-  /* The FIFO can be full only with RPT_FIFO_DEPTH reports held, and must
-   * be at RPT_FIFO_DEPTH + 5 */
   if (!(m->ctrl & MI_CTRL_RPT)) {
     outcome = MI_RPT_DROP_OFF;
-  } else if (bucket[c] < ONE_TOKEN) {
+  } else if (bucket[c] < need) {
     outcome = MI_RPT_DROP_TOKEN;
-  } else if (held >= MI_RPT_FIFO + 5 || (full && held >= MI_RPT_FIFO)) {
+  } else if (held_total + beats > MI_RPT_FIFO + MI_RPT_PATH_BEATS ||
+             (full && held_total + beats > MI_RPT_FIFO)) {
     outcome = MI_RPT_DROP_FULL;
   } else {
     outcome = MI_RPT_SENT;
@@ -91,8 +109,14 @@ int mi_model_rpt_request(const mi_rpt_req_t *req, uint64_t now_ns, int full, int
   applied = follow >= MI_RPT_SENT && follow <= MI_RPT_DROP_OFF ? follow : outcome;
   switch (applied) {
     case MI_RPT_SENT:
-      bucket[c] = bucket[c] >= ONE_TOKEN ? bucket[c] - ONE_TOKEN : 0;
-      held++;
+      bucket[c] = bucket[c] >= need ? bucket[c] - need : 0;
+      if (held < HELD_MAX) {
+        held_beats[(held_first + held) % HELD_MAX] = beats;
+        held++;
+        held_total += beats;
+      } else {
+        mi_model_error("more reports held than the report FIFO has beats");
+      }
       mi_model_count(MI_CNT_RPT_SENT);
       mi_model_rpt_frame(req, out);
       break;
@@ -112,16 +136,33 @@ int mi_model_rpt_request(const mi_rpt_req_t *req, uint64_t now_ns, int full, int
   return outcome;
 }
 
+void mi_model_rpt_beat_left(void)
+{
+  if (held == 0 || held_beats[held_first] < 2) {
+    mi_model_error("report beat left that was never placed");
+    return;
+  }
+  held_beats[held_first]--;
+  held_total--;
+}
+
 void mi_model_rpt_left(void)
 {
   if (held == 0) {
     mi_model_error("report left that was never placed");
     return;
   }
+  held_total -= held_beats[held_first];
+  held_first  = (held_first + 1) % HELD_MAX;
   held--;
 }
 
 int mi_model_rpt_held(void)
 {
   return held;
+}
+
+int mi_model_rpt_held_beats(void)
+{
+  return held_total;
 }

@@ -20,36 +20,53 @@ enum {
   MI_RPT_DROP_OFF   = 3
 };
 
-/* One request as the deparser hands it over. The clone is already cut to
- * at most 128 bytes, and the model takes its length as the received
- * length. */
+/* One request as the deparser hands it over, with its clone already cut
+ * to the first 128 bytes of the frame or, for a sink export, to the end of
+ * the telemetry block */
 typedef struct {
   int      collector;
   uint32_t reasons;
   int      md_words;
   uint32_t md[12];
   int      clone_bytes;
-  uint8_t  clone[128];
+  uint8_t  clone[MI_RPT_CLONE_MAX];
   uint32_t qid;
   uint32_t hdr_len;
 } mi_rpt_req_t;
 
-/* Token buckets and the count of reports placed and not yet sent. The
+/* Token buckets and the beats of reports placed and not yet sent. The
  * buckets live outside mi_model_t, so save and restore leave them alone. */
 void mi_model_rpt_reset(void);
 void mi_model_rpt_advance(uint64_t now_ns);
 int  mi_model_rpt_write(uint32_t addr, uint32_t data, uint64_t now_ns);
 
-/* Returns the outcome the specification gives. full tells whether the
- * caller found the report FIFO full, which the model takes only where the
- * specification leaves it open, between RPT_FIFO_DEPTH and RPT_FIFO_DEPTH
- * + 5 reports held. With follow set to an outcome, the model state goes on
- * from that outcome in place of its own, and out holds the report if it is
- * MI_RPT_SENT. A follow of -1 takes the model's own outcome. */
+/* Beats behind the report FIFO that have left it and not yet been
+ * accepted at the port: the output buffer of two beats and the read in
+ * flight */
+#define MI_RPT_PATH_BEATS 3
+
+/* Beats of a report of the given metadata words and clone bytes */
+int mi_model_rpt_beats(int md_words, int clone_bytes);
+
+/* Returns the outcome the specification gives. A report of b beats needs
+ * b tokens and b free beats in the FIFO. The model counts the beats held,
+ * placed and not yet accepted at the port, and takes the caller's full
+ * only where the specification leaves it open: the report fits for sure
+ * while held + b is at most RPT_FIFO_BEATS, and can never fit past
+ * RPT_FIFO_BEATS + MI_RPT_PATH_BEATS. With follow set to an outcome, the
+ * model state goes on from that outcome in place of its own, and out holds
+ * the report if it is MI_RPT_SENT. A follow of -1 takes the model's own
+ * outcome. */
 int  mi_model_rpt_request(const mi_rpt_req_t *req, uint64_t now_ns, int full, int follow,
                           mi_frame_out_t *out);
+
+/* A beat of the oldest held report accepted at the port: rpt_beat_left for
+ * every beat but its last, rpt_left for its last. held counts reports and
+ * held_beats their beats not yet accepted. */
+void mi_model_rpt_beat_left(void);
 void mi_model_rpt_left(void);
 int  mi_model_rpt_held(void);
+int  mi_model_rpt_held_beats(void);
 
 /* Report frame of one request, from the report code of mi_model_frame.c */
 void mi_model_rpt_frame(const mi_rpt_req_t *req, mi_frame_out_t *out);

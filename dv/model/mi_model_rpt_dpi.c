@@ -12,6 +12,7 @@ extern "C" {
 #endif
 
 static mi_frame_out_t rpt_out;
+static uint8_t        rpt_clone[MI_RPT_CLONE_MAX];
 
 void mi_dpi_rpt_reset(void)
 {
@@ -22,6 +23,17 @@ void mi_dpi_rpt_reset(void)
 int mi_dpi_rpt_write(unsigned int addr, unsigned int data, unsigned long long now_ns)
 {
   return mi_model_rpt_write(addr, data, now_ns);
+}
+
+/* Clone bytes 128 x beat to 128 x beat + 127 of the next request, byte 0 in
+ * bits 7:0 of word 0. The request's own clone argument gives beat 0. */
+void mi_dpi_rpt_clone_beat(int beat, const unsigned int *data)
+{
+  int i;
+
+  for (i = 0; i < 128 && beat >= 0 && 128 * beat + i < MI_RPT_CLONE_MAX; i++) {
+    rpt_clone[128 * beat + i] = (uint8_t)(data[i / 4] >> (8 * (i % 4)));
+  }
 }
 
 int mi_dpi_rpt_request(int collector, unsigned int reasons, int md_words, const unsigned int *md,
@@ -35,12 +47,14 @@ int mi_dpi_rpt_request(int collector, unsigned int reasons, int md_words, const 
   req.collector   = collector;
   req.reasons     = reasons;
   req.md_words    = md_words < 0 ? 0 : md_words > 12 ? 12 : md_words;
-  req.clone_bytes = clone_bytes < 0 ? 0 : clone_bytes > 128 ? 128 : clone_bytes;
+  req.clone_bytes = clone_bytes < 0 ? 0 : clone_bytes > MI_RPT_CLONE_MAX ? MI_RPT_CLONE_MAX
+                                                                        : clone_bytes;
   req.qid         = qid;
   req.hdr_len     = hdr_len;
   for (i = 0; i < 12; i++) {
     req.md[i] = md[i];
   }
+  memcpy(req.clone, rpt_clone, sizeof(req.clone));
   for (i = 0; i < 128; i++) {
     req.clone[i] = (uint8_t)(clone[i / 4] >> (8 * (i % 4)));
   }
@@ -57,6 +71,11 @@ int mi_dpi_rpt_req_byte(int index)
   return index >= 0 && index < rpt_out.rpt_len ? rpt_out.rpt[index] : 0;
 }
 
+void mi_dpi_rpt_beat_left(void)
+{
+  mi_model_rpt_beat_left();
+}
+
 void mi_dpi_rpt_left(void)
 {
   mi_model_rpt_left();
@@ -65,6 +84,11 @@ void mi_dpi_rpt_left(void)
 int mi_dpi_rpt_held(void)
 {
   return mi_model_rpt_held();
+}
+
+int mi_dpi_rpt_held_beats(void)
+{
+  return mi_model_rpt_held_beats();
 }
 
 #ifdef __cplusplus

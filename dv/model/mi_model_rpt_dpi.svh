@@ -10,9 +10,19 @@ import "DPI-C" function int mi_dpi_rpt_write(
   input longint unsigned now_ns
 );
 
+// Clone bytes of the next request past its first beat, byte 128 x beat in
+// bits 7:0 of word 0
+import "DPI-C" function void mi_dpi_rpt_clone_beat(
+  input int          beat,
+  input int unsigned data[32]
+);
+
 // Returns 0 sent, 1 token drop, 2 FIFO-full drop, 3 reports off. The clone
-// holds byte 0 in bits 7:0 of word 0. The model state goes on from outcome
-// follow where it is 0 to 3, and from its own outcome where it is -1.
+// holds byte 0 in bits 7:0 of word 0, and clone_bytes can reach 1,264 with
+// the beats given before. A report of b beats takes b tokens. full is taken
+// while the reports held and this one have more than RPT_FIFO_BEATS beats.
+// The model state goes on from outcome follow where it is 0 to 3, and from
+// its own outcome where it is -1.
 import "DPI-C" function int mi_dpi_rpt_request(
   input int              collector,
   input int unsigned     reasons,
@@ -29,6 +39,10 @@ import "DPI-C" function int mi_dpi_rpt_request(
 import "DPI-C" function int mi_dpi_rpt_req_len();
 import "DPI-C" function int mi_dpi_rpt_req_byte(input int index);
 
-// Last beat of a report accepted, and reports placed and not yet sent
+// A beat of the oldest report accepted: rpt_beat_left for every beat but
+// its last, rpt_left for its last. Reports placed and not yet sent, and
+// their beats not yet accepted.
+import "DPI-C" function void mi_dpi_rpt_beat_left();
 import "DPI-C" function void mi_dpi_rpt_left();
 import "DPI-C" function int mi_dpi_rpt_held();
+import "DPI-C" function int mi_dpi_rpt_held_beats();

@@ -134,6 +134,526 @@ static const char *frame_bitmap12 =
     "04d21388001e5dda1003123410000c05ffc00042a0a1a2a3a4a5a6a7a8a9";
 
 /* ========================================================================= */
+/* Sink mode                                                                 */
+/* ========================================================================= */
+
+#define SINK_PORT_BIT (1u << 5)
+#define SHIM_DSCP     0x2E
+#define PLAIN_DSCP    0x0A
+
+typedef struct {
+  int ip6;
+  int tcp;
+  int vlans;
+  int ext_bytes;
+  int payload;
+  int udp_zero;
+} plain_t;
+
+/* Where the headers of a plain frame sit */
+typedef struct {
+  int ip_off;
+  int l4_off;
+} plain_offsets_t;
+
+static uint32_t sum16(const uint8_t *bytes, int len)
+{
+  uint32_t sum = 0;
+  int      i;
+
+  for (i = 0; i + 1 < len; i += 2) {
+    sum += ((uint32_t)bytes[i] << 8) | bytes[i + 1];
+  }
+  if (len & 1) {
+    sum += (uint32_t)bytes[len - 1] << 8;
+  }
+  return sum;
+}
+
+/* Ones' complement sum of the pseudo-header and the L4 bytes */
+static uint32_t l4_sum(const uint8_t *b, const plain_t *f, const plain_offsets_t *o, int l4_len)
+{
+  uint32_t sum = f->tcp ? 6u : 17u;
+
+  sum += (uint32_t)l4_len;
+  if (f->ip6) {
+    sum += sum16(&b[o->ip_off + 8], 32);
+  } else {
+    sum += sum16(&b[o->ip_off + 12], 8);
+  }
+  return mi_cksum_fold((uint64_t)sum + sum16(&b[o->l4_off], l4_len));
+}
+
+static int l4_length(const uint8_t *b, const plain_t *f, const plain_offsets_t *o)
+{
+  if (!f->tcp) {
+    return mi_be16(&b[o->l4_off + 4]);
+  }
+  if (f->ip6) {
+    return mi_be16(&b[o->ip_off + 4]) - (o->l4_off - o->ip_off - 40);
+  }
+  return mi_be16(&b[o->ip_off + 2]) - 4 * (b[o->ip_off] & 0xF);
+}
+
+/* Every length and checksum of the frame agrees with its bytes */
+static void check_sums(const char *name, const uint8_t *b, int len, const plain_t *f,
+                       const plain_offsets_t *o)
+{
+  char what[96];
+  int  l4_len = l4_length(b, f, o);
+
+  snprintf(what, sizeof(what), "%s IP length", name);
+  if (f->ip6) {
+    check(what, (uint64_t)(o->ip_off + 40 + mi_be16(&b[o->ip_off + 4])), (uint64_t)len);
+  } else {
+    check(what, (uint64_t)(o->ip_off + mi_be16(&b[o->ip_off + 2])), (uint64_t)len);
+    snprintf(what, sizeof(what), "%s IPv4 checksum", name);
+    check(what, mi_cksum_bytes(&b[o->ip_off], 20), 0);
+  }
+  snprintf(what, sizeof(what), "%s L4 length", name);
+  check(what, (uint64_t)(o->l4_off + l4_len), (uint64_t)len);
+  snprintf(what, sizeof(what), "%s L4 checksum", name);
+  if (!f->tcp && f->udp_zero) {
+    check(what, mi_be16(&b[o->l4_off + 6]), 0);
+  } else {
+    check(what, l4_sum(b, f, o, l4_len), 0xFFFF);
+  }
+}
+
+/* Ethernet, VLAN tags, IPv4 or IPv6 with one extension header, UDP or TCP
+ * and a payload, with correct lengths and checksums */
+static int plain_frame(const plain_t *f, uint8_t *b, plain_offsets_t *o)
+{
+  static const uint8_t macs[12] = {2, 0, 0, 0, 0, 1, 2, 0, 0, 0, 0, 2};
+  int                  l4_len   = (f->tcp ? 20 : 8) + f->payload;
+  int                  proto    = f->tcp ? 6 : 17;
+  int                  off      = 12;
+  int                  len;
+  int                  i;
+
+  memcpy(b, macs, 12);
+  for (i = 0; i < f->vlans; i++) {
+    mi_put_be32(&b[off], 0x81000064u + (uint32_t)i);
+    off += 4;
+  }
+  mi_put_be16(&b[off], f->ip6 ? 0x86DD : 0x0800);
+  off += 2;
+  o->ip_off = off;
+  if (f->ip6) {
+    mi_put_be32(&b[off], 0x60000000u | ((PLAIN_DSCP << 2 | 1u) << 20) | 0x12345u);
+    mi_put_be16(&b[off + 4], (uint16_t)(f->ext_bytes + l4_len));
+    b[off + 6] = (uint8_t)(f->ext_bytes ? 0 : proto);
+    b[off + 7] = 64;
+    for (i = 0; i < 32; i++) {
+      b[off + 8 + i] = (uint8_t)(i == 15 ? 1 : i == 31 ? 2 : (i % 16) < 2 ? 0x20 : 0);
+    }
+    off += 40;
+    if (f->ext_bytes) {
+      memset(&b[off], 0, (size_t)f->ext_bytes);
+      b[off]     = (uint8_t)proto;
+      b[off + 1] = (uint8_t)(f->ext_bytes / 8 - 1);
+      off += f->ext_bytes;
+    }
+  } else {
+    mi_put_be32(&b[off], 0x45000000u | ((PLAIN_DSCP << 2 | 1u) << 16) | (uint32_t)(20 + l4_len));
+    mi_put_be32(&b[off + 4], 0x00010000u);
+    mi_put_be32(&b[off + 8], 0x40000000u | ((uint32_t)proto << 16));
+    mi_put_be32(&b[off + 12], 0x0A000001u);
+    mi_put_be32(&b[off + 16], 0x0A000002u);
+    mi_put_be16(&b[off + 10], mi_cksum_bytes(&b[off], 20));
+    off += 20;
+  }
+  o->l4_off = off;
+  len       = off + l4_len;
+  memset(&b[off], 0, (size_t)(f->tcp ? 20 : 8));
+  mi_put_be32(&b[off], 0x04D210E1u);
+  if (f->tcp) {
+    mi_put_be32(&b[off + 4], 0x01020304u);
+    mi_put_be32(&b[off + 8], 0x0A0B0C0Du);
+    mi_put_be32(&b[off + 12], 0x50180200u);
+  } else {
+    mi_put_be16(&b[off + 4], (uint16_t)l4_len);
+  }
+  for (i = off + (f->tcp ? 20 : 8); i < len; i++) {
+    b[i] = (uint8_t)(i * 7 + 3);
+  }
+  if (f->tcp || !f->udp_zero) {
+    mi_put_be16(&b[off + (f->tcp ? 16 : 6)], (uint16_t)(~l4_sum(b, f, o, l4_len) & 0xFFFFu));
+  }
+  return len;
+}
+
+static void sink_setup(void)
+{
+  default_program();
+  set(MI_REG_NODE_ID, 0x11223344u);
+  set(MI_REG_SINK_PORTS, 0);
+}
+
+static mi_drv_source_t sink_source(uint16_t bitmap, int rhc)
+{
+  mi_drv_source_t source;
+
+  source.shim_port = SHIM_PORT;
+  source.shim_dscp = SHIM_DSCP;
+  source.bitmap    = bitmap;
+  source.rhc       = (uint8_t)rhc;
+  source.domain    = 0x5A5A;
+  return source;
+}
+
+/* Source, hops transit hops and a sink give back the plain frame. Returns
+ * the block end at the sink. */
+static int round_trip(const char *name, const plain_t *f, uint16_t bitmap, int hops)
+{
+  static uint8_t  plain[MI_MAX_BYTES];
+  static uint8_t  bytes[MI_MAX_BYTES];
+  mi_drv_source_t source = sink_source(bitmap, hops + 1);
+  plain_offsets_t o;
+  char            what[96];
+  int             words  = mi_bitmap_words(bitmap);
+  int             plain_len = plain_frame(f, plain, &o);
+  int             len;
+  int             shim_off;
+  int             strips = (int)reg(MI_REG_COUNTERS + 4u * MI_CNT_SINK_STRIP);
+  int             h;
+
+  check_sums(name, plain, plain_len, f, &o);
+  len = mi_drv_source_frame(&source, plain, plain_len, bytes);
+  snprintf(what, sizeof(what), "%s source length", name);
+  check(what, (uint64_t)len, (uint64_t)(plain_len + 12));
+  if (len < 0) {
+    return -1;
+  }
+  snprintf(what, sizeof(what), "%s source", name);
+  check_sums(what, bytes, len, f, &o);
+  shim_off = o.l4_off + (f->tcp ? 20 : 8);
+
+  /* transit hops push their words */
+  set(MI_REG_SINK_PORTS, ~SINK_PORT_BIT & 0xFFu);
+  for (h = 0; h < hops; h++) {
+    frame_start();
+    frame_bytes(bytes, len);
+    mi_model_frame(&frame_in, &frame_out);
+    snprintf(what, sizeof(what), "%s hop %d words", name, h + 1);
+    check(what, (uint64_t)frame_out.inserted_words, (uint64_t)words);
+    memcpy(bytes, frame_out.bytes, (size_t)frame_out.len);
+    len = frame_out.len;
+    snprintf(what, sizeof(what), "%s hop %d", name, h + 1);
+    check_sums(what, bytes, len, f, &o);
+  }
+
+  /* the sink strips the block */
+  set(MI_REG_SINK_PORTS, SINK_PORT_BIT);
+  frame_start();
+  frame_bytes(bytes, len);
+  mi_model_frame(&frame_in, &frame_out);
+  snprintf(what, sizeof(what), "%s sink case", name);
+  check(what, (uint64_t)frame_out.cover.tel_case, MI_TEL_STRIPPED);
+  snprintf(what, sizeof(what), "%s removed words", name);
+  check(what, (uint64_t)frame_out.removed_words, (uint64_t)(3 + words * hops));
+  snprintf(what, sizeof(what), "%s SINK_STRIP", name);
+  check(what, reg(MI_REG_COUNTERS + 4u * MI_CNT_SINK_STRIP), (uint64_t)(strips + 1));
+  snprintf(what, sizeof(what), "%s round trip", name);
+  check(what, (uint64_t)(frame_out.len == plain_len &&
+                         memcmp(frame_out.bytes, plain, (size_t)plain_len) == 0),
+        1);
+  set(MI_REG_SINK_PORTS, 0);
+  return shim_off + 12 + 4 * words * hops;
+}
+
+/* A sink frame of IPv4 and UDP with its shim length set to words */
+static int sink_frame(uint8_t *bytes, int payload, int words, plain_offsets_t *o)
+{
+  static uint8_t  plain[MI_MAX_BYTES];
+  static const plain_t f = {0, 0, 0, 0, 0, 0};
+  plain_t         g      = f;
+  mi_drv_source_t source = sink_source(0xFFC0, 5);
+  int             len;
+
+  g.payload = payload;
+  len       = mi_drv_source_frame(&source, plain, plain_frame(&g, plain, o), bytes);
+  bytes[o->l4_off + 9] = (uint8_t)words;
+  return len;
+}
+
+static void check_sink_error(const char *name, const uint8_t *bytes, int len)
+{
+  char     what[96];
+  uint32_t errors = reg(MI_REG_COUNTERS + 4u * MI_CNT_SINK_ERR);
+
+  frame_start();
+  frame_bytes(bytes, len);
+  mi_model_frame(&frame_in, &frame_out);
+  snprintf(what, sizeof(what), "%s case", name);
+  check(what, (uint64_t)frame_out.cover.tel_case, MI_TEL_SINK_ERR);
+  snprintf(what, sizeof(what), "%s unchanged", name);
+  check(what, (uint64_t)(frame_out.len == len && memcmp(frame_out.bytes, bytes, (size_t)len) == 0),
+        1);
+  snprintf(what, sizeof(what), "%s no export", name);
+  check(what, (uint64_t)frame_out.has_report, 0);
+  snprintf(what, sizeof(what), "%s SINK_ERR", name);
+  check(what, reg(MI_REG_COUNTERS + 4u * MI_CNT_SINK_ERR), errors + 1u);
+}
+
+static void test_sink_errors(void)
+{
+  static uint8_t  bytes[MI_MAX_BYTES];
+  plain_offsets_t o;
+  int             len;
+  int             words;
+
+  sink_setup();
+  set(MI_REG_CTRL, MI_CTRL_RPT);
+  set(MI_REG_SINK_PORTS, SINK_PORT_BIT);
+
+  /* shim lengths below 3 */
+  for (words = 0; words < 3; words++) {
+    char name[32];
+
+    len = sink_frame(bytes, 40, words, &o);
+    snprintf(name, sizeof(name), "shim length %d", words);
+    check_sink_error(name, bytes, len);
+  }
+
+  /* a one-beat frame: the block may end at the last byte, not past it */
+  len = sink_frame(bytes, 40, 14, &o);
+  check("one-beat frame length", (uint64_t)len, 94);
+  check_sink_error("block past a one-beat frame", bytes, len);
+  len = sink_frame(bytes, 40, 13, &o);
+  frame_start();
+  frame_bytes(bytes, len);
+  mi_model_frame(&frame_in, &frame_out);
+  check("block at the frame end", (uint64_t)frame_out.cover.tel_case, MI_TEL_STRIPPED);
+  check("block at the frame end length", (uint64_t)frame_out.len, 42);
+  check("block at the frame end export", (uint64_t)frame_out.has_report, 1);
+
+  /* A three-beat frame takes its length from the IP header (412 bytes).
+   * A block past that is the first case, and a block within it but past the
+   * 290 bytes received the second. */
+  len = sink_frame(bytes, 358, 100, &o);
+  check("long frame length", (uint64_t)len, 412);
+  check_sink_error("block past the IP length", bytes, 300);
+  bytes[o.l4_off + 9] = 64;
+  check_sink_error("block past the received frame", bytes, 290);
+  frame_start();
+  frame_bytes(bytes, 298);
+  mi_model_frame(&frame_in, &frame_out);
+  check("block at the received end", (uint64_t)frame_out.cover.tel_case, MI_TEL_STRIPPED);
+  check("block at the received end length", (uint64_t)frame_out.len, 42);
+  check("block at the received end header-path length", (uint64_t)frame_out.hdr_len, 412);
+
+  /* a sink frame counts in none of the transit counters */
+  check("sink INSERTED", reg(MI_REG_COUNTERS + 4u * MI_CNT_INSERTED), 0);
+  check("sink TEL_MISMATCH", reg(MI_REG_COUNTERS + 4u * MI_CNT_TEL_MISMATCH), 0);
+  check("sink HOP_EXCEEDED", reg(MI_REG_COUNTERS + 4u * MI_CNT_HOP_EXCEEDED), 0);
+  check("sink MTU_EXCEEDED", reg(MI_REG_COUNTERS + 4u * MI_CNT_MTU_EXCEEDED), 0);
+  check("SINK_STRIP", reg(MI_REG_COUNTERS + 4u * MI_CNT_SINK_STRIP), 2);
+  check("SINK_ERR", reg(MI_REG_COUNTERS + 4u * MI_CNT_SINK_ERR), 6);
+
+  /* hop_ml, rhc and the MTU are not checked at a sink */
+  len = sink_frame(bytes, 40, 3, &o);
+  bytes[o.l4_off + 14] = 0x0B;
+  bytes[o.l4_off + 15] = 0;
+  set(MI_REG_MTU + 4u * 5u, 60);
+  frame_start();
+  frame_bytes(bytes, len);
+  mi_model_frame(&frame_in, &frame_out);
+  check("no checks at a sink", (uint64_t)frame_out.cover.tel_case, MI_TEL_STRIPPED);
+  set(MI_REG_MTU + 4u * 5u, 9216);
+}
+
+/* A block that ends exactly at the window edge needs a shim offset that is
+ * a multiple of 4, which Ethernet frames never have, so the UDP header is
+ * parsed with two bytes more */
+static void test_sink_window_edge(void)
+{
+  static uint8_t  bytes[MI_MAX_BYTES];
+  static uint8_t  plain[MI_MAX_BYTES];
+  plain_t         f = {0, 0, 0, 0, 260, 0};
+  plain_offsets_t o;
+  int             len;
+  int             e;
+
+  sink_setup();
+  set(MI_REG_SINK_PORTS, SINK_PORT_BIT);
+  for (e = 0; e < MI_PG_ENTRIES; e++) {
+    mi_pg_entry_t *entry = &mi_model->bank[1].pg[e];
+
+    if ((entry->keyx & 0xFFu) == MI_DRV_ST_UDP && (entry->keyx & 0x100u)) {
+      entry->len = 10;
+    }
+  }
+  len = plain_frame(&f, plain, &o);
+  memcpy(bytes, plain, (size_t)len);
+  mi_put_be16(&bytes[36], SHIM_PORT);
+  mi_put_be32(&bytes[44], 0x10350000u | 0x10E1u);
+  mi_put_be32(&bytes[48], 0x10000C00u);
+  mi_put_be32(&bytes[52], 0xFFC05A5Au);
+  mi_put_be16(&bytes[40], 0);
+  mi_put_be16(&bytes[40], (uint16_t)(~l4_sum(bytes, &f, &o, len - 34) & 0xFFFFu));
+  frame_start();
+  frame_bytes(bytes, len);
+  mi_model_frame(&frame_in, &frame_out);
+  check("window edge case", (uint64_t)frame_out.cover.tel_case, MI_TEL_STRIPPED);
+  check("window edge length", (uint64_t)frame_out.len, (uint64_t)(len - 212));
+  check("window edge port", mi_be16(&frame_out.bytes[36]), 0x10E1);
+  check("window edge bytes behind", (uint64_t)memcmp(&frame_out.bytes[44], &bytes[256],
+                                                     (size_t)(len - 256)), 0);
+  check_sums("window edge", frame_out.bytes, frame_out.len, &f, &o);
+}
+
+/* Exports: version 2 header, every reason in one report, the clone up to
+ * the block end; a sink error frame reports its flow watch reasons as a
+ * transit frame; the control word's sink bit set and cleared by programs */
+static void test_sink_report(void)
+{
+  static const uint32_t data[4] = {0x00000B00u, 0x00000900u, 0, 0};
+  static const plain_t  deep    = {1, 0, 2, 64, 300, 0};
+  static uint8_t        bytes[MI_MAX_BYTES];
+  static uint8_t        plain[MI_MAX_BYTES];
+  mi_drv_source_t       source = sink_source(0xFFC0, 30);
+  plain_offsets_t       o;
+  uint32_t              ops[16];
+  int                   len;
+  int                   h;
+  int                   i;
+
+  sink_setup();
+  set(MI_REG_CTRL, MI_CTRL_RPT);
+  for (i = 0; i < MI_TEMPLATE_WORDS; i++) {
+    set(MI_REG_RPT_BASE + 0x40u + 4u * (uint32_t)i, 0x01010101u * (uint32_t)i);
+  }
+
+  /* export of a block of 39 words, without flow watch */
+  set(MI_REG_SINK_PORTS, SINK_PORT_BIT);
+  len = sink_frame(plain, 200, 39, &o);
+  frame_start();
+  frame_bytes(plain, len);
+  mi_model_frame(&frame_in, &frame_out);
+  check("export case", (uint64_t)frame_out.cover.tel_case, MI_TEL_STRIPPED);
+  check("export reasons", frame_out.rpt_reasons, 0x80);
+  check("export collector", (uint64_t)frame_out.rpt_collector, 0);
+  check("export length", (uint64_t)frame_out.rpt_len, 58 + 48 + 198);
+  check("export header", mi_be32(&frame_out.rpt[42]), 0x2080C000u | 198u);
+  check("export queue and length", mi_be32(&frame_out.rpt[54]), 0x07000000u | (uint32_t)len);
+  check("export node word", mi_be32(&frame_out.rpt[58]), 0x11223344u);
+  check("export clone", (uint64_t)memcmp(&frame_out.rpt[106], plain, 198), 0);
+  check("export IPv4 length", mi_be16(&frame_out.rpt[16]), 58 + 48 + 198 - 14);
+  check("export UDP length", mi_be16(&frame_out.rpt[38]), 58 + 48 + 198 - 34);
+
+  /* the longest stack exported whole, ten beats */
+  len = mi_drv_source_frame(&source, plain, plain_frame(&deep, plain, &o), bytes);
+  set(MI_REG_SINK_PORTS, 0);
+  for (h = 0; h < 21; h++) {
+    frame_start();
+    frame_bytes(bytes, len);
+    mi_model_frame(&frame_in, &frame_out);
+    memcpy(bytes, frame_out.bytes, (size_t)frame_out.len);
+    len = frame_out.len;
+  }
+  set(MI_REG_SINK_PORTS, SINK_PORT_BIT);
+  frame_start();
+  frame_bytes(bytes, len);
+  mi_model_frame(&frame_in, &frame_out);
+  check("deep export length", (uint64_t)frame_out.rpt_len, 58 + 48 + 1154);
+  check("deep export beats", (uint64_t)((frame_out.rpt_len + 127) / 128), 10);
+  check("deep export header", mi_be32(&frame_out.rpt[42]), 0x2080C000u | 1154u);
+  check("deep export clone", (uint64_t)memcmp(&frame_out.rpt[106], bytes, 1154), 0);
+
+  /* flow watch on: new flow and sink export in one report, and a sink
+   * error frame with only its flow watch reason */
+  set(MI_REG_CTRL, MI_CTRL_FW | MI_CTRL_RPT);
+  set(MI_REG_FW_HASH_SEL, 0x80000000u | (MI_DRV_C_L4 + 2));
+  memset(ops, 0, sizeof(ops));
+  ops[0] = mi_drv_op(9, 0, mi_drv_opnd(1, 0), mi_drv_opnd(1, 1), 0);
+  mi_drv_program(&bus, 0, 0, ops, 0, 0);
+  mi_drv_stage_default(&bus, 0, 0, data);
+  mi_drv_stage_enable(&bus, 0, 1);
+  len = sink_frame(plain, 200, 39, &o);
+  frame_start();
+  frame_bytes(plain, len);
+  mi_model_frame(&frame_in, &frame_out);
+  check("export with flow reasons", frame_out.rpt_reasons, 0x84);
+  check("export with flow reasons collector", (uint64_t)frame_out.rpt_collector, 1);
+  check("export with flow reasons header", mi_be32(&frame_out.rpt[42]), 0x2084C000u | 198u);
+  plain[o.l4_off + 9] = 2;
+  frame_start();
+  frame_bytes(plain, len);
+  mi_model_frame(&frame_in, &frame_out);
+  check("sink error case", (uint64_t)frame_out.cover.tel_case, MI_TEL_SINK_ERR);
+  check("sink error reasons", frame_out.rpt_reasons, 0x04);
+  check("sink error report header", mi_be32(&frame_out.rpt[42]), 0x2004C000u | 128u);
+  check("sink error report length", (uint64_t)frame_out.rpt_len, 58 + 48 + 128);
+  check("sink error clone", (uint64_t)memcmp(&frame_out.rpt[106], plain, 128), 0);
+
+  /* a program clears the sink bit of a sink port, and sets it elsewhere */
+  ops[0] = mi_drv_op(9, 0, mi_drv_opnd(2, 0), mi_drv_opnd(1, 1), 0);
+  ops[1] = mi_drv_op(9, 0, mi_drv_opnd(1, 2), mi_drv_opnd(1, 3), 0);
+  mi_drv_program(&bus, 0, 0, ops, 0, 0);
+  {
+    uint32_t toggle[4] = {0, 0, 0x1000u, 0};
+
+    mi_drv_stage_default(&bus, 0, 0, toggle);
+  }
+  len = sink_frame(plain, 40, 3, &o);
+  frame_start();
+  frame_bytes(plain, len);
+  mi_model_frame(&frame_in, &frame_out);
+  check("sink bit cleared", (uint64_t)frame_out.cover.tel_case, MI_TEL_INSERTED);
+  set(MI_REG_SINK_PORTS, 0);
+  {
+    uint32_t toggle[4] = {0, 0, 0x1000u, 0x1000u};
+
+    mi_drv_stage_default(&bus, 0, 0, toggle);
+  }
+  frame_start();
+  frame_bytes(plain, len);
+  mi_model_frame(&frame_in, &frame_out);
+  check("sink bit set", (uint64_t)frame_out.cover.tel_case, MI_TEL_STRIPPED);
+  check("sink bit set length", (uint64_t)frame_out.len, (uint64_t)(len - 12));
+  check("SINK_PORTS mask", (uint64_t)(mi_model_reg_write(MI_REG_SINK_PORTS, 0xFFFFFFFFu, 0xF) == 0 &&
+                                      reg(MI_REG_SINK_PORTS) == 0xFFu), 1);
+}
+
+static void test_sink_round_trip(void)
+{
+  static const plain_t ipv4_udp      = {0, 0, 0, 0, 40, 0};
+  static const plain_t ipv4_udp_zero = {0, 0, 0, 0, 41, 1};
+  static const plain_t ipv6_udp      = {1, 0, 0, 0, 40, 0};
+  static const plain_t ipv6_udp_zero = {1, 0, 0, 0, 40, 1};
+  static const plain_t ipv4_tcp      = {0, 1, 1, 0, 33, 0};
+  static const plain_t ipv6_tcp      = {1, 1, 2, 8, 60, 0};
+  static const plain_t deep          = {1, 0, 2, 64, 300, 0};
+  int                  h;
+
+  sink_setup();
+
+  /* block ends before, just before, across and past byte 256 */
+  check("IPv4 UDP four hops end", (uint64_t)round_trip("IPv4 UDP 4x12", &ipv4_udp, 0xFFC0, 4), 246);
+  check("IPv4 UDP 5x10 end", (uint64_t)round_trip("IPv4 UDP 5x10", &ipv4_udp, 0xF7C0, 5), 254);
+  check("IPv4 UDP 17x3 end", (uint64_t)round_trip("IPv4 UDP 17x3", &ipv4_udp, 0xE000, 17), 258);
+  check("IPv6 UDP 23x2 end", (uint64_t)round_trip("IPv6 UDP 23x2", &ipv6_udp, 0x0800, 23), 258);
+  check("IPv4 UDP five hops end", (uint64_t)round_trip("IPv4 UDP 5x12", &ipv4_udp, 0xFFC0, 5), 294);
+  check("IPv6 UDP four hops end", (uint64_t)round_trip("IPv6 UDP 4x12", &ipv6_udp, 0xFFC0, 4), 266);
+
+  /* every hop count from one to six, UDP checksum zero and nonzero, TCP */
+  for (h = 1; h <= 6; h++) {
+    round_trip("IPv4 UDP zero", &ipv4_udp_zero, 0xE000, h);
+    round_trip("IPv6 UDP zero", &ipv6_udp_zero, 0x8000, h);
+    round_trip("IPv4 TCP", &ipv4_tcp, 0xF000, h);
+    round_trip("IPv6 TCP", &ipv6_tcp, 0x7FC0, h);
+  }
+
+  /* a source block with no hop words, and the longest block, which ends in
+   * the tenth beat */
+  round_trip("IPv4 TCP no hops", &ipv4_tcp, 0xFFC0, 0);
+  check("longest block end", (uint64_t)round_trip("deep 21x12", &deep, 0xFFC0, 21), 1154);
+  check("longest block beats", (uint64_t)(1153 / 128), 9);
+  check("sink model errors", (uint64_t)mi_model_errors(), 0);
+}
+
+/* ========================================================================= */
 /* Checksums and CRC                                                         */
 /* ========================================================================= */
 
@@ -1012,9 +1532,9 @@ static void test_registers(void)
   /* access rules */
   check("partial strobe", (uint64_t)mi_model_reg_write(MI_REG_NODE_ID, 1, 0x3), 2);
   check("partial strobe no effect", reg(MI_REG_NODE_ID), 0);
-  check("unmapped write", (uint64_t)mi_model_reg_write(0x0418, 1, 0xF), 2);
+  check("unmapped write", (uint64_t)mi_model_reg_write(0x041C, 1, 0xF), 2);
   data = 0xFFFFFFFFu;
-  check("unmapped read", (uint64_t)mi_model_reg_read(0x0418, &data), 2);
+  check("unmapped read", (uint64_t)mi_model_reg_read(0x041C, &data), 2);
   check("unmapped read data", data, 0);
   check("RO write okay", (uint64_t)mi_model_reg_write(MI_REG_ID, 0, 0xF), 0);
   check("RO write ignored", reg(MI_REG_ID), 0x4D494E54u);
@@ -1420,7 +1940,7 @@ static void test_report(void)
   check("report collector", (uint64_t)frame_out.rpt_collector, 1);
   check_bytes("report frame", frame_out.rpt, frame_out.rpt_len,
               "0200000000aa0200000000bb080045000070000040004011261a0a0000010a000063"
-              "c35017d4005c00001004014000000000112233440700004011223344020000000001"
+              "c35017d4005c00002004104000000000112233440700004011223344020000000001"
               "02000000000208004500003200010000401166b80a0000010a00000204d21389001e"
               "5dd91003123410000c05ffc00042a0a1a2a3a4a5a6a7a8a9");
   check("frame without block unchanged", (uint64_t)frame_out.len, 64);
@@ -1485,7 +2005,7 @@ static void test_rpt_request(void)
   check("full bucket", (uint64_t)mi_model_rpt_request(&req, 1300, 0, -1, &out), MI_RPT_SENT);
   check("report length", (uint64_t)out.rpt_len, 65);
   check("report collector", (uint64_t)out.rpt_collector, 2);
-  check("report word 0", mi_be32(&out.rpt[42]), 0x10040103u);
+  check("report word 0", mi_be32(&out.rpt[42]), 0x20841003u);
   check("report sequence", mi_be32(&out.rpt[46]), 0);
   check("report node", mi_be32(&out.rpt[50]), 0x11223344u);
   check("report word 3", mi_be32(&out.rpt[54]), 0x2A000123u);
@@ -1499,18 +2019,18 @@ static void test_rpt_request(void)
   check("0.99 tokens", (uint64_t)mi_model_rpt_request(&req, 1399, 0, -1, &out), MI_RPT_DROP_TOKEN);
   check("one token", (uint64_t)mi_model_rpt_request(&req, 1400, 0, -1, &out), MI_RPT_SENT);
 
-  /* A full FIFO is taken from the caller from RPT_FIFO_DEPTH reports held
-   * and forced at RPT_FIFO_DEPTH + 5 */
+  /* A full FIFO is taken from the caller past RPT_FIFO_BEATS beats held
+   * and forced past the beats the path behind it can hold */
   mi_model_rpt_write(base + MI_RPT_RATE, 0xFFFFFFFFu, 2000);
   mi_model_rpt_write(base + MI_RPT_BURST, 255u, 2000);
-  check("full below the FIFO depth", (uint64_t)mi_model_rpt_request(&req, 3000, 1, -1, &out),
+  check("full below the FIFO beats", (uint64_t)mi_model_rpt_request(&req, 3000, 1, -1, &out),
         MI_RPT_SENT);
-  while (mi_model_rpt_held() < MI_RPT_FIFO) {
+  while (mi_model_rpt_held_beats() < MI_RPT_FIFO) {
     mi_model_rpt_request(&req, 3000, 0, -1, &out);
   }
-  check("full at the FIFO depth", (uint64_t)mi_model_rpt_request(&req, 3000, 1, -1, &out),
+  check("full at the FIFO beats", (uint64_t)mi_model_rpt_request(&req, 3000, 1, -1, &out),
         MI_RPT_DROP_FULL);
-  while (mi_model_rpt_held() < MI_RPT_FIFO + 5) {
+  while (mi_model_rpt_held_beats() < MI_RPT_FIFO + MI_RPT_PATH_BEATS) {
     mi_model_rpt_request(&req, 3000, 0, -1, &out);
   }
   check("FIFO and path full", (uint64_t)mi_model_rpt_request(&req, 3000, 0, -1, &out),
@@ -1523,10 +2043,11 @@ static void test_rpt_request(void)
   check("followed outcome", (uint64_t)mi_model_rpt_request(&req, 3000, 0, MI_RPT_DROP_TOKEN, &out),
         MI_RPT_SENT);
   check("no report when followed", (uint64_t)out.has_report, 0);
-  check("RPT_SEQ", reg(base + MI_RPT_SEQ), (uint64_t)(MI_RPT_FIFO + 5));
+  check("RPT_SEQ", reg(base + MI_RPT_SEQ), (uint64_t)(MI_RPT_FIFO + MI_RPT_PATH_BEATS));
   set(MI_REG_CTRL, 0);
   check("reports off", (uint64_t)mi_model_rpt_request(&req, 3000, 0, -1, &out), MI_RPT_DROP_OFF);
-  check("RPT_SENT", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_SENT), (uint64_t)(MI_RPT_FIFO + 5));
+  check("RPT_SENT", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_SENT),
+        (uint64_t)(MI_RPT_FIFO + MI_RPT_PATH_BEATS));
   check("RPT_DROP_TOKEN", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_DROP_TOKEN), 3);
   check("RPT_DROP_FULL", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_DROP_FULL), 2);
   check("RPT_DROP_OFF", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_DROP_OFF), 1);
@@ -1766,6 +2287,10 @@ int main(void)
   test_fw_slot();
   test_ecc_log();
   test_rpt_request();
+  test_sink_round_trip();
+  test_sink_errors();
+  test_sink_window_edge();
+  test_sink_report();
   check("model errors", (uint64_t)mi_model_errors(), 0);
 
   printf("%d checks, %d failures\n", checks, failures);
