@@ -616,6 +616,41 @@ static void test_sink_report(void)
                                       reg(MI_REG_SINK_PORTS) == 0xFFu), 1);
 }
 
+/* Containers written in front of the block and inside it: the first stay,
+ * the second leave with the block, and every checksum holds */
+static void test_sink_write_back(void)
+{
+  static const uint32_t data[4] = {0, 0, 0, 0};
+  static uint8_t        bytes[MI_MAX_BYTES];
+  static uint8_t        plain[MI_MAX_BYTES];
+  plain_t               f      = {0, 0, 0, 0, 40, 0};
+  mi_drv_source_t       source = sink_source(0xFFC0, 5);
+  plain_offsets_t       o;
+  uint32_t              ops[16];
+  int                   plain_len;
+  int                   len;
+
+  sink_setup();
+  set(MI_REG_SINK_PORTS, SINK_PORT_BIT);
+  memset(ops, 0, sizeof(ops));
+  ops[0] = mi_drv_op(1, MI_DRV_C_IP + 1, mi_drv_opnd(3, 0), mi_drv_opnd(2, 0x55), 0);
+  ops[1] = mi_drv_op(1, MI_DRV_C_TEL, mi_drv_opnd(3, 0), mi_drv_opnd(2, 0x66), 0);
+  mi_drv_program(&bus, 0, 0, ops, 0, 0);
+  mi_drv_stage_default(&bus, 0, 0, data);
+  mi_drv_stage_enable(&bus, 0, 1);
+  plain_len = plain_frame(&f, plain, &o);
+  len       = mi_drv_source_frame(&source, plain, plain_len, bytes);
+  frame_start();
+  frame_bytes(bytes, len);
+  mi_model_frame(&frame_in, &frame_out);
+  check("write-back strip case", (uint64_t)frame_out.cover.tel_case, MI_TEL_STRIPPED);
+  check("write-back strip length", (uint64_t)frame_out.len, (uint64_t)plain_len);
+  check("word in front written", mi_be32(&frame_out.bytes[o.ip_off + 4]), 0x55);
+  check("bytes behind the block", (uint64_t)memcmp(&frame_out.bytes[o.l4_off + 8],
+                                                   &plain[o.l4_off + 8], 40), 0);
+  check_sums("write-back strip", frame_out.bytes, frame_out.len, &f, &o);
+}
+
 static void test_sink_round_trip(void)
 {
   static const plain_t ipv4_udp      = {0, 0, 0, 0, 40, 0};
@@ -2053,6 +2088,95 @@ static void test_rpt_request(void)
   check("RPT_DROP_OFF", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_DROP_OFF), 1);
 }
 
+/* A report of b beats takes b tokens and b FIFO beats, and leaves beat by
+ * beat */
+static void test_rpt_beats(void)
+{
+  static mi_frame_out_t out;
+  static mi_rpt_req_t   big;
+  static mi_rpt_req_t   small;
+  uint32_t              base = MI_REG_RPT_BASE + 3u * MI_REG_RPT_STRIDE;
+  int                   i;
+
+  mi_model_reset();
+  mi_model_rpt_reset();
+  set(MI_REG_CTRL, MI_CTRL_RPT);
+  check("beats of 128 bytes", (uint64_t)mi_model_rpt_beats(0, 70), 1);
+  check("beats of 129 bytes", (uint64_t)mi_model_rpt_beats(0, 71), 2);
+  check("beats of the longest export", (uint64_t)mi_model_rpt_beats(12, MI_RPT_CLONE_MAX), 11);
+
+  memset(&big, 0, sizeof(big));
+  big.collector   = 3;
+  big.reasons     = 0x80u;
+  big.md_words    = 12;
+  big.clone_bytes = MI_RPT_CLONE_MAX;
+  big.qid         = 5;
+  big.hdr_len     = 1400;
+  for (i = 0; i < MI_RPT_CLONE_MAX; i++) {
+    big.clone[i] = (uint8_t)(i * 3);
+  }
+  memset(&small, 0, sizeof(small));
+  small.collector   = 3;
+  small.reasons     = 0x01u;
+  small.clone_bytes = 10;
+
+  /* half a token per ns: 10.5 tokens do not pay for 11 beats */
+  mi_model_rpt_write(base + MI_RPT_RATE, 0x80000000u, 0);
+  mi_model_rpt_write(base + MI_RPT_BURST, 11u, 0);
+  check("10.5 tokens for 11 beats", (uint64_t)mi_model_rpt_request(&big, 21, 0, -1, &out),
+        MI_RPT_DROP_TOKEN);
+  check("11 tokens for 11 beats", (uint64_t)mi_model_rpt_request(&big, 22, 0, -1, &out),
+        MI_RPT_SENT);
+  check("longest report length", (uint64_t)out.rpt_len, 58 + 48 + MI_RPT_CLONE_MAX);
+  check("longest report header", mi_be32(&out.rpt[42]), 0x2080C000u | MI_RPT_CLONE_MAX);
+  check("longest report clone", (uint64_t)memcmp(&out.rpt[106], big.clone, MI_RPT_CLONE_MAX), 0);
+  check("longest report UDP length", mi_be16(&out.rpt[38]), 58 + 48 + MI_RPT_CLONE_MAX - 34);
+  check("held beats", (uint64_t)mi_model_rpt_held_beats(), 11);
+  check("bucket emptied", (uint64_t)mi_model_rpt_request(&small, 22, 0, -1, &out),
+        MI_RPT_DROP_TOKEN);
+  check("one token for one beat", (uint64_t)mi_model_rpt_request(&small, 24, 0, -1, &out),
+        MI_RPT_SENT);
+
+  /* FIFO beats: sure to fit up to RPT_FIFO_BEATS, the caller's full past
+   * it, and never past the path beats behind the FIFO */
+  mi_model_rpt_write(base + MI_RPT_RATE, 0xFFFFFFFFu, 24);
+  mi_model_rpt_write(base + MI_RPT_BURST, 255u, 24);
+  while (mi_model_rpt_held_beats() + 11 <= MI_RPT_FIFO) {
+    check("fits below the FIFO beats", (uint64_t)mi_model_rpt_request(&big, 1000, 1, -1, &out),
+          MI_RPT_SENT);
+  }
+  while (mi_model_rpt_held_beats() < MI_RPT_FIFO) {
+    mi_model_rpt_request(&small, 1000, 0, -1, &out);
+  }
+  check("one beat past the FIFO, full", (uint64_t)mi_model_rpt_request(&small, 1000, 1, -1, &out),
+        MI_RPT_DROP_FULL);
+  check("eleven beats past the path", (uint64_t)mi_model_rpt_request(&big, 1000, 0, -1, &out),
+        MI_RPT_DROP_FULL);
+  for (i = 0; i < MI_RPT_PATH_BEATS; i++) {
+    check("one beat past the FIFO, not full",
+          (uint64_t)mi_model_rpt_request(&small, 1000, 0, -1, &out), MI_RPT_SENT);
+  }
+  check("one beat past the path", (uint64_t)mi_model_rpt_request(&small, 1000, 0, -1, &out),
+        MI_RPT_DROP_FULL);
+
+  /* the oldest report leaves beat by beat */
+  for (i = 0; i < 10; i++) {
+    mi_model_rpt_beat_left();
+  }
+  check("beats left of the oldest", (uint64_t)mi_model_rpt_held_beats(),
+        (uint64_t)(MI_RPT_FIFO + MI_RPT_PATH_BEATS - 10));
+  mi_model_rpt_left();
+  check("oldest gone", (uint64_t)mi_model_rpt_held_beats(),
+        (uint64_t)(MI_RPT_FIFO + MI_RPT_PATH_BEATS - 11));
+  while (mi_model_rpt_held() > 0) {
+    mi_model_rpt_left();
+  }
+  check("all gone", (uint64_t)mi_model_rpt_held_beats(), 0);
+  check("RPT_DROP_FULL in beats", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_DROP_FULL), 3);
+  check("RPT_DROP_TOKEN in beats", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_DROP_TOKEN), 2);
+  check("report beat model errors", (uint64_t)mi_model_errors(), 0);
+}
+
 /* The flow of test_report holds the one valid record. Its frame reads and
  * writes back the whole word: one event for the three bad neighbours,
  * shown by the first uncorrectable one, which is stored invalid. */
@@ -2287,10 +2411,12 @@ int main(void)
   test_fw_slot();
   test_ecc_log();
   test_rpt_request();
+  test_rpt_beats();
   test_sink_round_trip();
   test_sink_errors();
   test_sink_window_edge();
   test_sink_report();
+  test_sink_write_back();
   check("model errors", (uint64_t)mi_model_errors(), 0);
 
   printf("%d checks, %d failures\n", checks, failures);
