@@ -587,11 +587,13 @@ int mi_drv_source_frame(const mi_drv_source_t *source, const uint8_t *in, int le
   } else if (ip6) {
     old_word = mi_be16(&out[ip_off]);
     next     = (old_word >> 6) & 0x3Fu;
-    mi_put_be16(&out[ip_off], (uint16_t)((old_word & ~0x0FC0u) | ((source->shim_dscp & 0x3Fu) << 6)));
+    mi_put_be16(&out[ip_off],
+                (uint16_t)((old_word & ~0x0FC0u) | ((source->shim_dscp & 0x3Fu) << 6)));
   } else {
     old_word = mi_be16(&out[ip_off]);
     next     = (old_word >> 2) & 0x3Fu;
-    mi_put_be16(&out[ip_off], (uint16_t)((old_word & ~0x00FCu) | ((source->shim_dscp & 0x3Fu) << 2)));
+    mi_put_be16(&out[ip_off],
+                (uint16_t)((old_word & ~0x00FCu) | ((source->shim_dscp & 0x3Fu) << 2)));
     word_change(&ip_sum, old_word, mi_be16(&out[ip_off]));
   }
 

@@ -156,8 +156,8 @@ static void add_length(uint8_t *bytes, int len, int offset, int add)
 static void restore_carrier(const frame_pair_t *f, const mi_edit_t *e, int shim_off)
 {
   uint32_t next;
-  int      carrier = -1;
-  int      hclass  = MI_CLASS_OTHER;
+  int      carrier  = -1;
+  int      hclass   = MI_CLASS_OTHER;
   int      ip_class = 0;
   int      ip;
   int      h;
@@ -206,11 +206,11 @@ int mi_model_edit(const uint8_t *in, int len, const mi_edit_t *e, uint8_t *out)
   frame_pair_t   f;
   int            order[MI_HDRS];
   int            count    = 0;
-  int            shim_off = -1;
-  int            tel_off  = -1;
-  int            words    = 0;
+  int            shim_off  = -1;
+  int            tel_off   = -1;
+  int            words     = 0;
   int            block_end = -1;
-  int            change   = 0;
+  int            change    = 0;
   int            at;
   int            c;
   int            h;

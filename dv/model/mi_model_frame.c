@@ -551,8 +551,8 @@ void mi_model_frame(const mi_frame_in_t *in, mi_frame_out_t *out)
     out->inserted_words = edit.words;
   }
 
-  /* flow watch and report, one per frame with every reason; a stripped
-   * sink frame exports its block with the clone up to the block end */
+  /* One report carries every reason. A stripped sink frame exports its
+   * block, cloned up to the block end. */
   if ((m->ctrl & MI_CTRL_FW) && (ctrl & MI_CTRL_FW_ENABLE)) {
     reasons = flow_watch(&hv, in, &hop);
   }

@@ -8,6 +8,8 @@
 
 #define ONE_TOKEN   (1ull << 32)
 #define LONG_GAP_NS (1ull << 32)
+#define FIXED_BYTES 58
+#define BEAT_BYTES  128
 
 /* Bucket contents in units of 2^-32 tokens, and the time they were taken at */
 static uint64_t bucket[MI_COLLECTORS];
@@ -74,9 +76,11 @@ int mi_model_rpt_write(uint32_t addr, uint32_t data, uint64_t now_ns)
 int mi_model_rpt_beats(int md_words, int clone_bytes)
 {
   int words = md_words < 0 ? 0 : (md_words > MI_MAX_MD ? MI_MAX_MD : md_words);
-  int clone = clone_bytes < 0 ? 0 : (clone_bytes > MI_RPT_CLONE_MAX ? MI_RPT_CLONE_MAX : clone_bytes);
+  int clone = clone_bytes < 0 ? 0 : clone_bytes;
 
-  return (58 + 4 * words + clone + 127) / 128;
+  clone = clone > MI_RPT_CLONE_MAX ? MI_RPT_CLONE_MAX : clone;
+
+  return (FIXED_BYTES + 4 * words + clone + BEAT_BYTES - 1) / BEAT_BYTES;
 }
 
 int mi_model_rpt_request(const mi_rpt_req_t *req, uint64_t now_ns, int full, int follow,
