@@ -651,6 +651,42 @@ static void test_sink_write_back(void)
   check_sums("write-back strip", frame_out.bytes, frame_out.len, &f, &o);
 }
 
+/* The edit on its own: a strip without a carrier restores nothing, and a
+ * checksum of a header inside the block is left alone */
+static void test_strip_edit(void)
+{
+  static mi_edit_t edit;
+  uint8_t          in[64];
+  uint8_t          out[64];
+  int              len;
+  int              i;
+
+  for (i = 0; i < 64; i++) {
+    in[i] = (uint8_t)(i + 1);
+  }
+  memset(&edit, 0, sizeof(edit));
+  edit.shim_off      = 8;
+  edit.strip         = 1;
+  edit.strip_words   = 4;
+  edit.hdr[0].valid  = 1;
+  edit.hdr[0].hclass = MI_CLASS_UDP;
+  edit.hdr[0].offset = 12;
+  len                = mi_model_edit(in, 40, &edit, out);
+  check("strip edit length", (uint64_t)len, 24);
+  check("strip edit front", (uint64_t)memcmp(out, in, 8), 0);
+  check("strip edit behind", (uint64_t)memcmp(&out[8], &in[24], 16), 0);
+
+  /* a UDP carrier in front: port restored, length down by 16 */
+  edit.hdr[0].offset = 0;
+  in[6]              = 0;
+  in[7]              = 0;
+  len                = mi_model_edit(in, 40, &edit, out);
+  check("strip edit carrier port", mi_be16(&out[2]), mi_be16(&in[10]));
+  check("strip edit carrier length", mi_be16(&out[4]), (uint16_t)(mi_be16(&in[4]) - 16));
+  check("strip edit zero checksum", mi_be16(&out[6]), 0);
+  check("strip edit carrier length out", (uint64_t)len, 24);
+}
+
 static void test_sink_round_trip(void)
 {
   static const plain_t ipv4_udp      = {0, 0, 0, 0, 40, 0};
@@ -2412,6 +2448,7 @@ int main(void)
   test_ecc_log();
   test_rpt_request();
   test_rpt_beats();
+  test_strip_edit();
   test_sink_round_trip();
   test_sink_errors();
   test_sink_window_edge();
