@@ -238,6 +238,7 @@ package tb_pkg;
   localparam bit [15:0] REG_UTIL_INTERVAL = 16'h040C;
   localparam bit [15:0] REG_TMD_USER_CONT = 16'h0410;
   localparam bit [15:0] REG_REPORT_BITMAP = 16'h0414;
+  localparam bit [15:0] REG_SINK_PORTS = 16'h0418;
   localparam bit [15:0] REG_MTU = 16'h0420;
   localparam bit [15:0] REG_FW_HASH_SEL = 16'h0500;
   localparam bit [15:0] REG_FW_LAT_SHIFT = 16'h0530;

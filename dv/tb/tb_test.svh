@@ -1005,6 +1005,7 @@ class tb_test;
         REG_UTIL_INTERVAL,
         REG_TMD_USER_CONT,
         REG_REPORT_BITMAP,
+        REG_SINK_PORTS,
         REG_MTU,
         REG_MTU + 16'd28
     };

@@ -41,7 +41,7 @@ package mi_csr_ref_pkg;
   localparam int unsigned SCRUB_RESET = 'h1000;
   localparam int SWEEP_CYCLES = 16384;
   localparam int TBL_WORDS = 17;
-  localparam int FRAME_COUNTERS = 18;
+  localparam int FRAME_COUNTERS = 20;
   localparam int IRQ_BITS = 6;
 
   // Error log numbers seen at the registers. Stage s owns RAMs 5s to 5s + 4
@@ -82,6 +82,8 @@ package mi_csr_ref_pkg;
   function automatic logic [FRAME_COUNTERS-1:0] event_bits(input frame_events_t ev);
     logic [FRAME_COUNTERS-1:0] bits;
     bits = {
+      ev.sink_err,
+      ev.sink_strip,
       ev.rpt_drop_off,
       ev.rpt_drop_full,
       ev.rpt_drop_token,

@@ -747,7 +747,7 @@ module tb_csr;
       1: return 'h030C + 4 * rng.below(13);
       2: return 'h0384 + 4 * rng.below(7);
       3: return 'h03E4 + 4 * rng.below(7);
-      4: return 'h0848 + 4 * rng.below(14);
+      4: return 'h0850 + 4 * rng.below(12);
       5: return R_STAGE_COUNTERS + 16 * NUM_STAGES + 4 * rng.below(STAGE_COUNTER_GAP);
       default: return random_log_addr(1'b0);
     endcase
