@@ -187,6 +187,14 @@ module mi_top
   logic                                side_valid;
   hp_side_t                            side_head;
 
+  logic                                blk_push;
+  block_info_t                         blk_push_entry;
+  logic                                blk_push_ready;
+  logic           [   HRF_USED_W-1:0]  blk_used;
+  logic                                blk_valid;
+  logic                                blk_ready;
+  block_info_t                         blk_head;
+
   logic                                hrf_push;
   hrf_entry_t                          hrf_push_entry;
   logic                                hrf_push_ready;
@@ -497,6 +505,33 @@ module mi_top
   );
 
   // ===========================================================================
+  // Telemetry blocks
+  // ===========================================================================
+  // An entry waits here from the parser output until mi_dep reads its
+  // frame's first beat. Its frame is counted against the header-result
+  // credits all that time, so HRF_DEPTH entries are enough.
+  assign blk_push                = (stage_slot[0].kind == SLOT_FRAME);
+  assign blk_push_entry.found    = stage_slot[0].meta.prs.shim_found;
+  assign blk_push_entry.shim_off = stage_slot[0].meta.shim_off;
+  assign blk_push_entry.shim_len = stage_slot[0].meta.shim[23:16];
+  assign blk_push_entry.tag      = stage_slot[0].meta.tag;
+
+  mi_fifo_dw #(
+      .DEPTH(HRF_DEPTH),
+      .WIDTH($bits(block_info_t))
+  ) u_block (
+      .i_clk       (i_clk),
+      .i_rst_n     (unit_rst_n_r[RST_HRF]),
+      .i_push_valid(blk_push),
+      .o_push_ready(blk_push_ready),
+      .i_push_data (blk_push_entry),
+      .o_pop_valid (blk_valid),
+      .i_pop_ready (blk_ready),
+      .o_pop_data  (blk_head),
+      .o_used      (blk_used)
+  );
+
+  // ===========================================================================
   // Header result
   // ===========================================================================
   always_comb begin
@@ -560,6 +595,9 @@ module mi_top
       .i_hrf_valid(hrf_pop_valid),
       .i_hrf      (hrf_pop_entry),
       .o_hrf_ready(hrf_pop_ready),
+      .i_blk_valid(blk_valid),
+      .i_blk      (blk_head),
+      .o_blk_ready(blk_ready),
       .i_dl_valid (dl_pop_valid),
       .i_dl_beat  (dl_pop_beat),
       .o_dl_ready (dl_pop_ready),
@@ -714,6 +752,14 @@ module mi_top
   a_hrf_bound :
   assert property (@(posedge i_clk) disable iff (!glue_rst_n) hrf_used <= HRF_USED_W'(HRF_DEPTH))
   else $error("mi_top: header-result count %0d out of range", hrf_used);
+
+  a_block_room :
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n) blk_push |-> blk_push_ready)
+  else $error("mi_top: block FIFO push while full");
+
+  a_block_bound :
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n) blk_used <= HRF_USED_W'(HRF_DEPTH))
+  else $error("mi_top: block FIFO count %0d out of range", blk_used);
 
   // The side FIFO is never empty when a frame leaves the header path
   a_side_room :

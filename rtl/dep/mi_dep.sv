@@ -12,6 +12,10 @@ module mi_dep
     input  logic                           i_hrf_valid,
     input  hrf_entry_t                     i_hrf,
     output logic                           o_hrf_ready,
+    // Block FIFO
+    input  logic                           i_blk_valid,
+    input  block_info_t                    i_blk,
+    output logic                           o_blk_ready,
     // Delay line
     input  logic                           i_dl_valid,
     input  dl_beat_t                       i_dl_beat,
@@ -37,6 +41,10 @@ module mi_dep
   localparam int BODY_USED_W = $clog2(BODY_DEPTH + 1);
   localparam int RES_USED_W = $clog2(RES_DEPTH + 1);
 
+  // Beats past the window up to the end of the longest block
+  localparam int BLOCK_END_MAX = WIN_BYTES - 2 + BLOCK_MAX_BYTES;
+  localparam int BLOCK_BODY_BEATS = (BLOCK_END_MAX + BEAT_BYTES - 1) / BEAT_BYTES - WIN_BEATS;
+
   typedef enum logic [1:0] {
     POS_FIRST,
     POS_SECOND,
@@ -54,19 +62,43 @@ module mi_dep
   // ===========================================================================
   // Beats are read as soon as their queue has room, so the window of the
   // next frame is taken while the body of the current one is still leaving.
+  // A first beat is read together with its frame's block entry. The window
+  // is held until the beat that holds the last byte of the block has been
+  // read, so that the block sum is known when the window's result is built.
   logic                        fetch_valid_r;
   dl_beat_t                    fetch_beat_r;
   beat_pos_e                   fetch_pos_r;
   beat_pos_e                   next_pos_r;
   logic      [     DATA_W-1:0] first_beat_r;
+  logic      [     DATA_W-1:0] second_beat_r;
+  dep_shape_t                  win_shape_r;
+  logic                        win_pending_r;
+  logic      [      TAG_W-1:0] blk_tag_r;
   logic                        fetch_move;
   logic                        dl_pop;
+  logic                        first_pop;
   logic      [ KEEP_CNT_W-1:0] fetch_bytes;
   logic      [     DATA_W-1:0] fetch_data;
+  dep_shape_t                  fetch_shape;
+
+  // Block bytes from the start of a beat, down to zero past the block end
+  logic      [BLOCK_END_W-1:0] pop_remain;
+  logic      [BLOCK_END_W-1:0] remain_next_r;
+  logic      [BLOCK_END_W-1:0] fetch_remain_r;
+  logic                        fetch_ends_block;
+  logic                        close;
+  logic                        summed;
 
   logic                        win_push;
   logic                        win_push_ready;
-  dep_win_t                    win_push_data;
+  window_t                     win_push_window;
+  dep_shape_t                  win_push_shape;
+  logic                        win_push_cut;
+  logic      [ WIN_HEAD_W-1:0] win_push_head;
+  logic                        win_push_deep;
+  logic                        win_head_deep;
+  logic                        win_head_valid;
+  logic      [ WIN_HEAD_W-1:0] win_head;
   logic                        win_valid;
   logic                        win_pop;
   dep_win_t                    win;
@@ -83,24 +115,51 @@ module mi_dep
   assign fetch_bytes = fetch_beat_r.last ? keep_count(fetch_beat_r.keep) : KEEP_CNT_W'(BEAT_BYTES);
   assign fetch_data  = fetch_beat_r.data & bytes_of(lanes_below(fetch_bytes));
 
+  // The frame's block end comes with its first beat
+  always_comb begin
+    pop_remain = remain_next_r;
+    if (next_pos_r == POS_FIRST) begin
+      pop_remain = '0;
+      if (i_blk.found) begin
+        pop_remain = BLOCK_END_W'(i_blk.shim_off) + BLOCK_END_W'({i_blk.shim_len, 2'b00});
+      end
+    end
+  end
+
+  // The window goes into its queue with the beat that holds the block end,
+  // or with the frame's last beat if that comes first, never before the
+  // second beat
+  assign fetch_ends_block = 32'(fetch_remain_r) <= BEAT_BYTES;
+
+  always_comb begin
+    unique case (fetch_pos_r)
+      POS_FIRST:  close = fetch_beat_r.last;
+      POS_SECOND: close = fetch_beat_r.last || fetch_ends_block;
+      default:    close = win_pending_r && (fetch_beat_r.last || fetch_ends_block);
+    endcase
+  end
+
   always_comb begin
     fetch_move = 1'b0;
     if (fetch_valid_r) begin
       unique case (fetch_pos_r)
-        POS_FIRST:  fetch_move = !fetch_beat_r.last || win_push_ready;
-        POS_SECOND: fetch_move = win_push_ready;
-        default:    fetch_move = body_push_ready;
+        POS_FIRST:  fetch_move = !close || win_push_ready;
+        POS_SECOND: fetch_move = !close || win_push_ready;
+        default:    fetch_move = body_push_ready && (!close || win_push_ready);
       endcase
     end
   end
 
-  assign o_dl_ready = !fetch_valid_r || fetch_move;
-  assign dl_pop     = i_dl_valid && o_dl_ready;
+  assign o_dl_ready  = (!fetch_valid_r || fetch_move) && (next_pos_r != POS_FIRST || i_blk_valid);
+  assign dl_pop      = i_dl_valid && o_dl_ready;
+  assign first_pop   = dl_pop && next_pos_r == POS_FIRST;
+  assign o_blk_ready = first_pop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fetch_valid_r <= 1'b0;
       next_pos_r    <= POS_FIRST;
+      win_pending_r <= 1'b0;
     end else begin
       if (dl_pop || fetch_move) begin
         fetch_valid_r <= dl_pop;
@@ -114,16 +173,32 @@ module mi_dep
           next_pos_r <= POS_BODY;
         end
       end
+      if (fetch_move && fetch_pos_r == POS_SECOND && !close) begin
+        win_pending_r <= 1'b1;
+      end else if (win_push) begin
+        win_pending_r <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (dl_pop) begin
-      fetch_beat_r <= i_dl_beat;
-      fetch_pos_r  <= next_pos_r;
+      fetch_beat_r   <= i_dl_beat;
+      fetch_pos_r    <= next_pos_r;
+      fetch_remain_r <= pop_remain;
+      remain_next_r  <= (32'(pop_remain) > BEAT_BYTES) ? pop_remain - BLOCK_END_W'(BEAT_BYTES) : '0;
+    end
+    if (first_pop) begin
+      blk_tag_r <= i_blk.tag;
     end
     if (fetch_move && fetch_pos_r == POS_FIRST) begin
       first_beat_r <= fetch_data;
+    end
+    if (fetch_move && fetch_pos_r == POS_SECOND) begin
+      second_beat_r <= fetch_data;
+    end
+    if (fetch_move && fetch_pos_r != POS_BODY) begin
+      win_shape_r <= fetch_shape;
     end
   end
 
@@ -131,17 +206,20 @@ module mi_dep
   // Window and body queues
   // ===========================================================================
   always_comb begin
-    win_push                 = fetch_move && fetch_pos_r != POS_BODY &&
-        (fetch_pos_r == POS_SECOND || fetch_beat_r.last);
-    win_push_data.shape.two_beats = fetch_pos_r == POS_SECOND;
-    win_push_data.shape.ends = fetch_beat_r.last;
-    win_push_data.shape.last_bytes = fetch_bytes;
-    win_push_data.shape.late_err = fetch_beat_r.last && fetch_beat_r.late_err;
-    if (fetch_pos_r == POS_SECOND) begin
-      win_push_data.data = {fetch_data, first_beat_r};
-    end else begin
-      win_push_data.data = {{DATA_W{1'b0}}, fetch_data};
-    end
+    fetch_shape.two_beats  = fetch_pos_r == POS_SECOND;
+    fetch_shape.ends       = fetch_beat_r.last;
+    fetch_shape.last_bytes = fetch_bytes;
+    fetch_shape.late_err   = fetch_beat_r.last && fetch_beat_r.late_err;
+
+    win_push       = fetch_move && close;
+    win_push_deep  = fetch_pos_r == POS_BODY;
+    win_push_shape = (fetch_pos_r == POS_BODY) ? win_shape_r : fetch_shape;
+    win_push_cut   = fetch_beat_r.last && fetch_remain_r > BLOCK_END_W'(fetch_bytes);
+    unique case (fetch_pos_r)
+      POS_FIRST:  win_push_window = {{DATA_W{1'b0}}, fetch_data};
+      POS_SECOND: win_push_window = {fetch_data, first_beat_r};
+      default:    win_push_window = {second_beat_r, first_beat_r};
+    endcase
 
     body_push               = fetch_move && fetch_pos_r == POS_BODY;
     body_push_data.data     = fetch_data;
@@ -150,19 +228,25 @@ module mi_dep
     body_push_data.late_err = fetch_beat_r.last && fetch_beat_r.late_err;
   end
 
+  // Window fields other than the block sum, in the field order of
+  // dep_win_t. A window that waited for body beats (deep) takes its sum from
+  // its own queue, and every other window has none, so only deep windows
+  // wait for the sum pipeline.
+  assign win_push_head = {win_push_window, win_push_shape, win_push_cut, blk_tag_r};
+
   mi_fifo_sliced #(
       .DEPTH (WIN_DEPTH),
-      .WIDTH ($bits(dep_win_t)),
+      .WIDTH (WIN_HEAD_W + 1),
       .SLICES(WIN_SLICES)
   ) u_win_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(win_push),
       .o_push_ready(win_push_ready),
-      .i_push_data (win_push_data),
-      .o_pop_valid (win_valid),
+      .i_push_data ({win_push_head, win_push_deep}),
+      .o_pop_valid (win_head_valid),
       .i_pop_ready (win_pop),
-      .o_pop_data  (win),
+      .o_pop_data  ({win_head, win_head_deep}),
       .o_used      (win_used)
   );
 
@@ -183,6 +267,115 @@ module mi_dep
   );
 
   // ===========================================================================
+  // Block sum
+  // ===========================================================================
+  // Halfwords of a body beat below the block end, then a carry-save tree,
+  // then the carry-propagate add, then the per-frame accumulator. The stages
+  // never stall, so the sum of every deep window reaches the sum queue three
+  // cycles after the window entered the window queue, in the same order.
+  logic     [BEAT_HALVES-1:0]             sum_mask;
+  logic     [BEAT_HALVES-1:0][HALF_W-1:0] fetch_halves;
+
+  logic                                   p1_add_r;
+  logic                                   p1_close_r;
+  logic     [BEAT_HALVES-1:0][HALF_W-1:0] p1_halves_r;
+  logic     [     HALF_W-1:0]             p1_sum;
+  logic     [     HALF_W-1:0]             p1_carry;
+
+  logic                                   p2_add_r;
+  logic                                   p2_close_r;
+  logic     [     HALF_W-1:0]             p2_sum_r;
+  logic     [     HALF_W-1:0]             p2_carry_r;
+
+  logic                                   p3_add_r;
+  logic                                   p3_close_r;
+  logic     [     HALF_W-1:0]             p3_beat_r;
+
+  logic     [     HALF_W-1:0]             acc_r;
+  logic     [     HALF_W-1:0]             acc_total;
+
+  logic                                   sum_push;
+  logic                                   sum_push_ready;
+  logic                                   sum_valid;
+  logic     [     HALF_W-1:0]             sum_head;
+  logic     [ WIN_USED_W-1:0]             sum_used;
+
+  assign summed = fetch_move && fetch_pos_r == POS_BODY && fetch_remain_r != '0;
+
+  always_comb begin
+    for (int h = 0; h < BEAT_HALVES; h++) begin
+      sum_mask[h]     = 32'(fetch_remain_r) > 2 * h;
+      fetch_halves[h] = sum_mask[h] ? {fetch_data[16*h+:8], fetch_data[16*h+8+:8]} : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_add_r   <= 1'b0;
+      p1_close_r <= 1'b0;
+      p2_add_r   <= 1'b0;
+      p2_close_r <= 1'b0;
+      p3_add_r   <= 1'b0;
+      p3_close_r <= 1'b0;
+      acc_r      <= '0;
+    end else begin
+      p1_add_r   <= summed;
+      p1_close_r <= win_push && win_push_deep;
+      p2_add_r   <= p1_add_r;
+      p2_close_r <= p1_close_r;
+      p3_add_r   <= p2_add_r;
+      p3_close_r <= p2_close_r;
+      if (p3_close_r) begin
+        acc_r <= '0;
+      end else if (p3_add_r) begin
+        acc_r <= acc_total;
+      end
+    end
+  end
+
+  mi_dep_csa #(
+      .TERMS(BEAT_HALVES)
+  ) u_beat_csa (
+      .i_terms(p1_halves_r),
+      .o_sum  (p1_sum),
+      .o_carry(p1_carry)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (summed) begin
+      p1_halves_r <= fetch_halves;
+    end
+    if (p1_add_r) begin
+      p2_sum_r   <= p1_sum;
+      p2_carry_r <= p1_carry;
+    end
+    if (p2_add_r) begin
+      p3_beat_r <= add_ones(p2_sum_r, p2_carry_r);
+    end
+  end
+
+  assign acc_total = add_ones(acc_r, p3_add_r ? p3_beat_r : '0);
+  assign sum_push  = p3_close_r;
+
+  mi_fifo_dw #(
+      .DEPTH(WIN_DEPTH),
+      .WIDTH(HALF_W)
+  ) u_sum_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(sum_push),
+      .o_push_ready(sum_push_ready),
+      .i_push_data (acc_total),
+      .o_pop_valid (sum_valid),
+      .i_pop_ready (win_pop && win_head_deep),
+      .o_pop_data  (sum_head),
+      .o_used      (sum_used)
+  );
+
+  assign win_valid = win_head_valid && (!win_head_deep || sum_valid);
+  assign win       = {win_head, win_head_deep ? sum_head : HALF_W'(0)};
+
+  // ===========================================================================
   // Header pipeline
   // ===========================================================================
   // An entry goes in with its window once the result FIFO is sure to have
@@ -197,6 +390,9 @@ module mi_dep
   logic                      res_pop;
   dep_res_t                  res;
   logic     [RES_USED_W-1:0] res_used;
+
+  logic                      sink_strip;
+  logic                      sink_err;
 
   assign credit      = 32'(outstanding_r) < RES_DEPTH;
   assign o_hrf_ready = win_valid && credit;
@@ -220,7 +416,9 @@ module mi_dep
       .o_valid    (res_push),
       .o_res      (res_push_data),
       .o_rpt_valid(o_rpt_valid),
-      .o_rpt      (o_rpt)
+      .o_rpt      (o_rpt),
+      .o_sink_strip(sink_strip),
+      .o_sink_err (sink_err)
   );
 
   mi_fifo_sliced #(
@@ -377,8 +575,10 @@ module mi_dep
     if (!i_rst_n) begin
       o_events <= '0;
     end else begin
-      o_events          <= '0;
-      o_events.tx_frame <= o_m_tvalid && i_m_tready && o_m_tlast;
+      o_events            <= '0;
+      o_events.tx_frame   <= o_m_tvalid && i_m_tready && o_m_tlast;
+      o_events.sink_strip <= sink_strip;
+      o_events.sink_err   <= sink_err;
     end
   end
 
@@ -425,6 +625,44 @@ module mi_dep
       32'(win_used) <= WIN_DEPTH && 32'(body_used) <= BODY_DEPTH)
   else $error("mi_dep: read-ahead queue count out of range");
 
+  // Read-ahead and block sums
+  a_block_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !first_pop || i_blk_valid)
+  else $error("mi_dep: first beat read without its block entry");
+
+  a_sum_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !sum_push || sum_push_ready)
+  else $error("mi_dep: block sum queue overflow");
+
+  a_sum_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_used <= win_used)
+  else $error("mi_dep: block sum without its window");
+
+  a_sum_in_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !summed || win_pending_r)
+  else $error("mi_dep: block words summed after the window left");
+
+  // The window of a frame waits for at most the body beats of its block,
+  // and the body queue holds them. Every other beat in the queue belongs to
+  // an earlier frame, whose window is already in the window queue, so the
+  // queue drains without this frame and the read-ahead never deadlocks.
+  logic [BODY_USED_W-1:0] pending_body_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_body_r <= '0;
+    end else if (win_push) begin
+      pending_body_r <= '0;
+    end else if (body_push && win_pending_r) begin
+      pending_body_r <= pending_body_r + 1'b1;
+    end
+  end
+
+  a_pending_body :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(pending_body_r) < BLOCK_BODY_BEATS && pending_body_r <= body_used)
+  else $error("mi_dep: %0d body beats ahead of a held window", pending_body_r);
+
   a_res_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !res_push || res_push_ready)
   else $error("mi_dep: result FIFO overflow");
@@ -469,6 +707,10 @@ module mi_dep
   a_err_on_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_m_tvalid || o_m_tlast || !o_m_err)
   else $error("mi_dep: error flag before the last beat");
+
+  if (BODY_DEPTH < BLOCK_BODY_BEATS) begin : g_body_depth_check
+    $error("mi_dep: body queue below the beats past the window of the longest block");
+  end
 
   // The checksum stages need six cycles ahead of the result FIFO
   if (HDR_STAGES != 6) begin : g_latency_check

@@ -13,6 +13,9 @@ module mi_dep_csum
     input  logic     [  HALF_IDX_W-1:0]       i_shim_half,
     input  logic     [     WORDS_W-1:0]       i_ins_words,
     input  logic     [MD_MAX_WORDS-1:0][31:0] i_md,
+    input  logic                              i_strip,
+    input  logic     [  HALF_POS_W-1:0]       i_block_end,
+    input  logic     [      HALF_W-1:0]       i_body_sum,
     // Stage 2: window after write-back, telemetry fields and lengths
     input  window_t                           i_edited,
     // Stage 6: window with the new checksums
@@ -139,7 +142,7 @@ module mi_dep_csum
         csum_pos[i] = start + HALF_POS_W'(TCP_CSUM_HALF);
       end
       rx_csum[i] = csum_pos[i][HALF_POS_W-1] ? '0 : received[csum_pos[i][HALF_IDX_W-1:0]];
-      covers[i]  = inserting && (i_hdr[i].half < i_shim_half);
+      covers[i]  = (inserting || i_strip) && (i_hdr[i].half < i_shim_half);
     end
   end
 
@@ -155,6 +158,11 @@ module mi_dep_csum
   // Nearest IP header in front of each header
   assign pseudo = nearest(ip_hdr, after);
 
+  // Block halves that a stripped frame loses from its window
+  logic [WIN_HALVES-1:0] removed;
+
+  assign removed = i_strip ? span({1'b0, i_shim_half}, i_block_end) : '0;
+
   // ===========================================================================
   // Stage 1 to 2 registers
   // ===========================================================================
@@ -169,6 +177,9 @@ module mi_dep_csum
   logic         [  HALF_W-1:0] s2_ins_sum_r;
   logic         [  HALF_W-1:0] s2_ins_carry_r;
   logic                        s2_ins_nonzero_r;
+  logic                        s2_strip_r;
+  logic         [WIN_HALVES-1:0] s2_removed_r;
+  logic         [  HALF_W-1:0] s2_body_sum_r;
 
   always_ff @(posedge i_clk) begin
     s2_received_r    <= received;
@@ -182,11 +193,16 @@ module mi_dep_csum
     s2_ins_sum_r     <= ins_sum;
     s2_ins_carry_r   <= ins_carry;
     s2_ins_nonzero_r <= ins_nonzero;
+    s2_strip_r       <= i_strip;
+    s2_removed_r     <= removed;
+    s2_body_sum_r    <= i_body_sum;
   end
 
   // ===========================================================================
   // Stage 2: word deltas and the words each checksum covers
   // ===========================================================================
+  // A removed word counts as changed to zero. The removed words past the
+  // window come as one sum, which is negated like the words themselves.
   // Summing the deltas of an inner IPv4 header together with its new
   // checksum gives the delta of that checksum field alone, so outer L4 sums
   // leave out IPv4 header words and keep the field. The change flags for a
@@ -212,8 +228,8 @@ module mi_dep_csum
 
   always_comb begin
     for (int q = 0; q < WIN_HALVES; q++) begin
-      delta[q]   = add_ones(edited[q], ~s2_received_r[q]);
-      changed[q] = nonzero_change(s2_received_r[q], edited[q]);
+      delta[q]   = s2_removed_r[q] ? ~s2_received_r[q] : add_ones(edited[q], ~s2_received_r[q]);
+      changed[q] = nonzero_change(s2_received_r[q], s2_removed_r[q] ? '0 : edited[q]);
     end
   end
 
@@ -276,7 +292,10 @@ module mi_dep_csum
       if (upd_l4[k] && s2_hdr_r[k].udp && !len_pos[HALF_POS_W-1]) begin
         extra[k][0] = delta[len_pos[HALF_IDX_W-1:0]];
       end
-      extra[k][1] = (upd_l4[k] && s2_covers_r[k]) ? ins_total : '0;
+      extra[k][1] = '0;
+      if (upd_l4[k] && s2_covers_r[k]) begin
+        extra[k][1] = s2_strip_r ? ~s2_body_sum_r : ins_total;
+      end
     end
   end
 
@@ -318,7 +337,7 @@ module mi_dep_csum
     s3_edited_r      <= i_edited;
     for (int i = 0; i < NUM_INST; i++) begin
       s3_udp_r[i]     <= s2_hdr_r[i].udp;
-      s3_ins_hit_r[i] <= upd_l4[i] && s2_covers_r[i] && s2_ins_nonzero_r;
+      s3_ins_hit_r[i] <= upd_l4[i] && s2_covers_r[i] && (s2_strip_r || s2_ins_nonzero_r);
     end
   end
 

@@ -17,8 +17,18 @@ module mi_dep_hdr
     output dep_res_t   o_res,
     // Report request, one cycle later
     output logic       o_rpt_valid,
-    output rpt_req_t   o_rpt
+    output rpt_req_t   o_rpt,
+    // Sink events, one cycle later
+    output logic       o_sink_strip,
+    output logic       o_sink_err
 );
+
+  localparam logic [HALF_W-1:0] IPV4_DSCP_MASK = 16'h00FC;
+  localparam logic [HALF_W-1:0] IPV6_DSCP_MASK = 16'h0FC0;
+  localparam int IPV4_DSCP_SHIFT = 2;
+  localparam int IPV6_DSCP_SHIFT = 6;
+  localparam int DSCP_W = 6;
+  localparam int UDP_DPORT_HALF = 1;
 
   // ===========================================================================
   // Stage 0: skip, headers, telemetry block
@@ -29,11 +39,13 @@ module mi_dep_hdr
   dep_hdr_t  [    NUM_INST-1:0]       hdr;
   logic                               has_shim;
   logic      [  HALF_IDX_W-1:0]       shim_half;
+  logic                               transit;
   logic                               tel_edit;
   logic      [     WORDS_W-1:0]       ins_words;
   logic      [  WIN_HALVES-1:0]       len_add;
   logic      [MD_MAX_WORDS-1:0][31:0] md_words;
   logic      [  MD_BYTES*8-1:0]       md_bytes;
+  logic      [      HALF_W-1:0]       len_delta;
   dep_info_t                          info;
 
   assign skip = (i_entry.meta.rx != '0) || i_entry.meta.prs.truncated || i_entry.meta.prs.parse_err;
@@ -62,24 +74,135 @@ module mi_dep_hdr
   // may reuse the instances of the shim and the telemetry header.
   assign has_shim  = !skip && i_entry.meta.prs.shim_found;
   assign shim_half = i_entry.meta.shim_off[WIN_OFF_W-1:1];
-  assign tel_edit  = has_shim && i_entry.tel.tel_edit;
+  assign transit   = has_shim && !i_entry.tel.sink && !i_entry.tel.sink_err;
+  assign tel_edit  = transit && i_entry.tel.tel_edit;
 
   always_comb begin
     ins_words = '0;
-    if (has_shim && i_entry.tel.insert) begin
+    if (transit && i_entry.tel.insert) begin
       ins_words = (i_entry.tel.words > MD_CNT_W'(MD_MAX_WORDS)) ?
           WORDS_W'(MD_MAX_WORDS) : WORDS_W'(i_entry.tel.words);
     end
   end
 
-  // Lengths in front of the shim grow by the inserted bytes
+  // ===========================================================================
+  // Stage 0: sink strip and carrier
+  // ===========================================================================
+  // A sink frame is stripped when the read-ahead saw its whole block. One
+  // that ended before its block end is a late sink error and leaves as a
+  // frame without telemetry.
+  logic                                  sink;
+  logic                                  strip;
+  logic                                  late_sink_err;
+  logic     [    SHIM_LEN_W-1:0]         shim_len;
+  logic     [   BLOCK_END_W-1:0]         block_end;
+  logic     [    HALF_POS_W-1:0]         block_end_half;
+  logic     [   BLOCK_END_W-1:0]         block_beats;
+  logic     [      NUM_INST-1:0]         l4_below;
+  logic     [      NUM_INST-1:0]         ip_inst;
+  logic     [      NUM_INST-1:0][NUM_INST-1:0] lower;
+  logic     [      NUM_INST-1:0][NUM_INST-1:0] ip_under;
+  logic     [      NUM_INST-1:0]         carrier;
+  logic     [      NUM_INST-1:0]         dscp_ip;
+  logic                                  carrier_udp;
+  logic                                  carrier_tcp;
+  logic     [    HALF_IDX_W-1:0]         carrier_half;
+  logic     [    HALF_IDX_W-1:0]         dscp_half;
+  logic                                  dscp_ipv6;
+  logic                                  restore_en;
+  logic     [    HALF_IDX_W-1:0]         restore_half;
+  logic     [        HALF_W-1:0]         restore_mask;
+  logic     [        HALF_W-1:0]         restore_value;
+  logic     [        DSCP_W-1:0]         next_dscp;
+
+  assign sink           = has_shim && i_entry.tel.sink;
+  assign strip          = sink && !i_win.cut;
+  assign late_sink_err  = sink && i_win.cut;
+  assign shim_len       = i_entry.meta.shim[23:16];
+  assign block_end      = BLOCK_END_W'(i_entry.meta.shim_off) + BLOCK_END_W'({shim_len, 2'b00});
+  assign block_end_half = (32'(block_end) >= WIN_BYTES) ? HALF_POS_W'(WIN_HALVES) :
+      HALF_POS_W'(block_end[BLOCK_END_W-1:1]);
+  assign block_beats    = (block_end + BLOCK_END_W'(BEAT_BYTES - 1)) >> $clog2(BEAT_BYTES);
+  assign next_dscp      = i_entry.meta.shim[DSCP_W-1:0];
+
+  // Header pairs, p in front of k, with ties broken by instance number
+  always_comb begin
+    for (int k = 0; k < NUM_INST; k++) begin
+      for (int p = 0; p < NUM_INST; p++) begin
+        lower[k][p] = (hdr[p].half < hdr[k].half) || (hdr[p].half == hdr[k].half && p < k);
+      end
+      ip_inst[k]  = hdr[k].ipv4 || hdr[k].ipv6;
+      l4_below[k] = (hdr[k].udp || hdr[k].tcp) && hdr[k].half < shim_half;
+    end
+  end
+
+  // The carrier is the last L4 header in front of the shim, and the DSCP
+  // sits in the nearest IP header in front of the carrier
+  always_comb begin
+    for (int k = 0; k < NUM_INST; k++) begin
+      logic [NUM_INST-1:0] higher;
+      for (int p = 0; p < NUM_INST; p++) begin
+        higher[p] = lower[p][k];
+      end
+      carrier[k] = l4_below[k] && !(|(l4_below & higher));
+      for (int p = 0; p < NUM_INST; p++) begin
+        logic between;
+        between = 1'b0;
+        for (int q = 0; q < NUM_INST; q++) begin
+          between |= ip_inst[q] && lower[k][q] && lower[q][p];
+        end
+        ip_under[k][p] = ip_inst[p] && lower[k][p] && !between;
+      end
+    end
+  end
+
+  always_comb begin
+    carrier_udp  = 1'b0;
+    carrier_tcp  = 1'b0;
+    carrier_half = '0;
+    dscp_ip      = '0;
+    for (int k = 0; k < NUM_INST; k++) begin
+      carrier_udp |= carrier[k] && hdr[k].udp;
+      carrier_tcp |= carrier[k] && hdr[k].tcp;
+      carrier_half |= carrier[k] ? hdr[k].half : '0;
+      dscp_ip |= carrier[k] ? ip_under[k] : '0;
+    end
+    dscp_half = '0;
+    dscp_ipv6 = 1'b0;
+    for (int p = 0; p < NUM_INST; p++) begin
+      dscp_half |= dscp_ip[p] ? hdr[p].half : '0;
+      dscp_ipv6 |= dscp_ip[p] && hdr[p].ipv6;
+    end
+  end
+
+  always_comb begin
+    restore_en    = strip && (carrier_udp || (carrier_tcp && dscp_ip != '0));
+    restore_half  = carrier_half + HALF_IDX_W'(UDP_DPORT_HALF);
+    restore_mask  = '1;
+    restore_value = i_entry.meta.shim[HALF_W-1:0];
+    if (carrier_tcp) begin
+      restore_half = dscp_half;
+      if (dscp_ipv6) begin
+        restore_mask  = IPV6_DSCP_MASK;
+        restore_value = HALF_W'(next_dscp) << IPV6_DSCP_SHIFT;
+      end else begin
+        restore_mask  = IPV4_DSCP_MASK;
+        restore_value = HALF_W'(next_dscp) << IPV4_DSCP_SHIFT;
+      end
+    end
+  end
+
+  // Lengths in front of the shim grow by the inserted bytes, or shrink by
+  // the block of a stripped frame
+  assign len_delta = strip ? HALF_W'(0) - HALF_W'({shim_len, 2'b00}) : HALF_W'({ins_words, 2'b00});
+
   always_comb begin
     len_add = '0;
     for (int i = 0; i < NUM_INST; i++) begin
       logic [HALF_POS_W-1:0] field;
       field = {1'b0, hdr[i].half} + HALF_POS_W'(hdr[i].ipv4 ? IPV4_LEN_HALF :
                                                  hdr[i].ipv6 ? IPV6_LEN_HALF : UDP_LEN_HALF);
-      if (ins_words != '0 && hdr[i].half < shim_half &&
+      if ((ins_words != '0 || strip) && hdr[i].half < shim_half &&
           (hdr[i].ipv4 || hdr[i].ipv6 || hdr[i].udp) && !field[HALF_POS_W-1]) begin
         len_add[field[HALF_IDX_W-1:0]] = 1'b1;
       end
@@ -100,10 +223,17 @@ module mi_dep_hdr
   always_comb begin
     info.shape     = i_win.shape;
     info.early_err = i_entry.meta.rx != '0;
-    info.span_delete = 1'b0;
+    info.span_delete = strip;
     info.span_off    = {1'b0, shim_half, 1'b0} + INS_OFF_W'(TEL_BLOCK_BYTES);
     info.span_words  = SHIM_LEN_W'(ins_words);
     info.clone_beats = '0;
+    if (strip) begin
+      info.span_off  = {1'b0, shim_half, 1'b0};
+      info.span_words = shim_len;
+      if (i_entry.tel.report && 32'(block_end) > WIN_BYTES) begin
+        info.clone_beats = RPT_BEATS_W'(block_beats - BLOCK_END_W'(WIN_BEATS));
+      end
+    end
     info.md        = md_bytes;
     info.eg_port   = i_entry.meta.sb.eg_port;
     info.qid       = i_entry.meta.sb.qid;
@@ -121,6 +251,14 @@ module mi_dep_hdr
   logic     [  WIN_HALVES-1:0]       s1_len_add_r;
   logic     [     WORDS_W-1:0]       s1_ins_words_r;
   logic     [MD_MAX_WORDS-1:0][31:0] s1_md_words_r;
+  logic     [      HALF_W-1:0]       s1_len_delta_r;
+  logic                              s1_strip_r;
+  logic     [  HALF_POS_W-1:0]       s1_block_end_r;
+  logic     [      HALF_W-1:0]       s1_body_sum_r;
+  logic                              s1_restore_en_r;
+  logic     [  HALF_IDX_W-1:0]       s1_restore_half_r;
+  logic     [      HALF_W-1:0]       s1_restore_mask_r;
+  logic     [      HALF_W-1:0]       s1_restore_value_r;
 
   always_ff @(posedge i_clk) begin
     s1_window_r    <= i_win.data;
@@ -132,6 +270,14 @@ module mi_dep_hdr
     s1_len_add_r   <= len_add;
     s1_ins_words_r <= ins_words;
     s1_md_words_r  <= md_words;
+    s1_len_delta_r <= len_delta;
+    s1_strip_r     <= strip;
+    s1_block_end_r <= block_end_half;
+    s1_body_sum_r  <= i_win.body_sum;
+    s1_restore_en_r    <= restore_en;
+    s1_restore_half_r  <= restore_half;
+    s1_restore_mask_r  <= restore_mask;
+    s1_restore_value_r <= restore_value;
   end
 
   // ===========================================================================
@@ -147,12 +293,16 @@ module mi_dep_hdr
       .i_write    (write),
       .i_loc      (i_entry.loc),
       .i_window   (s1_window_r),
+      .i_restore_en   (s1_restore_en_r),
+      .i_restore_half (s1_restore_half_r),
+      .i_restore_mask (s1_restore_mask_r),
+      .i_restore_value(s1_restore_value_r),
       .i_tel_edit (s1_tel_edit_r),
       .i_shim_half(s1_shim_half_r),
       .i_shim_new (s1_shim_new_r),
       .i_tel0_new (s1_tel0_new_r),
       .i_len_add  (s1_len_add_r),
-      .i_len_delta(HALF_W'({s1_ins_words_r, 2'b00})),
+      .i_len_delta(s1_len_delta_r),
       .o_window   (edited_window)
   );
 
@@ -163,6 +313,9 @@ module mi_dep_hdr
       .i_shim_half(s1_shim_half_r),
       .i_ins_words(s1_ins_words_r),
       .i_md       (s1_md_words_r),
+      .i_strip    (s1_strip_r),
+      .i_block_end(s1_block_end_r),
+      .i_body_sum (s1_body_sum_r),
       .i_edited   (edited_window),
       .o_window   (final_window)
   );
@@ -192,22 +345,44 @@ module mi_dep_hdr
   // ===========================================================================
   // Report request
   // ===========================================================================
-  // The clone is the first beat before any edit, already cut to the frame
+  // The clone is the window before any edit, already cut to the frame. An
+  // export clones up to the block end, and a late sink error loses the sink
+  // reason and keeps its report only for the reasons left.
+  logic [        RSN_W-1:0] rpt_reasons;
+  logic [CLONE_BYTES_W-1:0] clone_bytes;
+  logic                     rpt_send;
+
+  always_comb begin
+    rpt_reasons = i_entry.tel.reasons;
+    if (late_sink_err) begin
+      rpt_reasons[RSN_SINK] = 1'b0;
+    end
+    rpt_send    = i_entry.tel.report && !(late_sink_err && rpt_reasons == '0);
+    clone_bytes = i_win.shape.two_beats ? CLONE_BYTES_W'(BEAT_BYTES) :
+        CLONE_BYTES_W'(i_win.shape.last_bytes);
+    if (strip) begin
+      clone_bytes = CLONE_BYTES_W'(block_end);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_rpt_valid <= 1'b0;
+      o_rpt_valid  <= 1'b0;
+      o_sink_strip <= 1'b0;
+      o_sink_err   <= 1'b0;
     end else begin
-      o_rpt_valid <= i_valid && i_entry.tel.report;
+      o_rpt_valid  <= i_valid && rpt_send;
+      o_sink_strip <= i_valid && strip;
+      o_sink_err   <= i_valid && (i_entry.tel.sink_err || late_sink_err);
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_rpt.clone       <= i_win.data;
-    o_rpt.clone_bytes <= i_win.shape.two_beats ? CLONE_BYTES_W'(BEAT_BYTES) :
-        CLONE_BYTES_W'(i_win.shape.last_bytes);
+    o_rpt.clone_bytes <= clone_bytes;
     o_rpt.md_words    <= i_entry.tel.md_words;
     o_rpt.md          <= i_entry.tel.md;
-    o_rpt.reasons     <= i_entry.tel.reasons;
+    o_rpt.reasons     <= rpt_reasons;
     o_rpt.collector   <= i_entry.tel.collector;
     o_rpt.sb          <= i_entry.meta.sb;
     o_rpt.frame_len   <= i_entry.meta.frame_len;
@@ -226,6 +401,22 @@ module mi_dep_hdr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_valid && has_shim) || !i_entry.meta.shim_off[0])
   else $error("mi_dep_hdr: telemetry block at odd offset %0d", i_entry.meta.shim_off);
+
+  // The read-ahead took the block entry of the same frame
+  a_block_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid || i_win.tag == i_entry.meta.tag)
+  else $error("mi_dep_hdr: block entry %0h read for the frame of entry %0h", i_win.tag,
+              i_entry.meta.tag);
+
+  a_strip_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_valid && strip) || (32'(shim_len) >= 3 && 32'(block_end) <= RPT_CLONE_MAX))
+  else $error("mi_dep_hdr: stripped block of %0d words at %0d", shim_len, i_entry.meta.shim_off);
+
+  a_carrier_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_valid || ($onehot0(carrier) && $onehot0(dscp_ip)))
+  else $error("mi_dep_hdr: more than one carrier or DSCP header");
 
   a_window_paired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

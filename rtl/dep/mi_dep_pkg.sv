@@ -18,6 +18,7 @@ package mi_dep_pkg;
   localparam int INS_OFF_W = WIN_OFF_W + 1;
   localparam int WB_SEL_W = $clog2(NUM_CONT) + 1;
   localparam int SB_HEAD_W = PORT_W + QID_W;
+  localparam int BEAT_HALVES = BEAT_BYTES / 2;
 
   // Registers from the pop of an entry to the result FIFO push. The FIFO,
   // the inserter's output register and the output slice take the other
@@ -72,11 +73,20 @@ package mi_dep_pkg;
     logic                  late_err;
   } dep_shape_t;
 
-  // First one or two beats of a frame as received
+  // First one or two beats of a frame as received, with what the read-ahead
+  // found up to the end of the telemetry block: the frame ended before the
+  // block did (cut), and the ones' complement sum of the block words in the
+  // beats past the window. The sum is the low field, because it reaches the
+  // window queue a few cycles after the rest.
   typedef struct packed {
-    window_t    data;
-    dep_shape_t shape;
+    window_t           data;
+    dep_shape_t        shape;
+    logic              cut;
+    logic [TAG_W-1:0]  tag;
+    logic [HALF_W-1:0] body_sum;
   } dep_win_t;
+
+  localparam int WIN_HEAD_W = $bits(dep_win_t) - HALF_W;
 
   // Header instance as the checksum logic sees it
   typedef struct packed {

@@ -14,6 +14,10 @@ module mi_dep_wb
     input  cont_loc_t [  NUM_CONT-1:0]             i_loc,
     // Stage 1: received window and field edits
     input  window_t                                i_window,
+    input  logic                                   i_restore_en,
+    input  logic      [HALF_IDX_W-1:0]             i_restore_half,
+    input  logic      [    HALF_W-1:0]             i_restore_mask,
+    input  logic      [    HALF_W-1:0]             i_restore_value,
     input  logic                                   i_tel_edit,
     input  logic      [HALF_IDX_W-1:0]             i_shim_half,
     input  logic      [          31:0]             i_shim_new,
@@ -95,7 +99,7 @@ module mi_dep_wb
   end
 
   // ===========================================================================
-  // Stage 1: write-back, shim and header words, lengths
+  // Stage 1: write-back, carrier field, shim and header words, lengths
   // ===========================================================================
   window_t written;
   halves_t halves;
@@ -120,6 +124,9 @@ module mi_dep_wb
       logic [HALF_IDX_W-1:0] distance;
       distance  = HALF_IDX_W'(q) - i_shim_half;
       edited[q] = halves[q];
+      if (i_restore_en && HALF_IDX_W'(q) == i_restore_half) begin
+        edited[q] = (edited[q] & ~i_restore_mask) | (i_restore_value & i_restore_mask);
+      end
       if (i_tel_edit && HALF_IDX_W'(q) >= i_shim_half && distance < HALF_IDX_W'(TEL_HALVES)) begin
         edited[q] = tel_halves[TEL_HALF_W'(TEL_HALVES-1)-distance[TEL_HALF_W-1:0]];
       end

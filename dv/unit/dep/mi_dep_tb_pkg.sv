@@ -57,6 +57,10 @@ package mi_dep_tb_pkg;
     int pct_csum_write;
     int pct_decoy;
     int pct_reuse;
+    int pct_sink;
+    int pct_sink_cut;
+    int pct_sink_err;
+    int pct_deep;
   } tb_mix_t;
 
   function automatic tb_mix_t default_mix();
@@ -85,6 +89,10 @@ package mi_dep_tb_pkg;
     mix.pct_csum_write = 0;
     mix.pct_decoy      = 0;
     mix.pct_reuse      = 0;
+    mix.pct_sink       = 0;
+    mix.pct_sink_cut   = 0;
+    mix.pct_sink_err   = 0;
+    mix.pct_deep       = 0;
     return mix;
   endfunction
 
@@ -189,6 +197,14 @@ package mi_dep_tb_pkg;
     bytes_t                  expect_data;
     bit                      expect_err;
     bit                      forced_zero;
+    bit                      sink;
+    bit                      sink_cut;
+    bit                      sink_err;
+    int                      block_end;
+
+    function bit stripped();
+      return sink && !sink_cut;
+    endfunction
 
     function int len();
       return data.size();
@@ -670,9 +686,192 @@ package mi_dep_tb_pkg;
     end
     entry.tel.md_words  = 4'(rng.below(MD_MAX_WORDS + 1));
     entry.tel.report    = rng.chance(mix.pct_report);
-    entry.tel.reasons   = 8'(rng.next()) & 8'h7F;
+    entry.tel.reasons   = RSN_W'(rng.next()) & RSN_W'(8'h7F);
     entry.tel.collector = 2'(rng.next());
     frame.entry = entry;
+  endfunction
+
+  // Telemetry result of a sink frame as mi_tmd and mi_fw give it: no transit
+  // edit, and the sink reason in the report of a frame to strip
+  function automatic void make_sink_entry(mi_tb_pkg::mi_tb_random rng, tb_frame frame);
+    frame.entry.tel.tel_edit = 1'b0;
+    frame.entry.tel.insert   = 1'b0;
+    frame.entry.tel.words    = '0;
+    frame.words              = 0;
+    if (frame.sink_err) begin
+      frame.entry.tel.sink_err = 1'b1;
+    end else begin
+      frame.entry.tel.sink             = 1'b1;
+      frame.entry.tel.report           = 1'b1;
+      frame.entry.tel.reasons[RSN_SINK] = 1'b1;
+      if (rng.chance(50)) begin
+        frame.entry.tel.reasons[RSN_SINK-1:0] = '0;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Sink strip, independent of the reference model
+  // ===========================================================================
+  // Adds ~old + new for each 16-bit word that differs in [first, limit),
+  // leaving out one field
+  function automatic longint unsigned word_changes(const ref bytes_t base, const ref bytes_t after,
+                                                   input int first, input int limit,
+                                                   input int skip);
+    longint unsigned sum;
+    sum = 0;
+    for (int at = first; at + 1 < limit && at + 1 < base.size(); at += 2) begin
+      logic [15:0] old_inverse;
+      logic [15:0] new_word;
+      if (at == skip) begin
+        continue;
+      end
+      old_inverse = ~16'(get16(base, at));
+      new_word = 16'(get16(after, at));
+      if (~old_inverse != new_word) begin
+        sum += 64'(old_inverse) + 64'(new_word);
+      end
+    end
+    return sum;
+  endfunction
+
+  // Takes the frame after write-back and its checksum updates, and applies
+  // the carrier restore, the length cut, the checksum updates for them and
+  // for the removed words, and the removal of the block
+  function automatic void strip_block(tb_frame frame, ref bytes_t out);
+    bytes_t      base;
+    hdr_inst_t   inst     [$];
+    int          shim_off;
+    int          words;
+    int          block_end;
+    int          carrier;
+    int          dscp_ip;
+    logic [15:0] next;
+    base    = out;
+    shim_off  = frame.shim_off;
+    words     = int'(frame.data[shim_off+1]);
+    block_end = shim_off + 4 * words;
+    next      = 16'(get16(frame.data, shim_off + 2));
+    for (int i = 0; i < NUM_INST; i++) begin
+      if (frame.entry.meta.hdr[i].valid && frame.entry.meta.hdr[i].hclass != HC_OTHER) begin
+        inst.push_back(frame.entry.meta.hdr[i]);
+      end
+    end
+    inst.sort() with (int'(item.offset));
+
+    // Carrier field
+    carrier = -1;
+    dscp_ip = -1;
+    foreach (inst[i]) begin
+      if ((inst[i].hclass == HC_UDP || inst[i].hclass == HC_TCP) && int'(inst[i].offset) < shim_off) begin
+        carrier = i;
+      end
+    end
+    if (carrier >= 0 && inst[carrier].hclass == HC_TCP) begin
+      foreach (inst[i]) begin
+        if ((inst[i].hclass == HC_IPV4 || inst[i].hclass == HC_IPV6) &&
+            inst[i].offset < inst[carrier].offset) begin
+          dscp_ip = i;
+        end
+      end
+    end
+    if (carrier >= 0 && inst[carrier].hclass == HC_UDP) begin
+      put16(out, int'(inst[carrier].offset) + 2, int'(next));
+    end else if (dscp_ip >= 0 && inst[dscp_ip].hclass == HC_IPV4) begin
+      int at;
+      at      = int'(inst[dscp_ip].offset) + 1;
+      out[at] = {next[5:0], out[at][1:0]};
+    end else if (dscp_ip >= 0) begin
+      int at;
+      int value;
+      at    = int'(inst[dscp_ip].offset);
+      value = get16(out, at);
+      value = (value & ~32'h0FC0) | (int'(next[5:0]) << 6);
+      put16(out, at, value);
+    end
+
+    // Lengths in front of the shim
+    foreach (inst[i]) begin
+      int at;
+      at = int'(inst[i].offset);
+      if (at >= shim_off) begin
+        continue;
+      end
+      case (inst[i].hclass)
+        HC_IPV4: put16(out, at + 2, (get16(out, at + 2) - 4 * words) & 32'hFFFF);
+        HC_IPV6, HC_UDP: put16(out, at + 4, (get16(out, at + 4) - 4 * words) & 32'hFFFF);
+        default: ;
+      endcase
+    end
+
+    // Checksums, innermost first
+    for (int i = inst.size() - 1; i >= 0; i--) begin
+      int              at;
+      int              field;
+      longint unsigned sum;
+      logic     [15:0] held;
+      logic     [15:0] result;
+      at = int'(inst[i].offset);
+      if (inst[i].hclass == HC_IPV4) begin
+        field = at + 10;
+        if (field + 2 > out.size()) begin
+          continue;
+        end
+        sum = word_changes(base, out, at, at + 4 * int'(frame.data[at][3:0]), field);
+      end else if (inst[i].hclass == HC_UDP || inst[i].hclass == HC_TCP) begin
+        int ip;
+        field = at + ((inst[i].hclass == HC_UDP) ? 6 : 16);
+        if (field + 2 > out.size()) begin
+          continue;
+        end
+        if (inst[i].hclass == HC_UDP && get16(frame.data, field) == 0) begin
+          continue;
+        end
+        sum = word_changes(base, out, at, out.size(), field);
+        ip  = -1;
+        for (int p = 0; p < i; p++) begin
+          if (inst[p].hclass == HC_IPV4 || inst[p].hclass == HC_IPV6) begin
+            ip = p;
+          end
+        end
+        if (ip >= 0) begin
+          int ip_at;
+          ip_at = int'(inst[ip].offset);
+          if (inst[ip].hclass == HC_IPV4) begin
+            sum += word_changes(base, out, ip_at + 12, ip_at + 20, -1);
+          end else begin
+            sum += word_changes(base, out, ip_at + 8, ip_at + 40, -1);
+          end
+        end
+        if (inst[i].hclass == HC_UDP) begin
+          sum += word_changes(base, out, at + 4, at + 6, -1);
+        end else if (ip >= 0 && inst[ip].hclass == HC_IPV4) begin
+          sum += word_changes(base, out, int'(inst[ip].offset) + 2, int'(inst[ip].offset) + 4, -1);
+        end else if (ip >= 0) begin
+          sum += word_changes(base, out, int'(inst[ip].offset) + 4, int'(inst[ip].offset) + 6, -1);
+        end
+        if (at < shim_off) begin
+          for (int b = shim_off; b < block_end; b += 2) begin
+            logic [15:0] removed;
+            removed = ~16'(get16(out, b));
+            sum += 64'(removed);
+          end
+        end
+      end else begin
+        continue;
+      end
+      held   = ~16'(get16(out, field));
+      result = ~fold(64'(held) + sum);
+      if (inst[i].hclass == HC_UDP && result == 16'h0000) begin
+        result = 16'hFFFF;
+      end
+      put16(out, field, int'(result));
+    end
+
+    // The block leaves
+    for (int b = 0; b < 4 * words; b++) begin
+      out.delete(shim_off);
+    end
   endfunction
 
   // Marks a frame as skipped for one of the reasons the parser or the

@@ -13,6 +13,7 @@ module tb_dep;
   localparam int HRF_USED_W = $clog2(HRF_DEPTH + 1);
   localparam int PHASE_LIMIT = 400_000;
   localparam int SETTLE_CYCLES = 40;
+  localparam int BLOCK_LAG_MAX = 6;
 
   // ===========================================================================
   // Clock, reset and watchdog
@@ -54,6 +55,14 @@ module tb_dep;
   logic                           hrf_ready;
   hrf_entry_t                     hrf_entry;
   logic          [HRF_USED_W-1:0] hrf_used;
+
+  logic                           blk_push_valid;
+  logic                           blk_push_ready;
+  block_info_t                    blk_push_entry;
+  logic                           blk_valid;
+  logic                           blk_ready;
+  block_info_t                    blk_entry;
+  logic          [HRF_USED_W-1:0] blk_used;
 
   logic                           m_tvalid;
   logic                           m_tready;
@@ -99,12 +108,30 @@ module tb_dep;
       .o_used      (hrf_used)
   );
 
+  mi_fifo_dw #(
+      .DEPTH(HRF_DEPTH),
+      .WIDTH($bits(block_info_t))
+  ) u_block (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_push_valid(blk_push_valid),
+      .o_push_ready(blk_push_ready),
+      .i_push_data (blk_push_entry),
+      .o_pop_valid (blk_valid),
+      .i_pop_ready (blk_ready),
+      .o_pop_data  (blk_entry),
+      .o_used      (blk_used)
+  );
+
   mi_dep u_dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_hrf_valid(hrf_valid),
       .i_hrf      (hrf_entry),
       .o_hrf_ready(hrf_ready),
+      .i_blk_valid(blk_valid),
+      .i_blk      (blk_entry),
+      .o_blk_ready(blk_ready),
       .i_dl_valid (dl_valid),
       .i_dl_beat  (dl_beat),
       .o_dl_ready (dl_ready),
@@ -171,7 +198,15 @@ module tb_dep;
   int                     send_beat;
   tb_frame                entry_q         [$];
   longint                 entry_at        [$];
+  tb_frame                block_q         [$];
+  longint                 block_at        [$];
   tb_frame                expect_q        [$];
+  tb_frame                hdr_q           [$];
+  longint                 sink_strip_expected;
+  longint                 sink_err_expected;
+  longint                 sink_strip_events;
+  longint                 sink_err_events;
+  longint                 hdr_checked;
   rpt_req_t               rpt_q           [$];
   int                     out_pos;
   bit                     out_open;
@@ -293,7 +328,7 @@ module tb_dep;
     int     growth;
     out     = frame.expect_data;
     out_len = out.size();
-    growth  = 4 * frame.words;
+    growth  = frame.stripped() ? -4 * int'(frame.data[frame.shim_off+1]) : 4 * frame.words;
     if (out_len != frame.len() + growth) begin
       report_error($sformatf("reference length %0d, expected %0d", out_len, frame.len() + growth));
       return;
@@ -376,8 +411,26 @@ module tb_dep;
       csum_checked++;
     end
 
+    // Carrier field of a stripped frame
+    if (frame.stripped()) begin
+      int carrier;
+      carrier = -1;
+      foreach (frame.hdrs[h]) begin
+        if ((frame.hdrs[h].hclass == HC_UDP || frame.hdrs[h].hclass == HC_TCP) &&
+            frame.hdrs[h].offset < frame.shim_off && frame.hdrs[h].recorded) begin
+          carrier = h;
+        end
+      end
+      if (carrier >= 0 && frame.hdrs[carrier].hclass == HC_UDP &&
+          !frame.touched[frame.hdrs[carrier].offset+2] &&
+          !frame.touched[frame.hdrs[carrier].offset+3] &&
+          get16(out, frame.hdrs[carrier].offset + 2) != get16(frame.data, frame.shim_off + 2)) begin
+        report_error("reference UDP destination port is not the shim's next field");
+      end
+    end
+
     // Telemetry fields and the inserted words
-    if (frame.shim_off >= 0) begin
+    if (frame.shim_off >= 0 && !frame.stripped()) begin
       if (frame.entry.tel.tel_edit &&
           ({out[frame.shim_off], out[frame.shim_off+1], out[frame.shim_off+2],
             out[frame.shim_off+3]} != frame.entry.tel.shim_new)) begin
@@ -444,6 +497,43 @@ module tb_dep;
       limit = (limit < first) ? first : limit;
     end
     frame.shim_off = shim_off;
+
+    // Sink frames and deep stacks, with blocks that end anywhere up to the
+    // tenth beat. A late sink error is a frame that ends inside its block.
+    frame.sink      = 1'b0;
+    frame.sink_cut  = 1'b0;
+    frame.sink_err  = 1'b0;
+    frame.block_end = -1;
+    if (shim_off >= 0 && reason < 0 && mix.fixed_len == 0) begin
+      bit deep;
+      frame.sink = rng.chance(mix.pct_sink);
+      if (frame.sink && rng.chance(mix.pct_sink_err)) begin
+        frame.sink     = 1'b0;
+        frame.sink_err = 1'b1;
+      end
+      frame.sink_cut = frame.sink && rng.chance(mix.pct_sink_cut);
+      deep = rng.chance(mix.pct_deep) || ((frame.sink || frame.sink_err) && rng.chance(60));
+      if (deep) begin
+        int most;
+        most        = frame.sink_cut ? 252 : (mix.max_len - hdr_end) / 4;
+        most        = (most > 252) ? 252 : most;
+        stack_words = int'(rng.below(most + 1));
+      end
+      frame.block_end = hdr_end + 4 * stack_words;
+      if (frame.sink_cut) begin
+        first = (hdr_end < mix.min_len) ? mix.min_len : hdr_end;
+        if (first >= frame.block_end) begin
+          frame.sink     = 1'b0;
+          frame.sink_cut = 1'b0;
+        end else begin
+          limit = frame.block_end - 1;
+        end
+      end
+      if (!frame.sink_cut) begin
+        first = (frame.block_end < mix.min_len) ? mix.min_len : frame.block_end;
+        limit = (limit < first) ? first : limit;
+      end
+    end
     len = (mix.fixed_len != 0) ? mix.fixed_len : first + int'(rng.below(limit - first + 1));
     for (int i = 0; i < len; i++) begin
       frame.data.push_back(8'(rng.next()));
@@ -456,9 +546,15 @@ module tb_dep;
     if (reason >= 0) begin
       make_skipped(frame, reason);
     end
+    if (frame.sink || frame.sink_err) begin
+      make_sink_entry(rng, frame);
+    end
     void'(run_model(frame));
-    if (!frame.skip && rng.chance(mix.pct_force_zero)) begin
+    if (!frame.skip && !frame.stripped() && rng.chance(mix.pct_force_zero)) begin
       force_zero(frame);
+    end
+    if (frame.stripped()) begin
+      strip_block(frame, frame.expect_data);
     end
     frame.expect_err = (frame.entry.meta.rx != '0) || frame.late_err;
     verify_expected(frame);
@@ -470,20 +566,33 @@ module tb_dep;
   task automatic queue_frame(tb_frame frame);
     send_q.push_back(frame);
     expect_q.push_back(frame);
+    hdr_q.push_back(frame);
+    sink_strip_expected += frame.stripped() ? 1 : 0;
+    sink_err_expected += (frame.sink_cut || frame.sink_err) ? 1 : 0;
     if (frame.entry.tel.report) begin
-      rpt_req_t request;
+      rpt_req_t           request;
+      logic     [RSN_W-1:0] reasons;
+      reasons = frame.entry.tel.reasons;
+      if (frame.sink_cut) begin
+        reasons[RSN_SINK] = 1'b0;
+      end
       request = '0;
-      for (int b = 0; b < RPT_CLONE_BYTES && b < frame.len(); b++) begin
+      for (int b = 0; b < WIN_BYTES && b < frame.len(); b++) begin
         request.clone[8*b+:8] = frame.data[b];
       end
-      request.clone_bytes = 8'((frame.len() < RPT_CLONE_BYTES) ? frame.len() : RPT_CLONE_BYTES);
+      request.clone_bytes = CLONE_BYTES_W'((frame.len() < RPT_CLONE_BYTES) ? frame.len() : RPT_CLONE_BYTES);
+      if (frame.stripped()) begin
+        request.clone_bytes = CLONE_BYTES_W'(frame.block_end);
+      end
       request.md_words    = frame.entry.tel.md_words;
       request.md          = frame.entry.tel.md;
-      request.reasons     = frame.entry.tel.reasons;
+      request.reasons     = reasons;
       request.collector   = frame.entry.tel.collector;
       request.sb          = frame.entry.meta.sb;
       request.frame_len   = frame.entry.meta.frame_len;
-      rpt_q.push_back(request);
+      if (!(frame.sink_cut && reasons == '0)) begin
+        rpt_q.push_back(request);
+      end
     end
   endtask
 
@@ -505,6 +614,10 @@ module tb_dep;
       if (dl_push_valid && dl_push_ready) begin
         tb_frame frame;
         frame = send_q[0];
+        if (send_beat == 0) begin
+          block_q.push_back(frame);
+          block_at.push_back(cycle + longint'(rng.below(BLOCK_LAG_MAX + 1)));
+        end
         if (send_beat == ((frame.beats() > 1) ? 1 : 0)) begin
           entry_q.push_back(frame);
           entry_at.push_back(cycle + longint'(rng.below(lag_max + 1)));
@@ -546,6 +659,30 @@ module tb_dep;
     end
   end
 
+  // Block entries reach the deparser shortly after the frame's first beat,
+  // as the parser output follows the receive slot
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      blk_push_valid <= 1'b0;
+    end else begin
+      if (blk_push_valid && blk_push_ready) begin
+        void'(block_q.pop_front());
+        void'(block_at.pop_front());
+      end
+      if (blk_push_valid && !blk_push_ready) begin
+        blk_push_valid <= 1'b1;
+      end else if (block_q.size() > 0 && block_at[0] <= cycle) begin
+        blk_push_valid          <= 1'b1;
+        blk_push_entry.found    <= block_q[0].entry.meta.prs.shim_found;
+        blk_push_entry.shim_off <= block_q[0].entry.meta.shim_off;
+        blk_push_entry.shim_len <= block_q[0].entry.meta.shim[23:16];
+        blk_push_entry.tag      <= block_q[0].entry.meta.tag;
+      end else begin
+        blk_push_valid <= 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     m_tready <= !hold_output && rng.chance(ready_pct);
     track    <= 16'(rng.next());
@@ -572,6 +709,11 @@ module tb_dep;
     end else begin
       if (events.tx_frame) begin
         tx_events++;
+      end
+      sink_strip_events += events.sink_strip ? 1 : 0;
+      sink_err_events += events.sink_err ? 1 : 0;
+      if (u_dut.res_push) begin
+        check_header_result();
       end
       if (m_tvalid && m_tready) begin
         check_beat();
@@ -633,7 +775,7 @@ module tb_dep;
     end
     beats_out++;
     out_pos += BEAT_BYTES;
-    if (out_pos >= frame.expect_data.size()) begin
+    if (out_pos >= frame.expect_data.size() || m_tlast) begin
       void'(expect_q.pop_front());
       frames_out++;
       bytes_out += longint'(frame.expect_data.size());
@@ -644,6 +786,64 @@ module tb_dep;
       forced_zero += frame.forced_zero ? 1 : 0;
       out_pos = 0;
     end
+  endtask
+
+  // The edited window at the result FIFO, in front of the span edit: every
+  // byte below the edit offset, and the span fields
+  task automatic check_header_result();
+    tb_frame              frame;
+    mi_dep_pkg::dep_res_t res;
+    int                   limit;
+    int                   want_off;
+    int                   want_words;
+    int                   want_beats;
+    if (hdr_q.size() == 0) begin
+      report_error("header result with no frame expected");
+      return;
+    end
+    frame = hdr_q.pop_front();
+    res   = u_dut.res_push_data;
+    limit = (frame.len() < WIN_BYTES) ? frame.len() : WIN_BYTES;
+    want_off   = (frame.shim_off >= 0) ? frame.shim_off + TEL_BLOCK : 0;
+    want_words = frame.words;
+    want_beats = 0;
+    if (frame.stripped()) begin
+      limit      = frame.shim_off;
+      want_off   = frame.shim_off;
+      want_words = int'(frame.data[frame.shim_off+1]);
+      want_beats = (frame.block_end > WIN_BYTES) ? (frame.block_end + 127) / 128 - 2 : 0;
+    end else if (frame.words > 0) begin
+      limit = frame.shim_off + TEL_BLOCK;
+    end
+    for (int b = 0; b < limit; b++) begin
+      if (res.data[b] != frame.expect_data[b]) begin
+        report_error($sformatf(
+                     "tag %0h: header result byte %0d is %02h, expected %02h",
+                     frame.entry.meta.tag,
+                     b,
+                     res.data[b],
+                     frame.expect_data[b]
+                     ));
+        break;
+      end
+    end
+    if (res.info.span_delete != frame.stripped() || int'(res.info.span_words) != want_words ||
+        int'(res.info.clone_beats) != want_beats ||
+        (want_words != 0 && int'(res.info.span_off) != want_off)) begin
+      report_error($sformatf(
+                   "tag %0h: span delete %0b offset %0d words %0d clone beats %0d, expected %0b %0d %0d %0d",
+                   frame.entry.meta.tag,
+                   res.info.span_delete,
+                   res.info.span_off,
+                   res.info.span_words,
+                   res.info.clone_beats,
+                   frame.stripped(),
+                   want_off,
+                   want_words,
+                   want_beats
+                   ));
+    end
+    hdr_checked++;
   endtask
 
   task automatic check_report();
@@ -716,7 +916,7 @@ module tb_dep;
   task automatic wait_drained(input string name);
     longint start;
     start = cycle;
-    while (expect_q.size() > 0 || send_q.size() > 0 || entry_q.size() > 0) begin
+    while (expect_q.size() > 0 || send_q.size() > 0 || entry_q.size() > 0 || block_q.size() > 0) begin
       @(posedge clk);
       if (cycle - start > longint'(PHASE_LIMIT)) begin
         report_error(
@@ -738,7 +938,10 @@ module tb_dep;
     send_q.delete();
     entry_q.delete();
     entry_at.delete();
+    block_q.delete();
+    block_at.delete();
     expect_q.delete();
+    hdr_q.delete();
     rpt_q.delete();
 
     // The event of a frame that left just before the reset is lost with the
@@ -919,6 +1122,45 @@ module tb_dep;
         mix.pct_tunnel = 40;
         phase_random("block", 1500, mix, 90, 100, 10);
       end
+      "deep": begin
+        // Transit frames whose blocks end past the window, and sink frames
+        // that end inside their block or carry a sink error, so that every
+        // window waits for the beat of its block end
+        mix              = default_mix();
+        mix.pct_tel      = 100;
+        mix.pct_deep     = 60;
+        mix.pct_sink     = 40;
+        mix.pct_sink_cut = 100;
+        mix.pct_sink_err = 30;
+        mix.max_len      = 1600;
+        mix.pct_long     = 60;
+        phase_random("deep", 1200, mix, 90, 100, 10);
+        phase_random("deep_sparse", 300, mix, 30, 60, 80);
+        phase_full_rate("deep_full", 500, mix, 100);
+        phase_full_rate("deep_full_bp", 400, mix, 50);
+        mix.pct_long = 30;
+        phase_latency("deep_latency", 60, mix);
+      end
+      "sink": begin
+        // Stripped sink frames with blocks that end in the first beat, the
+        // second and each later beat up to the tenth, mixed with transit
+        // frames and sink errors
+        mix              = default_mix();
+        mix.pct_tel      = 100;
+        mix.pct_sink     = 60;
+        mix.pct_sink_cut = 10;
+        mix.pct_sink_err = 10;
+        mix.pct_deep     = 20;
+        mix.pct_skip     = 4;
+        mix.max_len      = 1600;
+        mix.pct_long     = 70;
+        phase_random("sink", 1500, mix, 90, 100, 10);
+        mix.pct_tunnel = 70;
+        mix.pct_tcp    = 60;
+        phase_random("sink_tunnel", 800, mix, 70, 90, 30);
+        mix.pct_long = 30;
+        phase_latency("sink_latency", 60, mix);
+      end
       default: begin
         phase_random("smooth", 1000, mix, 100, 100, 40);
         phase_random("backpressure", 1000, mix, 50, 90, 60);
@@ -932,6 +1174,12 @@ module tb_dep;
     if (tx_events != frames_out) begin
       report_error($sformatf("%0d tx_frame events for %0d frames", tx_events, frames_out));
     end
+    if (mode != "reset" && (sink_strip_events != sink_strip_expected ||
+                            sink_err_events != sink_err_expected)) begin
+      report_error($sformatf("sink events: %0d strip and %0d errors, expected %0d and %0d",
+                             sink_strip_events, sink_err_events, sink_strip_expected,
+                             sink_err_expected));
+    end
     if (mi_dpi_model_errors() != 0) begin
       report_error($sformatf("reference model reports %0d errors", mi_dpi_model_errors()));
     end
@@ -941,6 +1189,8 @@ module tb_dep;
     $display("checksums verified %0d, lengths verified %0d, forced zero %0d, reports %0d",
              csum_checked, length_checked, forced_zero, reports_seen);
     $display("L4 checksums with only zero terms %0d", zero_sums);
+    $display("header results checked %0d, sink frames stripped %0d, sink errors %0d",
+             hdr_checked, sink_strip_events, sink_err_events);
     if (latency_checked > 0) begin
       $display("latency checked on %0d frames, %0d cycles each", latency_checked, DEP_LAT);
     end
