@@ -194,7 +194,7 @@ S1    An IPv6 and UDP carrier with the shim at    High      The sink strips any 
       unchanged would never deliver it to the               reads ahead past the window, and edits      latency and the sink sweep
       host or export its stack, though the stack            the frame only once it has read the beat
       is legal.                                             that holds the block end. The body queue
-                                                            holds the nine beats past the window that
+                                                            holds the eight beats past the window that
                                                             the longest block spans.
 S2    IPv6 and UDP sink frames with two full      High      Reports are beat-granular: the report       Top-level tests
       hops at 200 Gb/s are 130.2 Mpps with an               FIFO holds beats, a report needs one        ``sink_exports``,

@@ -410,9 +410,29 @@ block end, adds them per frame, and pushes the frame's window into the
 window queue only once it has read the beat that holds the block end or the
 frame's last beat. The window entry carries that sum and a flag that the
 frame ended before its block did. The header pipeline adds the words of the
-block that lie in the window. The body queue holds the nine beats past the
-window that the longest block spans, so a frame's window is never held
-behind its own body beats.
+block that lie in the window, by taking each of them as a word changed to
+zero. The tag of the block entry travels with the window and is asserted
+equal to the tag of the header result at launch.
+
+The sum of a beat takes three register stages behind the read-ahead
+register: the masked halfwords, a carry-save tree of the 64 halfwords
+reduced to two words, and the end-around carry add. The per-frame
+accumulator adds one 16-bit word per cycle. The stages never stall, so a
+window that waited for body beats (a deep window) finds its sum in a small
+sum queue three cycles after it entered the window queue, and waits there
+for it. A window whose block ends in the window, or which has no block,
+carries a zero sum and does not wait, so frames without a deep block see
+the release timing.
+
+The longest block ends at byte 1,274 at most (shim offset 254), in the
+tenth beat, so a window waits for at most the eight beats past the window
+that its block spans. The body queue holds 16 beats. Every other beat in
+it belongs to an earlier frame, whose window is already in the window
+queue and whose beats leave without this frame, so the read-ahead cannot
+deadlock. An assertion bounds the body beats of a held window below eight.
+With a backlog, a deep window that follows short frames can leave the
+output idle for up to 13 cycles (eight beats, three sum stages and two
+queue stages), once for each such frame.
 
 6.6 mi_rpt
 ----------

@@ -85,7 +85,7 @@ module mi_dep
   logic      [BLOCK_END_W-1:0] pop_remain;
   logic      [BLOCK_END_W-1:0] remain_next_r;
   logic      [BLOCK_END_W-1:0] fetch_remain_r;
-  logic                        fetch_ends_block;
+  logic                        fetch_ends_r;
   logic                        close;
   logic                        summed;
 
@@ -129,13 +129,11 @@ module mi_dep
   // The window goes into its queue with the beat that holds the block end,
   // or with the frame's last beat if that comes first, never before the
   // second beat
-  assign fetch_ends_block = 32'(fetch_remain_r) <= BEAT_BYTES;
-
   always_comb begin
     unique case (fetch_pos_r)
       POS_FIRST:  close = fetch_beat_r.last;
-      POS_SECOND: close = fetch_beat_r.last || fetch_ends_block;
-      default:    close = win_pending_r && (fetch_beat_r.last || fetch_ends_block);
+      POS_SECOND: close = fetch_beat_r.last || fetch_ends_r;
+      default:    close = win_pending_r && (fetch_beat_r.last || fetch_ends_r);
     endcase
   end
 
@@ -186,6 +184,7 @@ module mi_dep
       fetch_beat_r   <= i_dl_beat;
       fetch_pos_r    <= next_pos_r;
       fetch_remain_r <= pop_remain;
+      fetch_ends_r   <= 32'(pop_remain) <= BEAT_BYTES;
       remain_next_r  <= (32'(pop_remain) > BEAT_BYTES) ? pop_remain - BLOCK_END_W'(BEAT_BYTES) : '0;
     end
     if (first_pop) begin

@@ -15,6 +15,9 @@ module mi_dep_csum_eq
     input logic     [  HALF_IDX_W-1:0]       i_shim_half,
     input logic     [     WORDS_W-1:0]       i_ins_words,
     input logic     [MD_MAX_WORDS-1:0][31:0] i_md,
+    input logic                              i_strip,
+    input logic     [  HALF_POS_W-1:0]       i_block_end,
+    input logic     [      HALF_W-1:0]       i_body_sum,
     input window_t                           i_edited
 );
 
@@ -32,6 +35,9 @@ module mi_dep_csum_eq
       .i_shim_half(i_shim_half),
       .i_ins_words(i_ins_words),
       .i_md       (i_md),
+      .i_strip    (i_strip),
+      .i_block_end(i_block_end),
+      .i_body_sum (i_body_sum),
       .i_edited   (i_edited),
       .o_window   (original)
   );
@@ -43,6 +49,9 @@ module mi_dep_csum_eq
       .i_shim_half(i_shim_half),
       .i_ins_words(i_ins_words),
       .i_md       (i_md),
+      .i_strip    (i_strip),
+      .i_block_end(i_block_end),
+      .i_body_sum (i_body_sum),
       .i_edited   (i_edited),
       .o_window   (mutant)
   );

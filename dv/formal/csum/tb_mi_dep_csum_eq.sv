@@ -22,6 +22,9 @@ module tb_mi_dep_csum_eq;
   logic     [  HALF_IDX_W-1:0]            shim_half;
   logic     [     WORDS_W-1:0]            ins_words;
   logic     [MD_MAX_WORDS-1:0][31:0]      md;
+  logic                                   strip;
+  logic     [  HALF_POS_W-1:0]            block_end;
+  logic     [      HALF_W-1:0]            body_sum;
   window_t                                edited;
 
   mi_dep_csum_eq u_eq (
@@ -31,6 +34,9 @@ module tb_mi_dep_csum_eq;
       .i_shim_half(shim_half),
       .i_ins_words(ins_words),
       .i_md       (md),
+      .i_strip    (strip),
+      .i_block_end(block_end),
+      .i_body_sum (body_sum),
       .i_edited   (edited)
   );
 
@@ -51,6 +57,9 @@ module tb_mi_dep_csum_eq;
       shim_half = HALF_IDX_W'(rng.next());
       ins_words = WORDS_W'(rng.below(MD_MAX_WORDS + 1));
       md        = ($bits(md))'(rng.bits($bits(md)));
+      strip     = rng.chance(30);
+      block_end = HALF_POS_W'(rng.below(WIN_HALVES + 1));
+      body_sum  = HALF_W'(rng.next());
       for (int i = 0; i < NUM_INST; i++) begin
         hdr[i] = '0;
         hdr[i].half = HALF_IDX_W'(rng.next());

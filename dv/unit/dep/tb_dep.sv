@@ -14,6 +14,11 @@ module tb_dep;
   localparam int PHASE_LIMIT = 400_000;
   localparam int SETTLE_CYCLES = 40;
   localparam int BLOCK_LAG_MAX = 6;
+  // A window that waits for the body beats of its block reaches the header
+  // pipeline up to eight beats, three sum stages and two queue stages later
+  // than a window that does not, so with a backlog each such window may leave
+  // the output idle for at most that long.
+  localparam int DEEP_IDLE_MAX = 13;
 
   // ===========================================================================
   // Clock, reset and watchdog
@@ -875,6 +880,8 @@ module tb_dep;
   longint measured_cycles;
   longint measured_beats;
   longint bubbles;
+  bit     deep_idle;
+  longint deep_windows;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -904,7 +911,12 @@ module tb_dep;
         end
         if (!m_tvalid) begin
           bubbles++;
-          report_error("output idle while frames and their results wait");
+          if (!deep_idle) begin
+            report_error("output idle while frames and their results wait");
+          end
+        end
+        if (u_dut.win_push && u_dut.win_push_deep) begin
+          deep_windows++;
         end
       end
     end
@@ -965,6 +977,8 @@ module tb_dep;
                                  input int ready);
     longint start_cycles;
     longint start_beats;
+    longint start_bubbles;
+    longint start_deep;
     ready_pct   = ready;
     input_pct   = 100;
     lag_max     = 0;
@@ -976,11 +990,17 @@ module tb_dep;
     repeat (20) @(posedge clk);
     hold_output = 1'b0;
     repeat (DEP_LAT + 4) @(posedge clk);
-    start_cycles = measured_cycles;
-    start_beats  = measured_beats;
-    measure      = 1'b1;
+    start_cycles  = measured_cycles;
+    start_beats   = measured_beats;
+    start_bubbles = bubbles;
+    start_deep    = deep_windows;
+    measure       = 1'b1;
     wait_drained(name);
     measure = 1'b0;
+    if (deep_idle && bubbles - start_bubbles > DEEP_IDLE_MAX * (deep_windows - start_deep)) begin
+      report_error($sformatf("%s: output idle for %0d cycles with %0d deep windows", name,
+                             bubbles - start_bubbles, deep_windows - start_deep));
+    end
     $display("phase %-14s %0d beats in %0d cycles with a backlog, ready %0d%%", name,
              measured_beats - start_beats, measured_cycles - start_cycles, ready);
   endtask
@@ -1026,6 +1046,7 @@ module tb_dep;
     printed       = 0;
     hold_output   = 1'b0;
     measure       = 1'b0;
+    deep_idle     = 1'b0;
     check_latency = 1'b0;
     ready_pct     = 100;
     input_pct     = 100;
@@ -1136,8 +1157,10 @@ module tb_dep;
         mix.pct_long     = 60;
         phase_random("deep", 1200, mix, 90, 100, 10);
         phase_random("deep_sparse", 300, mix, 30, 60, 80);
+        deep_idle = 1'b1;
         phase_full_rate("deep_full", 500, mix, 100);
         phase_full_rate("deep_full_bp", 400, mix, 50);
+        deep_idle = 1'b0;
         mix.pct_long = 30;
         phase_latency("deep_latency", 60, mix);
       end
