@@ -16,6 +16,10 @@ module mi_dep
     input  logic                           i_hrf_valid,
     input  hrf_entry_t                     i_hrf,
     output logic                           o_hrf_ready,
+    // Block FIFO
+    input  logic                           i_blk_valid,
+    input  block_info_t                    i_blk,
+    output logic                           o_blk_ready,
     // Delay line
     input  logic                           i_dl_valid,
     input  dl_beat_t                       i_dl_beat,
@@ -38,6 +42,7 @@ module mi_dep
 );
 
   logic                           hrf_ready;
+  logic                           blk_ready;
   logic                           dl_ready;
   logic                           m_tvalid;
   logic          [    DATA_W-1:0] m_tdata;
@@ -58,6 +63,9 @@ module mi_dep
       .i_hrf_valid(i_hrf_valid),
       .i_hrf      (i_hrf),
       .o_hrf_ready(hrf_ready),
+      .i_blk_valid(i_blk_valid),
+      .i_blk      (i_blk),
+      .o_blk_ready(blk_ready),
       .i_dl_valid (i_dl_valid),
       .i_dl_beat  (i_dl_beat),
       .o_dl_ready (dl_ready),
@@ -77,6 +85,7 @@ module mi_dep
   );
 
   assign #1ps o_hrf_ready = hrf_ready;
+  assign #1ps o_blk_ready = blk_ready;
   assign #1ps o_dl_ready  = dl_ready;
   assign #1ps o_m_tvalid  = m_tvalid;
   assign #1ps o_m_tdata   = m_tdata;

@@ -65,52 +65,52 @@ module mi_dep
   // A first beat is read together with its frame's block entry. The window
   // is held until the beat that holds the last byte of the block has been
   // read, so that the block sum is known when the window's result is built.
-  logic                        fetch_valid_r;
-  dl_beat_t                    fetch_beat_r;
-  beat_pos_e                   fetch_pos_r;
-  beat_pos_e                   next_pos_r;
-  logic      [     DATA_W-1:0] first_beat_r;
-  logic      [     DATA_W-1:0] second_beat_r;
-  dep_shape_t                  win_shape_r;
-  logic                        win_pending_r;
-  logic      [      TAG_W-1:0] blk_tag_r;
-  logic                        fetch_move;
-  logic                        dl_pop;
-  logic                        first_pop;
-  logic      [ KEEP_CNT_W-1:0] fetch_bytes;
-  logic      [     DATA_W-1:0] fetch_data;
-  dep_shape_t                  fetch_shape;
+  logic                         fetch_valid_r;
+  dl_beat_t                     fetch_beat_r;
+  beat_pos_e                    fetch_pos_r;
+  beat_pos_e                    next_pos_r;
+  logic       [     DATA_W-1:0] first_beat_r;
+  logic       [     DATA_W-1:0] second_beat_r;
+  dep_shape_t                   win_shape_r;
+  logic                         win_pending_r;
+  logic       [      TAG_W-1:0] blk_tag_r;
+  logic                         fetch_move;
+  logic                         dl_pop;
+  logic                         first_pop;
+  logic       [ KEEP_CNT_W-1:0] fetch_bytes;
+  logic       [     DATA_W-1:0] fetch_data;
+  dep_shape_t                   fetch_shape;
 
   // Block bytes from the start of a beat, down to zero past the block end
-  logic      [BLOCK_END_W-1:0] pop_remain;
-  logic      [BLOCK_END_W-1:0] remain_next_r;
-  logic      [BLOCK_END_W-1:0] fetch_remain_r;
-  logic                        fetch_ends_r;
-  logic                        close;
-  logic                        summed;
+  logic       [BLOCK_END_W-1:0] pop_remain;
+  logic       [BLOCK_END_W-1:0] remain_next_r;
+  logic       [BLOCK_END_W-1:0] fetch_remain_r;
+  logic                         fetch_ends_r;
+  logic                         close;
+  logic                         summed;
 
-  logic                        win_push;
-  logic                        win_push_ready;
-  window_t                     win_push_window;
-  dep_shape_t                  win_push_shape;
-  logic                        win_push_cut;
-  logic      [ WIN_HEAD_W-1:0] win_push_head;
-  logic                        win_push_deep;
-  logic                        win_head_deep;
-  logic                        win_head_valid;
-  logic      [ WIN_HEAD_W-1:0] win_head;
-  logic                        win_valid;
-  logic                        win_pop;
-  dep_win_t                    win;
-  logic      [ WIN_USED_W-1:0] win_used;
+  logic                         win_push;
+  logic                         win_push_ready;
+  window_t                      win_push_window;
+  dep_shape_t                   win_push_shape;
+  logic                         win_push_cut;
+  logic       [ WIN_HEAD_W-1:0] win_push_head;
+  logic                         win_push_deep;
+  logic                         win_head_deep;
+  logic                         win_head_valid;
+  logic       [ WIN_HEAD_W-1:0] win_head;
+  logic                         win_valid;
+  logic                         win_pop;
+  dep_win_t                     win;
+  logic       [ WIN_USED_W-1:0] win_used;
 
-  logic                        body_push;
-  logic                        body_push_ready;
-  dep_beat_t                   body_push_data;
-  logic                        body_valid;
-  logic                        body_pop;
-  dep_beat_t                   body;
-  logic      [BODY_USED_W-1:0] body_used;
+  logic                         body_push;
+  logic                         body_push_ready;
+  dep_beat_t                    body_push_data;
+  logic                         body_valid;
+  logic                         body_pop;
+  dep_beat_t                    body;
+  logic       [BODY_USED_W-1:0] body_used;
 
   assign fetch_bytes = fetch_beat_r.last ? keep_count(fetch_beat_r.keep) : KEEP_CNT_W'(BEAT_BYTES);
   assign fetch_data  = fetch_beat_r.data & bytes_of(lanes_below(fetch_bytes));
@@ -210,10 +210,10 @@ module mi_dep
     fetch_shape.last_bytes = fetch_bytes;
     fetch_shape.late_err   = fetch_beat_r.last && fetch_beat_r.late_err;
 
-    win_push       = fetch_move && close;
-    win_push_deep  = fetch_pos_r == POS_BODY;
-    win_push_shape = (fetch_pos_r == POS_BODY) ? win_shape_r : fetch_shape;
-    win_push_cut   = fetch_beat_r.last && fetch_remain_r > BLOCK_END_W'(fetch_bytes);
+    win_push               = fetch_move && close;
+    win_push_deep          = fetch_pos_r == POS_BODY;
+    win_push_shape         = (fetch_pos_r == POS_BODY) ? win_shape_r : fetch_shape;
+    win_push_cut           = fetch_beat_r.last && fetch_remain_r > BLOCK_END_W'(fetch_bytes);
     unique case (fetch_pos_r)
       POS_FIRST:  win_push_window = {{DATA_W{1'b0}}, fetch_data};
       POS_SECOND: win_push_window = {fetch_data, first_beat_r};
@@ -272,32 +272,32 @@ module mi_dep
   // then the carry-propagate add, then the per-frame accumulator. The stages
   // never stall, so the sum of every deep window reaches the sum queue three
   // cycles after the window entered the window queue, in the same order.
-  logic     [BEAT_HALVES-1:0]             sum_mask;
-  logic     [BEAT_HALVES-1:0][HALF_W-1:0] fetch_halves;
+  logic [BEAT_HALVES-1:0]             sum_mask;
+  logic [BEAT_HALVES-1:0][HALF_W-1:0] fetch_halves;
 
-  logic                                   p1_add_r;
-  logic                                   p1_close_r;
-  logic     [BEAT_HALVES-1:0][HALF_W-1:0] p1_halves_r;
-  logic     [     HALF_W-1:0]             p1_sum;
-  logic     [     HALF_W-1:0]             p1_carry;
+  logic                               p1_add_r;
+  logic                               p1_close_r;
+  logic [BEAT_HALVES-1:0][HALF_W-1:0] p1_halves_r;
+  logic [     HALF_W-1:0]             p1_sum;
+  logic [     HALF_W-1:0]             p1_carry;
 
-  logic                                   p2_add_r;
-  logic                                   p2_close_r;
-  logic     [     HALF_W-1:0]             p2_sum_r;
-  logic     [     HALF_W-1:0]             p2_carry_r;
+  logic                               p2_add_r;
+  logic                               p2_close_r;
+  logic [     HALF_W-1:0]             p2_sum_r;
+  logic [     HALF_W-1:0]             p2_carry_r;
 
-  logic                                   p3_add_r;
-  logic                                   p3_close_r;
-  logic     [     HALF_W-1:0]             p3_beat_r;
+  logic                               p3_add_r;
+  logic                               p3_close_r;
+  logic [     HALF_W-1:0]             p3_beat_r;
 
-  logic     [     HALF_W-1:0]             acc_r;
-  logic     [     HALF_W-1:0]             acc_total;
+  logic [     HALF_W-1:0]             acc_r;
+  logic [     HALF_W-1:0]             acc_total;
 
-  logic                                   sum_push;
-  logic                                   sum_push_ready;
-  logic                                   sum_valid;
-  logic     [     HALF_W-1:0]             sum_head;
-  logic     [ WIN_USED_W-1:0]             sum_used;
+  logic                               sum_push;
+  logic                               sum_push_ready;
+  logic                               sum_valid;
+  logic [     HALF_W-1:0]             sum_head;
+  logic [ WIN_USED_W-1:0]             sum_used;
 
   assign summed = fetch_move && fetch_pos_r == POS_BODY && fetch_remain_r != '0;
 
@@ -407,17 +407,17 @@ module mi_dep
   end
 
   mi_dep_hdr u_hdr (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (launch),
-      .i_entry    (i_hrf),
-      .i_win      (win),
-      .o_valid    (res_push),
-      .o_res      (res_push_data),
-      .o_rpt_valid(o_rpt_valid),
-      .o_rpt      (o_rpt),
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (launch),
+      .i_entry     (i_hrf),
+      .i_win       (win),
+      .o_valid     (res_push),
+      .o_res       (res_push_data),
+      .o_rpt_valid (o_rpt_valid),
+      .o_rpt       (o_rpt),
       .o_sink_strip(sink_strip),
-      .o_sink_err (sink_err)
+      .o_sink_err  (sink_err)
   );
 
   mi_fifo_sliced #(

@@ -166,20 +166,20 @@ module mi_dep_csum
   // ===========================================================================
   // Stage 1 to 2 registers
   // ===========================================================================
-  halves_t                     s2_received_r;
-  dep_hdr_t     [NUM_INST-1:0] s2_hdr_r;
-  inst_pos_t                   s2_hdr_end_r;
-  inst_pos_t                   s2_csum_pos_r;
-  inst_halves_t                s2_rx_csum_r;
-  pairs_t                      s2_after_r;
-  pairs_t                      s2_pseudo_r;
-  logic         [NUM_INST-1:0] s2_covers_r;
-  logic         [  HALF_W-1:0] s2_ins_sum_r;
-  logic         [  HALF_W-1:0] s2_ins_carry_r;
-  logic                        s2_ins_nonzero_r;
-  logic                        s2_strip_r;
+  halves_t                       s2_received_r;
+  dep_hdr_t     [  NUM_INST-1:0] s2_hdr_r;
+  inst_pos_t                     s2_hdr_end_r;
+  inst_pos_t                     s2_csum_pos_r;
+  inst_halves_t                  s2_rx_csum_r;
+  pairs_t                        s2_after_r;
+  pairs_t                        s2_pseudo_r;
+  logic         [  NUM_INST-1:0] s2_covers_r;
+  logic         [    HALF_W-1:0] s2_ins_sum_r;
+  logic         [    HALF_W-1:0] s2_ins_carry_r;
+  logic                          s2_ins_nonzero_r;
+  logic                          s2_strip_r;
   logic         [WIN_HALVES-1:0] s2_removed_r;
-  logic         [  HALF_W-1:0] s2_body_sum_r;
+  logic         [    HALF_W-1:0] s2_body_sum_r;
 
   always_ff @(posedge i_clk) begin
     s2_received_r    <= received;

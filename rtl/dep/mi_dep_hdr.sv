@@ -91,39 +91,39 @@ module mi_dep_hdr
   // A sink frame is stripped when the read-ahead saw its whole block. One
   // that ended before its block end is a late sink error and leaves as a
   // frame without telemetry.
-  logic                                  sink;
-  logic                                  strip;
-  logic                                  late_sink_err;
-  logic     [    SHIM_LEN_W-1:0]         shim_len;
-  logic     [   BLOCK_END_W-1:0]         block_end;
-  logic     [    HALF_POS_W-1:0]         block_end_half;
-  logic     [   BLOCK_END_W-1:0]         block_beats;
-  logic     [      NUM_INST-1:0]         l4_below;
-  logic     [      NUM_INST-1:0]         ip_inst;
-  logic     [      NUM_INST-1:0][NUM_INST-1:0] lower;
-  logic     [      NUM_INST-1:0][NUM_INST-1:0] ip_under;
-  logic     [      NUM_INST-1:0]         carrier;
-  logic     [      NUM_INST-1:0]         dscp_ip;
-  logic                                  carrier_udp;
-  logic                                  carrier_tcp;
-  logic     [    HALF_IDX_W-1:0]         carrier_half;
-  logic     [    HALF_IDX_W-1:0]         dscp_half;
-  logic                                  dscp_ipv6;
-  logic                                  restore_en;
-  logic     [    HALF_IDX_W-1:0]         restore_half;
-  logic     [        HALF_W-1:0]         restore_mask;
-  logic     [        HALF_W-1:0]         restore_value;
-  logic     [        DSCP_W-1:0]         next_dscp;
+  logic                                 sink;
+  logic                                 strip;
+  logic                                 late_sink_err;
+  logic [ SHIM_LEN_W-1:0]               shim_len;
+  logic [BLOCK_END_W-1:0]               block_end;
+  logic [ HALF_POS_W-1:0]               block_end_half;
+  logic [BLOCK_END_W-1:0]               block_beats;
+  logic [   NUM_INST-1:0]               l4_below;
+  logic [   NUM_INST-1:0]               ip_inst;
+  logic [   NUM_INST-1:0][NUM_INST-1:0] lower;
+  logic [   NUM_INST-1:0][NUM_INST-1:0] ip_under;
+  logic [   NUM_INST-1:0]               carrier;
+  logic [   NUM_INST-1:0]               dscp_ip;
+  logic                                 carrier_udp;
+  logic                                 carrier_tcp;
+  logic [ HALF_IDX_W-1:0]               carrier_half;
+  logic [ HALF_IDX_W-1:0]               dscp_half;
+  logic                                 dscp_ipv6;
+  logic                                 restore_en;
+  logic [ HALF_IDX_W-1:0]               restore_half;
+  logic [     HALF_W-1:0]               restore_mask;
+  logic [     HALF_W-1:0]               restore_value;
+  logic [     DSCP_W-1:0]               next_dscp;
 
-  assign sink           = has_shim && i_entry.tel.sink;
-  assign strip          = sink && !i_win.cut;
-  assign late_sink_err  = sink && i_win.cut;
-  assign shim_len       = i_entry.meta.shim[23:16];
-  assign block_end      = BLOCK_END_W'(i_entry.meta.shim_off) + BLOCK_END_W'({shim_len, 2'b00});
+  assign sink = has_shim && i_entry.tel.sink;
+  assign strip = sink && !i_win.cut;
+  assign late_sink_err = sink && i_win.cut;
+  assign shim_len = i_entry.meta.shim[23:16];
+  assign block_end = BLOCK_END_W'(i_entry.meta.shim_off) + BLOCK_END_W'({shim_len, 2'b00});
   assign block_end_half = (32'(block_end) >= WIN_BYTES) ? HALF_POS_W'(WIN_HALVES) :
       HALF_POS_W'(block_end[BLOCK_END_W-1:1]);
-  assign block_beats    = (block_end + BLOCK_END_W'(BEAT_BYTES - 1)) >> $clog2(BEAT_BYTES);
-  assign next_dscp      = i_entry.meta.shim[DSCP_W-1:0];
+  assign block_beats = (block_end + BLOCK_END_W'(BEAT_BYTES - 1)) >> $clog2(BEAT_BYTES);
+  assign next_dscp = i_entry.meta.shim[DSCP_W-1:0];
 
   // Header pairs, p in front of k, with ties broken by instance number
   always_comb begin
@@ -221,22 +221,22 @@ module mi_dep_hdr
   end
 
   always_comb begin
-    info.shape     = i_win.shape;
-    info.early_err = i_entry.meta.rx != '0;
+    info.shape       = i_win.shape;
+    info.early_err   = i_entry.meta.rx != '0;
     info.span_delete = strip;
     info.span_off    = {1'b0, shim_half, 1'b0} + INS_OFF_W'(TEL_BLOCK_BYTES);
     info.span_words  = SHIM_LEN_W'(ins_words);
     info.clone_beats = '0;
     if (strip) begin
-      info.span_off  = {1'b0, shim_half, 1'b0};
+      info.span_off   = {1'b0, shim_half, 1'b0};
       info.span_words = shim_len;
       if (i_entry.tel.report && 32'(block_end) > WIN_BYTES) begin
         info.clone_beats = RPT_BEATS_W'(block_beats - BLOCK_END_W'(WIN_BEATS));
       end
     end
-    info.md        = md_bytes;
-    info.eg_port   = i_entry.meta.sb.eg_port;
-    info.qid       = i_entry.meta.sb.qid;
+    info.md      = md_bytes;
+    info.eg_port = i_entry.meta.sb.eg_port;
+    info.qid     = i_entry.meta.sb.qid;
   end
 
   // ===========================================================================
@@ -261,19 +261,19 @@ module mi_dep_hdr
   logic     [      HALF_W-1:0]       s1_restore_value_r;
 
   always_ff @(posedge i_clk) begin
-    s1_window_r    <= i_win.data;
-    s1_hdr_r       <= hdr;
-    s1_shim_half_r <= shim_half;
-    s1_tel_edit_r  <= tel_edit;
-    s1_shim_new_r  <= i_entry.tel.shim_new;
-    s1_tel0_new_r  <= i_entry.tel.tel0_new;
-    s1_len_add_r   <= len_add;
-    s1_ins_words_r <= ins_words;
-    s1_md_words_r  <= md_words;
-    s1_len_delta_r <= len_delta;
-    s1_strip_r     <= strip;
-    s1_block_end_r <= block_end_half;
-    s1_body_sum_r  <= i_win.body_sum;
+    s1_window_r        <= i_win.data;
+    s1_hdr_r           <= hdr;
+    s1_shim_half_r     <= shim_half;
+    s1_tel_edit_r      <= tel_edit;
+    s1_shim_new_r      <= i_entry.tel.shim_new;
+    s1_tel0_new_r      <= i_entry.tel.tel0_new;
+    s1_len_add_r       <= len_add;
+    s1_ins_words_r     <= ins_words;
+    s1_md_words_r      <= md_words;
+    s1_len_delta_r     <= len_delta;
+    s1_strip_r         <= strip;
+    s1_block_end_r     <= block_end_half;
+    s1_body_sum_r      <= i_win.body_sum;
     s1_restore_en_r    <= restore_en;
     s1_restore_half_r  <= restore_half;
     s1_restore_mask_r  <= restore_mask;
@@ -287,23 +287,23 @@ module mi_dep_hdr
   window_t final_window;
 
   mi_dep_wb u_wb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_hv       (i_entry.hv),
-      .i_write    (write),
-      .i_loc      (i_entry.loc),
-      .i_window   (s1_window_r),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_hv           (i_entry.hv),
+      .i_write        (write),
+      .i_loc          (i_entry.loc),
+      .i_window       (s1_window_r),
       .i_restore_en   (s1_restore_en_r),
       .i_restore_half (s1_restore_half_r),
       .i_restore_mask (s1_restore_mask_r),
       .i_restore_value(s1_restore_value_r),
-      .i_tel_edit (s1_tel_edit_r),
-      .i_shim_half(s1_shim_half_r),
-      .i_shim_new (s1_shim_new_r),
-      .i_tel0_new (s1_tel0_new_r),
-      .i_len_add  (s1_len_add_r),
-      .i_len_delta(s1_len_delta_r),
-      .o_window   (edited_window)
+      .i_tel_edit     (s1_tel_edit_r),
+      .i_shim_half    (s1_shim_half_r),
+      .i_shim_new     (s1_shim_new_r),
+      .i_tel0_new     (s1_tel0_new_r),
+      .i_len_add      (s1_len_add_r),
+      .i_len_delta    (s1_len_delta_r),
+      .o_window       (edited_window)
   );
 
   mi_dep_csum u_csum (
@@ -357,7 +357,7 @@ module mi_dep_hdr
     if (late_sink_err) begin
       rpt_reasons[RSN_SINK] = 1'b0;
     end
-    rpt_send    = i_entry.tel.report && !(late_sink_err && rpt_reasons == '0);
+    rpt_send = i_entry.tel.report && !(late_sink_err && rpt_reasons == '0);
     clone_bytes = i_win.shape.two_beats ? CLONE_BYTES_W'(BEAT_BYTES) :
         CLONE_BYTES_W'(i_win.shape.last_bytes);
     if (strip) begin
@@ -405,8 +405,10 @@ module mi_dep_hdr
   // The read-ahead took the block entry of the same frame
   a_block_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid || i_win.tag == i_entry.meta.tag)
-  else $error("mi_dep_hdr: block entry %0h read for the frame of entry %0h", i_win.tag,
-              i_entry.meta.tag);
+  else
+    $error(
+        "mi_dep_hdr: block entry %0h read for the frame of entry %0h", i_win.tag, i_entry.meta.tag
+    );
 
   a_strip_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -414,8 +416,11 @@ module mi_dep_hdr
   else $error("mi_dep_hdr: stripped block of %0d words at %0d", shim_len, i_entry.meta.shim_off);
 
   a_carrier_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_valid || ($onehot0(carrier) && $onehot0(dscp_ip)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid || ($onehot0(
+      carrier
+  ) && $onehot0(
+      dscp_ip
+  )))
   else $error("mi_dep_hdr: more than one carrier or DSCP header");
 
   a_window_paired :

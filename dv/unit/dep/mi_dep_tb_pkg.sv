@@ -701,8 +701,8 @@ package mi_dep_tb_pkg;
     if (frame.sink_err) begin
       frame.entry.tel.sink_err = 1'b1;
     end else begin
-      frame.entry.tel.sink             = 1'b1;
-      frame.entry.tel.report           = 1'b1;
+      frame.entry.tel.sink              = 1'b1;
+      frame.entry.tel.report            = 1'b1;
       frame.entry.tel.reasons[RSN_SINK] = 1'b1;
       if (rng.chance(50)) begin
         frame.entry.tel.reasons[RSN_SINK-1:0] = '0;
@@ -739,15 +739,15 @@ package mi_dep_tb_pkg;
   // the carrier restore, the length cut, the checksum updates for them and
   // for the removed words, and the removal of the block
   function automatic void strip_block(tb_frame frame, ref bytes_t out);
-    bytes_t      base;
-    hdr_inst_t   inst     [$];
-    int          shim_off;
-    int          words;
-    int          block_end;
-    int          carrier;
-    int          dscp_ip;
-    logic [15:0] next;
-    base    = out;
+    bytes_t           base;
+    hdr_inst_t        inst      [$];
+    int               shim_off;
+    int               words;
+    int               block_end;
+    int               carrier;
+    int               dscp_ip;
+    logic      [15:0] next;
+    base      = out;
     shim_off  = frame.shim_off;
     words     = int'(frame.data[shim_off+1]);
     block_end = shim_off + 4 * words;
@@ -806,11 +806,11 @@ package mi_dep_tb_pkg;
 
     // Checksums, innermost first
     for (int i = inst.size() - 1; i >= 0; i--) begin
-      int              at;
-      int              field;
-      longint unsigned sum;
-      logic     [15:0] held;
-      logic     [15:0] result;
+      int                     at;
+      int                     field;
+      longint unsigned        sum;
+      logic            [15:0] held;
+      logic            [15:0] result;
       at = int'(inst[i].offset);
       if (inst[i].hclass == HC_IPV4) begin
         field = at + 10;

@@ -199,20 +199,20 @@ module tb_dep;
   int                     errors;
   int                     printed;
 
-  tb_frame                send_q          [$];
+  tb_frame                send_q              [$];
   int                     send_beat;
-  tb_frame                entry_q         [$];
-  longint                 entry_at        [$];
-  tb_frame                block_q         [$];
-  longint                 block_at        [$];
-  tb_frame                expect_q        [$];
-  tb_frame                hdr_q           [$];
+  tb_frame                entry_q             [$];
+  longint                 entry_at            [$];
+  tb_frame                block_q             [$];
+  longint                 block_at            [$];
+  tb_frame                expect_q            [$];
+  tb_frame                hdr_q               [$];
   longint                 sink_strip_expected;
   longint                 sink_err_expected;
   longint                 sink_strip_events;
   longint                 sink_err_events;
   longint                 hdr_checked;
-  rpt_req_t               rpt_q           [$];
+  rpt_req_t               rpt_q               [$];
   int                     out_pos;
   bit                     out_open;
 
@@ -429,7 +429,11 @@ module tb_dep;
       if (carrier >= 0 && frame.hdrs[carrier].hclass == HC_UDP &&
           !frame.touched[frame.hdrs[carrier].offset+2] &&
           !frame.touched[frame.hdrs[carrier].offset+3] &&
-          get16(out, frame.hdrs[carrier].offset + 2) != get16(frame.data, frame.shim_off + 2)) begin
+          get16(
+              out, frame.hdrs[carrier].offset + 2
+          ) != get16(
+              frame.data, frame.shim_off + 2
+          )) begin
         report_error("reference UDP destination port is not the shim's next field");
       end
     end
@@ -501,7 +505,7 @@ module tb_dep;
       limit = rng.chance(mix.pct_long) ? mix.max_len : ((mix.max_len < 300) ? mix.max_len : 300);
       limit = (limit < first) ? first : limit;
     end
-    frame.shim_off = shim_off;
+    frame.shim_off  = shim_off;
 
     // Sink frames and deep stacks, with blocks that end anywhere up to the
     // tenth beat. A late sink error is a frame that ends inside its block.
@@ -575,7 +579,7 @@ module tb_dep;
     sink_strip_expected += frame.stripped() ? 1 : 0;
     sink_err_expected += (frame.sink_cut || frame.sink_err) ? 1 : 0;
     if (frame.entry.tel.report) begin
-      rpt_req_t           request;
+      rpt_req_t             request;
       logic     [RSN_W-1:0] reasons;
       reasons = frame.entry.tel.reasons;
       if (frame.sink_cut) begin
@@ -589,12 +593,12 @@ module tb_dep;
       if (frame.stripped()) begin
         request.clone_bytes = CLONE_BYTES_W'(frame.block_end);
       end
-      request.md_words    = frame.entry.tel.md_words;
-      request.md          = frame.entry.tel.md;
-      request.reasons     = reasons;
-      request.collector   = frame.entry.tel.collector;
-      request.sb          = frame.entry.meta.sb;
-      request.frame_len   = frame.entry.meta.frame_len;
+      request.md_words  = frame.entry.tel.md_words;
+      request.md        = frame.entry.tel.md;
+      request.reasons   = reasons;
+      request.collector = frame.entry.tel.collector;
+      request.sb        = frame.entry.meta.sb;
+      request.frame_len = frame.entry.meta.frame_len;
       if (!(frame.sink_cut && reasons == '0)) begin
         rpt_q.push_back(request);
       end
@@ -807,9 +811,9 @@ module tb_dep;
       return;
     end
     frame = hdr_q.pop_front();
-    res   = u_dut.res_push_data;
+    res = u_dut.res_push_data;
     limit = (frame.len() < WIN_BYTES) ? frame.len() : WIN_BYTES;
-    want_off   = (frame.shim_off >= 0) ? frame.shim_off + TEL_BLOCK : 0;
+    want_off = (frame.shim_off >= 0) ? frame.shim_off + TEL_BLOCK : 0;
     want_words = frame.words;
     want_beats = 0;
     if (frame.stripped()) begin
@@ -998,8 +1002,12 @@ module tb_dep;
     wait_drained(name);
     measure = 1'b0;
     if (deep_idle && bubbles - start_bubbles > DEEP_IDLE_MAX * (deep_windows - start_deep)) begin
-      report_error($sformatf("%s: output idle for %0d cycles with %0d deep windows", name,
-                             bubbles - start_bubbles, deep_windows - start_deep));
+      report_error($sformatf(
+                   "%s: output idle for %0d cycles with %0d deep windows",
+                   name,
+                   bubbles - start_bubbles,
+                   deep_windows - start_deep
+                   ));
     end
     $display("phase %-14s %0d beats in %0d cycles with a backlog, ready %0d%%", name,
              measured_beats - start_beats, measured_cycles - start_cycles, ready);
@@ -1199,9 +1207,13 @@ module tb_dep;
     end
     if (mode != "reset" && (sink_strip_events != sink_strip_expected ||
                             sink_err_events != sink_err_expected)) begin
-      report_error($sformatf("sink events: %0d strip and %0d errors, expected %0d and %0d",
-                             sink_strip_events, sink_err_events, sink_strip_expected,
-                             sink_err_expected));
+      report_error($sformatf(
+                   "sink events: %0d strip and %0d errors, expected %0d and %0d",
+                   sink_strip_events,
+                   sink_err_events,
+                   sink_strip_expected,
+                   sink_err_expected
+                   ));
     end
     if (mi_dpi_model_errors() != 0) begin
       report_error($sformatf("reference model reports %0d errors", mi_dpi_model_errors()));
@@ -1212,8 +1224,8 @@ module tb_dep;
     $display("checksums verified %0d, lengths verified %0d, forced zero %0d, reports %0d",
              csum_checked, length_checked, forced_zero, reports_seen);
     $display("L4 checksums with only zero terms %0d", zero_sums);
-    $display("header results checked %0d, sink frames stripped %0d, sink errors %0d",
-             hdr_checked, sink_strip_events, sink_err_events);
+    $display("header results checked %0d, sink frames stripped %0d, sink errors %0d", hdr_checked,
+             sink_strip_events, sink_err_events);
     if (latency_checked > 0) begin
       $display("latency checked on %0d frames, %0d cycles each", latency_checked, DEP_LAT);
     end
