@@ -202,6 +202,11 @@ module mi_top
 
   logic                                rpt_valid;
   rpt_req_t                            rpt_req;
+  // Clone beat stream, which mi_rpt does not take yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                rpt_beat_valid;
+  logic           [       DATA_W-1:0]  rpt_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Reset tree
@@ -575,6 +580,8 @@ module mi_top
       .o_m_bytes  (tx_bytes),
       .o_rpt_valid(rpt_valid),
       .o_rpt      (rpt_req),
+      .o_rpt_beat_valid(rpt_beat_valid),
+      .o_rpt_beat (rpt_beat),
       .o_events   (events_dep)
   );
 

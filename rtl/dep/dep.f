@@ -7,5 +7,5 @@ rtl/dep/mi_dep_csum_tree.sv
 rtl/dep/mi_dep_csum.sv
 rtl/dep/mi_dep_wb.sv
 rtl/dep/mi_dep_hdr.sv
-rtl/dep/mi_dep_ins.sv
+rtl/dep/mi_dep_span.sv
 rtl/dep/mi_dep.sv

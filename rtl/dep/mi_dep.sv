@@ -1,5 +1,5 @@
 // =============================================================================
-// mi_dep.sv : deparser, header rewrite and metadata insertion
+// mi_dep.sv : deparser, header rewrite and span edit
 // =============================================================================
 
 module mi_dep
@@ -30,6 +30,8 @@ module mi_dep
     // Report request
     output logic                           o_rpt_valid,
     output rpt_req_t                       o_rpt,
+    output logic                           o_rpt_beat_valid,
+    output logic          [    DATA_W-1:0] o_rpt_beat,
     output frame_events_t                  o_events
 );
 
@@ -306,34 +308,64 @@ module mi_dep
     end
   end
 
-  mi_dep_ins #(
+  // Clone beats
+  // The first clone_beats body beats of a frame go to mi_rpt as they are
+  // read, before any edit.
+  logic [RPT_BEATS_W-1:0] clone_left_r;
+  logic                   clone_send;
+
+  assign clone_send = body_pop && clone_left_r != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clone_left_r     <= '0;
+      o_rpt_beat_valid <= 1'b0;
+    end else begin
+      if (ins_take && phase_r == OUT_FIRST) begin
+        clone_left_r <= res.info.clone_beats;
+      end else if (clone_send) begin
+        clone_left_r <= clone_left_r - 1'b1;
+      end
+      o_rpt_beat_valid <= clone_send;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (clone_send) begin
+      o_rpt_beat <= body.data;
+    end
+  end
+
+  mi_dep_span #(
       .BEAT_BYTES(BEAT_BYTES),
       .WORD_BYTES(MD_WORD_BYTES),
       .MAX_WORDS (MD_MAX_WORDS),
+      .SPAN_W    (SHIM_LEN_W),
       .OFF_W     (INS_OFF_W),
       .HEAD_W    (SB_HEAD_W),
       .TAIL_W    (1)
-  ) u_ins (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(ins_valid),
-      .o_ready(ins_ready),
-      .i_data (ins_data),
-      .i_bytes(ins_bytes),
-      .i_last (ins_last),
-      .i_off  (res.info.span_off),
-      .i_words(res.info.span_words[WORDS_W-1:0]),
-      .i_md   (res.info.md),
-      .i_head ({res.info.eg_port, res.info.qid}),
-      .i_tail (ins_err),
-      .o_valid(built_valid),
-      .i_ready(built_ready),
-      .o_data (built.data),
-      .o_keep (built_keep),
-      .o_first(built.sof),
-      .o_last (built.last),
-      .o_head ({built.eg_port, built.qid}),
-      .o_tail (built.err)
+  ) u_span (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (ins_valid),
+      .o_ready (ins_ready),
+      .i_data  (ins_data),
+      .i_bytes (ins_bytes),
+      .i_last  (ins_last),
+      .i_delete(res.info.span_delete),
+      .i_off   (res.info.span_off),
+      .i_words (res.info.span_words),
+      .i_md    (res.info.md),
+      .i_head  ({res.info.eg_port, res.info.qid}),
+      .i_tail  (ins_err),
+      .o_valid (built_valid),
+      .i_ready (built_ready),
+      .o_data  (built.data),
+      .o_keep  (built_keep),
+      .o_first (built.sof),
+      .o_last  (built.last),
+      .o_head  ({built.eg_port, built.qid}),
+      .o_tail  (built.err)
   );
 
   // The byte count of each beat rides through the slice with it, so the

@@ -7,7 +7,7 @@
 SIM_BUILDS += unit_dep
 unit_dep_TOP     := tb_dep
 unit_dep_SOURCES := dv/unit/dep/tb_dep.vlt rtl/mi_pkg.sv -f $(COMMON_LIST) -f rtl/dep/dep.f \
-                    $(TB_COMMON)/mi_tb_pkg.sv dv/formal/dep/mi_dep_ins_check.sv \
+                    $(TB_COMMON)/mi_tb_pkg.sv dv/formal/dep/mi_dep_span_check.sv \
                     dv/unit/dep/mi_dep_tb_pkg.sv dv/unit/dep/tb_dep.sv $(MODEL_SOURCES)
 unit_dep_FLAGS   := +incdir+dv/model -CFLAGS $(MODEL_CFLAGS)
 
@@ -28,4 +28,4 @@ unit_dep_FLAGS += -fno-dfg
 .PHONY: formal-dep
 formal-dep:
 	@mkdir -p $(BUILD)/formal
-	cd dv/formal/dep && sby -f --prefix $(abspath $(BUILD))/formal/mi_dep_ins mi_dep_ins.sby bmc
+	cd dv/formal/dep && sby -f --prefix $(abspath $(BUILD))/formal/mi_dep_span mi_dep_span.sby bmc

@@ -670,7 +670,7 @@ package mi_dep_tb_pkg;
     end
     entry.tel.md_words  = 4'(rng.below(MD_MAX_WORDS + 1));
     entry.tel.report    = rng.chance(mix.pct_report);
-    entry.tel.reasons   = 8'(rng.next()) & 8'h7F;
+    entry.tel.reasons   = RSN_W'(rng.next()) & RSN_W'(8'h7F);
     entry.tel.collector = 2'(rng.next());
     frame.entry = entry;
   endfunction

@@ -67,6 +67,8 @@ module tb_dep;
   logic          [KEEP_CNT_W-1:0] m_bytes;
   logic                           rpt_valid;
   rpt_req_t                       rpt;
+  logic                           rpt_beat_valid;
+  logic          [    DATA_W-1:0] rpt_beat;
   frame_events_t                  events;
 
   mi_fifo_dw #(
@@ -100,105 +102,113 @@ module tb_dep;
   );
 
   mi_dep u_dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_hrf_valid(hrf_valid),
-      .i_hrf      (hrf_entry),
-      .o_hrf_ready(hrf_ready),
-      .i_dl_valid (dl_valid),
-      .i_dl_beat  (dl_beat),
-      .o_dl_ready (dl_ready),
-      .o_m_tvalid (m_tvalid),
-      .i_m_tready (m_tready),
-      .o_m_tdata  (m_tdata),
-      .o_m_tkeep  (m_tkeep),
-      .o_m_tlast  (m_tlast),
-      .o_m_sof    (m_sof),
-      .o_m_eg_port(m_eg_port),
-      .o_m_qid    (m_qid),
-      .o_m_err    (m_err),
-      .o_m_bytes  (m_bytes),
-      .o_rpt_valid(rpt_valid),
-      .o_rpt      (rpt),
-      .o_events   (events)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_hrf_valid     (hrf_valid),
+      .i_hrf           (hrf_entry),
+      .o_hrf_ready     (hrf_ready),
+      .i_dl_valid      (dl_valid),
+      .i_dl_beat       (dl_beat),
+      .o_dl_ready      (dl_ready),
+      .o_m_tvalid      (m_tvalid),
+      .i_m_tready      (m_tready),
+      .o_m_tdata       (m_tdata),
+      .o_m_tkeep       (m_tkeep),
+      .o_m_tlast       (m_tlast),
+      .o_m_sof         (m_sof),
+      .o_m_eg_port     (m_eg_port),
+      .o_m_qid         (m_qid),
+      .o_m_err         (m_err),
+      .o_m_bytes       (m_bytes),
+      .o_rpt_valid     (rpt_valid),
+      .o_rpt           (rpt),
+      .o_rpt_beat_valid(rpt_beat_valid),
+      .o_rpt_beat      (rpt_beat),
+      .o_events        (events)
   );
 
-  // Byte conservation of the inserter, following a random byte per frame
+  // Byte conservation of the span edit, following a random byte per frame
   logic [15:0] track;
   logic [ 5:0] track_md;
   logic [15:0] track_in_pos;
   logic [ 8:0] track_in_off;
-  logic [ 3:0] track_in_words;
+  logic        track_in_delete;
+  logic [ 7:0] track_in_words;
 
-  mi_dep_ins_check #(
+  mi_dep_span_check #(
       .BEAT_BYTES(BEAT_BYTES),
       .WORD_BYTES(4),
       .MAX_WORDS (MD_MAX_WORDS),
+      .SPAN_W    (SHIM_LEN_W),
       .OFF_W     (9),
       .POS_W     (16)
-  ) u_ins_check (
+  ) u_span_check (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
-      .i_in_valid (u_dut.u_ins.i_valid),
-      .i_in_ready (u_dut.u_ins.o_ready),
-      .i_in_data  (u_dut.u_ins.i_data),
-      .i_in_bytes (u_dut.u_ins.i_bytes),
-      .i_in_last  (u_dut.u_ins.i_last),
-      .i_in_off   (u_dut.u_ins.i_off),
-      .i_in_words (u_dut.u_ins.i_words),
-      .i_in_md    (u_dut.u_ins.i_md),
-      .i_out_valid(u_dut.u_ins.o_valid),
-      .i_out_ready(u_dut.u_ins.i_ready),
-      .i_out_data (u_dut.u_ins.o_data),
-      .i_out_keep (u_dut.u_ins.o_keep),
-      .i_out_first(u_dut.u_ins.o_first),
-      .i_out_last (u_dut.u_ins.o_last),
+      .i_in_valid (u_dut.u_span.i_valid),
+      .i_in_ready (u_dut.u_span.o_ready),
+      .i_in_data  (u_dut.u_span.i_data),
+      .i_in_bytes (u_dut.u_span.i_bytes),
+      .i_in_last  (u_dut.u_span.i_last),
+      .i_in_delete(u_dut.u_span.i_delete),
+      .i_in_off   (u_dut.u_span.i_off),
+      .i_in_words (u_dut.u_span.i_words),
+      .i_in_md    (u_dut.u_span.i_md),
+      .i_out_valid(u_dut.u_span.o_valid),
+      .i_out_ready(u_dut.u_span.i_ready),
+      .i_out_data (u_dut.u_span.o_data),
+      .i_out_keep (u_dut.u_span.o_keep),
+      .i_out_first(u_dut.u_span.o_first),
+      .i_out_last (u_dut.u_span.o_last),
       .i_track    (track),
       .i_track_md (track_md),
       .o_in_pos   (track_in_pos),
       .o_in_off   (track_in_off),
+      .o_in_delete(track_in_delete),
       .o_in_words (track_in_words)
   );
+
 
   // ===========================================================================
   // Run state
   // ===========================================================================
-  mi_tb_pkg::mi_tb_random rng;
-  int                     errors;
-  int                     printed;
+  mi_tb_pkg::mi_tb_random              rng;
+  int                                  errors;
+  int                                  printed;
 
-  tb_frame                send_q          [$];
-  int                     send_beat;
-  tb_frame                entry_q         [$];
-  longint                 entry_at        [$];
-  tb_frame                expect_q        [$];
-  rpt_req_t               rpt_q           [$];
-  int                     out_pos;
-  bit                     out_open;
+  tb_frame                             send_q          [$];
+  int                                  send_beat;
+  tb_frame                             entry_q         [$];
+  longint                              entry_at        [$];
+  tb_frame                             expect_q        [$];
+  rpt_req_t                            rpt_q           [$];
+  logic                   [DATA_W-1:0] clone_q         [$];
+  int                                  out_pos;
+  bit                                  out_open;
 
   // Knobs of the running phase
-  int                     ready_pct;
-  int                     input_pct;
-  int                     lag_max;
-  bit                     hold_output;
+  int                                  ready_pct;
+  int                                  input_pct;
+  int                                  lag_max;
+  bit                                  hold_output;
 
   // Tallies
-  longint                 frames_out;
-  longint                 bytes_out;
-  longint                 beats_out;
-  longint                 grown_frames;
-  longint                 inserted_frames;
-  longint                 skipped_frames;
-  longint                 late_frames;
-  longint                 forced_zero;
-  longint                 csum_checked;
-  longint                 length_checked;
-  longint                 reports_seen;
-  longint                 tx_events;
-  longint                 entries_pushed;
-  longint                 frames_pushed;
-  longint                 frames_started;
-  bit                     check_latency;
+  longint                              frames_out;
+  longint                              bytes_out;
+  longint                              beats_out;
+  longint                              grown_frames;
+  longint                              inserted_frames;
+  longint                              skipped_frames;
+  longint                              late_frames;
+  longint                              forced_zero;
+  longint                              csum_checked;
+  longint                              length_checked;
+  longint                              reports_seen;
+  longint                              tx_events;
+  longint                              entries_pushed;
+  longint                              frames_pushed;
+  longint                              frames_started;
+  bit                                  check_latency;
 
   function automatic void report_error(input string text);
     errors++;
@@ -473,17 +483,30 @@ module tb_dep;
     if (frame.entry.tel.report) begin
       rpt_req_t request;
       request = '0;
-      for (int b = 0; b < RPT_CLONE_BYTES && b < frame.len(); b++) begin
+      for (int b = 0; b < WIN_BYTES && b < frame.len(); b++) begin
         request.clone[8*b+:8] = frame.data[b];
       end
-      request.clone_bytes = 8'((frame.len() < RPT_CLONE_BYTES) ? frame.len() : RPT_CLONE_BYTES);
-      request.md_words    = frame.entry.tel.md_words;
-      request.md          = frame.entry.tel.md;
-      request.reasons     = frame.entry.tel.reasons;
-      request.collector   = frame.entry.tel.collector;
-      request.sb          = frame.entry.meta.sb;
-      request.frame_len   = frame.entry.meta.frame_len;
+      request.clone_bytes = CLONE_BYTES_W'((frame.len() < RPT_CLONE_BYTES) ? frame.len() : RPT_CLONE_BYTES);
+      request.md_words = frame.entry.tel.md_words;
+      request.md = frame.entry.tel.md;
+      request.reasons = frame.entry.tel.reasons;
+      request.collector = frame.entry.tel.collector;
+      request.sb = frame.entry.meta.sb;
+      request.frame_len = frame.entry.meta.frame_len;
       rpt_q.push_back(request);
+      queue_clone_beats(frame, int'(request.clone_bytes));
+    end
+  endtask
+
+  // Beats 2 and up of a clone longer than the window, as received
+  task automatic queue_clone_beats(tb_frame frame, int clone_bytes);
+    for (int beat = 2; beat * BEAT_BYTES < clone_bytes; beat++) begin
+      logic [DATA_W-1:0] data;
+      data = '0;
+      for (int b = 0; b < BEAT_BYTES && beat * BEAT_BYTES + b < frame.len(); b++) begin
+        data[8*b+:8] = frame.data[beat*BEAT_BYTES+b];
+      end
+      clone_q.push_back(data);
     end
   endtask
 
@@ -579,8 +602,22 @@ module tb_dep;
       if (rpt_valid) begin
         check_report();
       end
+      if (rpt_beat_valid) begin
+        check_clone_beat();
+      end
     end
   end
+
+  task automatic check_clone_beat();
+    if (clone_q.size() == 0) begin
+      report_error("clone beat with none expected");
+      return;
+    end
+    if (rpt_beat != clone_q[0]) begin
+      report_error("clone beat differs from the frame as received");
+    end
+    void'(clone_q.pop_front());
+  endtask
 
   task automatic check_beat();
     tb_frame              frame;
@@ -729,6 +766,9 @@ module tb_dep;
     if (rpt_q.size() != 0) begin
       report_error($sformatf("%s: %0d report requests missing", name, rpt_q.size()));
     end
+    if (clone_q.size() != 0) begin
+      report_error($sformatf("%s: %0d clone beats missing", name, clone_q.size()));
+    end
     $display("phase %-14s done at cycle %0d, %0d frames out", name, cycle, frames_out);
   endtask
 
@@ -740,6 +780,7 @@ module tb_dep;
     entry_at.delete();
     expect_q.delete();
     rpt_q.delete();
+    clone_q.delete();
 
     // The event of a frame that left just before the reset is lost with the
     // counters it would have reached
