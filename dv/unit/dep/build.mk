@@ -29,3 +29,13 @@ unit_dep_FLAGS += -fno-dfg
 formal-dep:
 	@mkdir -p $(BUILD)/formal
 	cd dv/formal/dep && sby -f --prefix $(abspath $(BUILD))/formal/mi_dep_span mi_dep_span.sby bmc
+
+# =============================================================================
+# Span edit alone
+# =============================================================================
+# Checked against a byte reference of the insert and delete rule, with the
+# byte-conservation properties of the proof bound to it
+SIM_BUILDS += unit_dep_span
+unit_dep_span_TOP     := tb_span
+unit_dep_span_SOURCES := dv/unit/dep/tb_span.vlt rtl/dep/mi_dep_span.sv $(TB_COMMON)/mi_tb_pkg.sv \
+                         dv/formal/dep/mi_dep_span_check.sv dv/unit/dep/tb_span.sv
