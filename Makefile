@@ -329,7 +329,7 @@ SYNTH_DEPS     := $(SYNTH_RTL) $(SYNTH_LIBS) $(MACRO_LIBS) $(FLOW_HOME)/platform
 
 # Parts of each unit
 SYNTH_PARTS_mi_prs      := mi_prs_step mi_prs_extract
-SYNTH_PARTS_mi_dep      := mi_dep_ins mi_dep_wb mi_dep_csum
+SYNTH_PARTS_mi_dep      := mi_dep_span mi_dep_wb mi_dep_csum
 SYNTH_PARTS_mi_dep_csum := mi_dep_csum_tree
 
 # mi_act is synthesized alone only for its reduced cell count, with one
@@ -337,8 +337,8 @@ SYNTH_PARTS_mi_dep_csum := mi_dep_csum_tree
 SYNTH_PARTS_mi_act      := mi_act_op
 SYNTH_PARTS_mi_top      := $(SYNTH_BOXES)
 
-# Inserter head width is SB_HEAD_W, the egress port and queue ID bits
-SYNTH_PARAMS_mi_dep_ins := HEAD_W=22
+# Span edit head width is SB_HEAD_W, the egress port and queue ID bits
+SYNTH_PARAMS_mi_dep_span := HEAD_W=22
 
 synth_parts    = $(foreach part,$(SYNTH_PARTS_$(1)),$(SYNTH_DIR)/$(part)/netlist.v)
 
@@ -353,7 +353,7 @@ synth_parts    = $(foreach part,$(SYNTH_PARTS_$(1)),$(SYNTH_DIR)/$(part)/netlist
 # dies. A run without its own cap gets SYNTH_MEM_KB or STA_MEM_KB. The mi_dep
 # link run and its flatten for statistics need the largest cap, 10.5 GB.
 SYNTH_MEM_KB_mi_dep           := 11010048
-SYNTH_MEM_KB_mi_dep_ins       := 1572864
+SYNTH_MEM_KB_mi_dep_span      := 1572864
 SYNTH_MEM_KB_mi_dep_wb        := 4194304
 SYNTH_MEM_KB_mi_dep_csum      := 6291456
 SYNTH_MEM_KB_mi_dep_csum_tree := 1572864

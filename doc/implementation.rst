@@ -62,7 +62,7 @@ following table.
 Unit       Parts
 =========  ========================================================================
 mi_prs     mi_prs_step, mi_prs_extract
-mi_dep     mi_dep_ins, mi_dep_wb, mi_dep_csum (which holds mi_dep_csum_tree)
+mi_dep     mi_dep_span, mi_dep_wb, mi_dep_csum (which holds mi_dep_csum_tree)
 =========  ========================================================================
 
 The timing run of mi_prs_step spends 297 s in the start of OpenSTA on its
@@ -707,7 +707,7 @@ level.
 mi_prs and mi_dep are built by parts (section 1.2), and each is taken with
 its parts linked. The netlist of mi_prs holds its parts, because they are
 linked in Yosys. The netlist of mi_dep is linked by concatenation
-(``build/synth_reduced/mi_dep/linked.v``), and holds mi_dep, mi_dep_ins,
+(``build/synth_reduced/mi_dep/linked.v``), and holds mi_dep, mi_dep_span,
 mi_dep_wb, mi_dep_csum and mi_dep_csum_tree. The parts keep the names of
 their RTL modules, so the RTL list leaves out the files of the unit, of its
 parts and of their own parts, and only the unit module is renamed. In the

@@ -147,7 +147,7 @@ nothing.
 ``m_axis`` and ``r_axis`` each leave through mi_skid, a two-entry register
 slice. Its upstream ready is the registered empty state of its spare
 entry, so ``i_m_tready`` and ``i_r_tready`` reach only the slice: the
-output entry's load enable and the two valid bits. The inserter, the
+output entry's load enable and the two valid bits. The span edit, the
 window, body and result queues of mi_dep and the delay line read move on
 the slice's ready, as do the report builder and the report queue in
 mi_rpt. When the output is not stalled, a beat enters and leaves the slice
@@ -413,6 +413,64 @@ frame ended before its block did. The header pipeline adds the words of the
 block that lie in the window. The body queue holds the nine beats past the
 window that the longest block spans, so a frame's window is never held
 behind its own body beats.
+
+The span edit (``mi_dep_span``) takes the frame as a stream of beats with
+the span, the metadata and the first-beat fields on the first beat. A span
+of *D* deleted words moves the bytes behind it forward by 4\ *D* = 128\ *q*
++ *r* bytes, so output beat *j* takes them from input beats *j* + *q* and
+*j* + *q* + 1, moved down by *r* bytes. An insertion of *I* words is the
+case *q* = -1 and *r* = 128 - 4\ *I*. The one shifter is therefore a
+4-byte-granular selection over the current and the previous input beat,
+with a select of *r* / 4 that is fixed for the frame. Each output lane then
+takes the unshifted byte ahead of the span, an inserted byte or the shifted
+byte, by the lane masks of the span offset, and the output keep is applied
+before the output register. A frame with no words passes unshifted.
+
+A deleting frame reads input beats 0 to *q* without an output beat. Its
+first two output beats leave after the beats that carried the bytes ahead
+of the span, so the first two input beats of such a frame are held in two
+registers. At the last input beat the output holds ``i_bytes`` + 4\ *I*
+bytes for an insertion and 128 - *r* + ``i_bytes`` for a deletion. When that
+exceeds one beat, a flush beat with the rest follows from the held last
+beat. A flush beat ends its frame one cycle after the frame's last input
+beat, so the first beat of the next frame waits one cycle when it would
+leave an output beat. The first beat of a deleting frame leaves none, so it
+is read beside the flush beat, and a stream of sink frames is read at one
+beat per cycle. Input beats that leave no output beat are taken while the
+output register is held, and at most two frames are open in the span edit.
+
+The following table gives the cycles between reading a frame's first beat
+and its first output beat, and the output beats of a frame of *M* + 1
+input beats.
+
+====================  ======================  ============================================
+Frame                 First output beat       Output beats
+====================  ======================  ============================================
+No words              Same cycle              *M* + 1
+Insertion of *I*      Same cycle              *M* + 1, or *M* + 2 with the flush beat
+Deletion of *D*       *q* + 1 cycles later    *M* + 1 - *q*, or *M* - *q* with no flush beat
+====================  ======================  ============================================
+
+A sink frame's first output beat therefore leaves *q* + 1 cycles later than
+that of a transit frame, because the body queue gives one beat per cycle.
+Blocks of up to 124 bytes (*q* = 0) add one cycle and blocks of up to 252
+bytes add two.
+
+The granule select comes from a register on every beat but the first beat
+of an inserting frame, where it is -\ *I* modulo 32 from the result at the
+head of the result FIFO, a 5-bit negation beside the FIFO read. A deleting
+frame's first beat leaves no output, so its select is always a register.
+The path to the output register is the FIFO read, the phase selection of
+the input beat, five 2:1 levels of the shifter, the 3:1 lane selection and
+the keep mask. The lane masks decode the registered span offset (or the
+offset at the FIFO head on a first beat) beside the shifter, and the byte
+count of the last beat is one 9-bit add of ``i_bytes`` and a per-frame
+constant. The span edit keeps the one registered output of the inserter it
+replaces, so DEP_LAT is unchanged.
+
+mi_dep sends the first ``clone_beats`` body beats of a frame to mi_rpt on
+the clone beat stream in the cycle after it reads each from the body
+queue, registered and as received, before any edit.
 
 6.6 mi_rpt
 ----------

@@ -13,7 +13,7 @@ hier_block -module "mi_prs"
 hier_block -module "mi_stage"
 hier_block -module "mi_tmd"
 hier_block -module "mi_fw"
-hier_block -module "mi_dep_ins"
+hier_block -module "mi_dep_span"
 hier_block -module "mi_dep_wb"
 hier_block -module "mi_dep_csum"
 hier_block -module "mi_dep"

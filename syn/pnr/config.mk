@@ -28,7 +28,7 @@ export SDC_FILE        = $(MI_ROOT)/syn/pnr/constraint.sdc
 # they differ from its defaults. A block is looked up by its nickname first.
 # mi_sal, placed alone at full size, takes its defaults in mi_stage (WORDS
 # SAL_WORDS, HALF_W CONT_W and RD_TO_EX 6, which is SAL_RD_TO_EX).
-MI_PARAMS_mi_dep_ins      = HEAD_W 22
+MI_PARAMS_mi_dep_span     = HEAD_W 22
 export VERILOG_TOP_PARAMS = $(or $(MI_PARAMS_$(DESIGN_NICKNAME)),$(MI_PARAMS_$(DESIGN_NAME)))
 
 export SYNTH_HDL_FRONTEND = slang

@@ -146,6 +146,12 @@ module mi_dep_span_fv (
       assume (!i_last || in_words == '0 || in_delete || in_end >= POS_W'(in_off));
       assume (!i_last || !in_delete || (in_end >= span_end && in_end > span_bytes));
       assume (32'(in_pos) + 32'(i_bytes) <= MAX_FRAME);
+`ifdef MI_SPAN_FV_INSERT
+      assume (!in_delete);
+`endif
+`ifdef MI_SPAN_FV_DELETE
+      assume (in_delete || in_words == '0);
+`endif
     end
   end
 
