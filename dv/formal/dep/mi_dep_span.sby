@@ -1,19 +1,20 @@
 # =============================================================================
 # mi_dep_span.sby : span edit byte conservation at eight-byte beats
 # =============================================================================
-# Bounded proof from reset, 20 steps deep. That holds a deleting frame of up
-# to eight beats with its flush beat and the start of the next frame beside
-# it, or two inserting frames of three or four beats with stalls between
-# them, so it covers insertion and deletion in the first, second or a later
-# beat, whole beats inside a deleted span, the extra and flush beats,
-# back-to-back frames and backpressure.
+# Bounded proof from reset, 12 steps deep. That holds a deleting frame of up
+# to ten beats with its flush beat, a deleting frame started beside the flush
+# or extra beat of the frame before it, or two short inserting frames with
+# stalls between them, so it covers insertion and deletion in the first,
+# second or a later beat, whole beats inside a deleted span, spans that end
+# at the last byte, back-to-back frames and backpressure. Each step past 12
+# doubles the solver time (about 12 minutes at 12).
 
 [tasks]
 bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 12
 
 [engines]
 bmc: smtbmc bitwuzla

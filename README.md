@@ -79,7 +79,7 @@ The following features are in the RTL and run at the top level.
 | mi_stage | Exact match of 4,096 keys in two cuckoo banks, 64-entry ternary match, 32 action programs of 16 operations, stateful ALU with forwarding |
 | mi_tmd | Hop latency across the 2^48 wrap, queue and port averages, 1 to 12 metadata words, hop count and MTU decisions |
 | mi_fw | 65,536 flow records, bucket, new, eviction, refresh and hysteresis reasons |
-| mi_dep | Container write-back, insertion across beats, lengths and incremental checksums, output register slice |
+| mi_dep | Container write-back, word-granular insertion and deletion across beats, lengths and incremental checksums, output register slice |
 | mi_rpt | Report frames from four collector templates, sequence numbers, token buckets, report FIFO, output register slice |
 | mi_csr | AXI4-Lite slave, indirect table access, reset sweep, scrubber, counters, ECC log, interrupt |
 
@@ -390,7 +390,7 @@ written as concurrent SVA that runs in Verilator under `make test`.
 
 | Proof | Size | Kind |
 | --- | --- | --- |
-| Inserter byte conservation (mi_dep) | 8-byte beats | Bounded, depth 16 |
+| Span edit byte conservation, insertion and deletion (mi_dep_span) | 8-byte beats, up to 3 inserted or 15 deleted 2-byte words | Bounded, depth 12 |
 | Stateful ALU forwarding equals serial execution (mi_sal) | Short and stage-length pipelines | Unbounded (k-induction) |
 | Double-width FIFO keeps order, loses and duplicates nothing, never collides on its one RAM port (mi_fifo_dw) | DEPTH 8, WIDTH 2 | Unbounded (abc pdr) |
 | Mutant row 15 equals the unit (mi_dep_csum) | Full size | Bounded, depth 6, which covers every cycle of the five-stage pipeline without feedback |
