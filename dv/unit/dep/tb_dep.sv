@@ -131,32 +131,32 @@ module tb_dep;
   );
 
   mi_dep u_dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_hrf_valid(hrf_valid),
-      .i_hrf      (hrf_entry),
-      .o_hrf_ready(hrf_ready),
-      .i_blk_valid(blk_valid),
-      .i_blk      (blk_entry),
-      .o_blk_ready(blk_ready),
-      .i_dl_valid (dl_valid),
-      .i_dl_beat  (dl_beat),
-      .o_dl_ready (dl_ready),
-      .o_m_tvalid (m_tvalid),
-      .i_m_tready (m_tready),
-      .o_m_tdata  (m_tdata),
-      .o_m_tkeep  (m_tkeep),
-      .o_m_tlast  (m_tlast),
-      .o_m_sof    (m_sof),
-      .o_m_eg_port(m_eg_port),
-      .o_m_qid    (m_qid),
-      .o_m_err    (m_err),
-      .o_m_bytes  (m_bytes),
-      .o_rpt_valid(rpt_valid),
-      .o_rpt      (rpt),
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_hrf_valid     (hrf_valid),
+      .i_hrf           (hrf_entry),
+      .o_hrf_ready     (hrf_ready),
+      .i_blk_valid     (blk_valid),
+      .i_blk           (blk_entry),
+      .o_blk_ready     (blk_ready),
+      .i_dl_valid      (dl_valid),
+      .i_dl_beat       (dl_beat),
+      .o_dl_ready      (dl_ready),
+      .o_m_tvalid      (m_tvalid),
+      .i_m_tready      (m_tready),
+      .o_m_tdata       (m_tdata),
+      .o_m_tkeep       (m_tkeep),
+      .o_m_tlast       (m_tlast),
+      .o_m_sof         (m_sof),
+      .o_m_eg_port     (m_eg_port),
+      .o_m_qid         (m_qid),
+      .o_m_err         (m_err),
+      .o_m_bytes       (m_bytes),
+      .o_rpt_valid     (rpt_valid),
+      .o_rpt           (rpt),
       .o_rpt_beat_valid(rpt_beat_valid),
-      .o_rpt_beat (rpt_beat),
-      .o_events   (events)
+      .o_rpt_beat      (rpt_beat),
+      .o_events        (events)
   );
 
   // Byte conservation of the span edit, following a random byte per frame
@@ -208,23 +208,23 @@ module tb_dep;
   int                                  errors;
   int                                  printed;
 
-  tb_frame                send_q              [$];
-  int                     send_beat;
-  tb_frame                entry_q             [$];
-  longint                 entry_at            [$];
-  tb_frame                block_q             [$];
-  longint                 block_at            [$];
-  tb_frame                expect_q            [$];
-  tb_frame                hdr_q               [$];
-  longint                 sink_strip_expected;
-  longint                 sink_err_expected;
-  longint                 sink_strip_events;
-  longint                 sink_err_events;
-  longint                 hdr_checked;
-  rpt_req_t               rpt_q               [$];
-  logic    [DATA_W-1:0]   clone_q             [$];
-  int                     out_pos;
-  bit                     out_open;
+  tb_frame                             send_q              [$];
+  int                                  send_beat;
+  tb_frame                             entry_q             [$];
+  longint                              entry_at            [$];
+  tb_frame                             block_q             [$];
+  longint                              block_at            [$];
+  tb_frame                             expect_q            [$];
+  tb_frame                             hdr_q               [$];
+  longint                              sink_strip_expected;
+  longint                              sink_err_expected;
+  longint                              sink_strip_events;
+  longint                              sink_err_events;
+  longint                              hdr_checked;
+  rpt_req_t                            rpt_q               [$];
+  logic                   [DATA_W-1:0] clone_q             [$];
+  int                                  out_pos;
+  bit                                  out_open;
 
   // Knobs of the running phase
   int                                  ready_pct;
@@ -277,6 +277,8 @@ module tb_dep;
     end
     mi_dpi_edit_tel(int'(entry.tel.tel_edit), entry.tel.shim_new, entry.tel.tel0_new,
                     int'(entry.tel.insert), int'(entry.tel.words), int'(frame.skip));
+    mi_dpi_edit_strip(int'(frame.stripped()),
+                      frame.stripped() ? int'(frame.data[frame.shim_off+1]) : 0);
     for (int w = 0; w < MD_MAX_WORDS; w++) begin
       mi_dpi_edit_md(w, entry.tel.md[w]);
     end
@@ -289,6 +291,25 @@ module tb_dep;
       frame.expect_data.push_back(8'(mi_dpi_edit_out_byte(i)));
     end
     return out_len;
+  endfunction
+
+  // The strip of the reference model against the testbench's own, which
+  // applies the sink edits to the model's frame without them
+  function automatic void check_strip(tb_frame frame);
+    bytes_t stripped;
+    bytes_t plain;
+    stripped   = frame.expect_data;
+    frame.sink = 1'b0;
+    void'(run_model(frame));
+    frame.sink = 1'b1;
+    plain = frame.expect_data;
+    strip_block(frame, plain);
+    frame.expect_data = stripped;
+    if (plain != stripped) begin
+      report_error($sformatf(
+                   "tag %0h: reference strip differs from the testbench strip", frame.entry.meta.tag
+                   ));
+    end
   endfunction
 
   // Picks a UDP checksum that the update takes to zero, which must then be
@@ -573,7 +594,7 @@ module tb_dep;
       force_zero(frame);
     end
     if (frame.stripped()) begin
-      strip_block(frame, frame.expect_data);
+      check_strip(frame);
     end
     frame.expect_err = (frame.entry.meta.rx != '0) || frame.late_err;
     verify_expected(frame);
