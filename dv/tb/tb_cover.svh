@@ -467,6 +467,8 @@ class tb_cover;
     }
   endgroup
 
+  `include "tb_cover_sink.svh"
+
   // ==========================================================================
   // Testbench state behind the samples
   // ==========================================================================
@@ -517,6 +519,9 @@ class tb_cover;
     cg_ecc_flow_race = new();
     cg_ecc_em_scrub  = new();
     cg_fifo_full     = new();
+    cg_report_beats  = new();
+    cg_sink_export   = new();
+    cg_sink_outcome  = new();
     scrub_interval   = SCRUB_DEFAULT;
     if (mi_dpi_cov_parse_edges() != PARSE_EDGES) begin
       tb_error($sformatf("cover: default parse graph has %0d entries, the plan %0d",
@@ -615,6 +620,7 @@ class tb_cover;
         cg_reason.sample();
       end
     end
+    sample_sink(frame);
   endfunction
 
   function void sample_stage(int stage, tb_frame frame);
@@ -716,7 +722,7 @@ class tb_cover;
       REG_RPT_DROP_TOKEN: if (data != 0) sample_drop(DROP_TOKEN);
       REG_RPT_DROP_FULL: if (data != 0) sample_drop(DROP_FULL);
       REG_RPT_DROP_OFF: if (data != 0) sample_drop(DROP_OFF);
-      default: ;
+      default: sample_sink_read(addr, data);
     endcase
   endfunction
 

@@ -101,6 +101,11 @@ class tb_test;
       "sweep_command":    test_sweep_command();
       "oversize":         test_oversize();
       "out_fields":       test_out_fields();
+      "sink_exports":     test_sink_exports();
+      "sink_report_rate": test_sink_report_rate();
+      "sink_report_stall": test_sink_report_stall();
+      "sink_sweep":       test_sink_sweep();
+      "sink_latency":     test_sink_latency();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -250,11 +255,11 @@ class tb_test;
   // Frames
   // ==========================================================================
 
-  function int generate_frames(string kind);
+  function int generate_frames(string kind, string script = "gen_frames");
     string command;
     int    status;
-    command = $sformatf("python3 %s/gen_frames.py --test %s --seed %0d --records %0d --out %s.pcap",
-                        scripts, kind, seed, mi_pkg::FW_RECORDS, base);
+    command = $sformatf("python3 %s/%s.py --test %s --seed %0d --records %0d --out %s.pcap",
+                        scripts, script, kind, seed, mi_pkg::FW_RECORDS, base);
     $fflush();
     status = $system(command);
     if (status != 0) begin
@@ -1102,5 +1107,6 @@ class tb_test;
   `include "tb_test_sal.svh"
   `include "tb_test_shim.svh"
   `include "tb_test_rules.svh"
+  `include "tb_test_sink_rpt.svh"
 
 endclass
