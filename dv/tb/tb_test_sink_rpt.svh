@@ -51,7 +51,8 @@
     longint start = cycle + 2;
     for (int i = first; i < first + count && i < frame_count; i++) begin
       tb_frame frame = make_frame(i);
-      frame.not_before = start + longint'((i - first) * spacing);
+      int      offset = (i - first) * spacing;
+      frame.not_before = start + longint'(offset);
       env.tm.push(frame);
       sink_sent.push_back(frame);
     end
@@ -79,7 +80,7 @@
     wait_quiet();
     foreach (sink_sent[i]) begin
       tb_frame frame = sink_sent[i];
-      longint  beats = tb_meta(frame.source, "export_beats", 0);
+      int      beats = int'(tb_meta(frame.source, "export_beats", 0));
       bit      error = tb_meta(frame.source, "sink_error", 0) != 0;
       if (beats == 0 && !error) begin
         if (frame.exp_report) tb_error({frame.describe(), ": transit frame reported"});
@@ -95,7 +96,7 @@
         tb_error($sformatf("%s: no export, reasons 0x%0h", frame.describe(), frame.exp_reasons));
         continue;
       end
-      if (report_beats(frame.exp_rpt.size()) != int'(beats)) begin
+      if (report_beats(frame.exp_rpt.size()) != beats) begin
         tb_error($sformatf("%s: export of %0d bytes, the generator gives %0d beats",
                            frame.describe(), frame.exp_rpt.size(), beats));
         continue;
