@@ -277,6 +277,62 @@ behind a hop count of 0 and a hop_ml mismatch. Each must take the first
 case of the datasheet's table that applies (section 6.4), which is the MTU
 case unless an earlier one does.
 
+Sink frames and the reports of one to eleven beats are sampled from the
+model's report for each frame. A report with the sink reason is the export
+of a stripped frame, and the clone length in its header gives the end of the
+telemetry block (section 9.1 of the datasheet). A sink error sends no
+report, so it is sampled from reads of SINK_ERR that return a nonzero count.
+The points are listed in the following table.
+
+=================================  ==============================  ==================================  ==============================
+Point                              Samples                         Bins                                Hit by
+=================================  ==============================  ==================================  ==============================
+``cg_report_beats.cp_beats``       Beats of every report           1 to 11, one bin each               sink_exports
+``cg_sink_export.cp_block_end``    Block end of an export          First beat, 129 to 256, 257 to      sink_exports, sink_latency
+                                                                   1,152, tenth beat (1,153 to
+                                                                   1,264)
+``cg_sink_export.cp_watch``        Flow watch reasons with the     Export alone, with reasons          sink_exports
+                                   export
+``cg_sink_outcome.cp_outcome``     Sink frame outcome              Stripped, sink error                sink_exports
+=================================  ==============================  ==================================  ==============================
+
+The export and report-rate tests of sink mode are listed in the following
+table. Each sink frame is on an egress port set in SINK_PORTS, every output
+frame and report is checked against the model and dissected by tshark, and
+every test ends with the sink counters read against the model.
+
+==================  ========================================================================
+Test                Stimulus and checks
+==================  ========================================================================
+sink_exports        Five exports of each length from one to eleven beats behind IPv4 and
+                    IPv6 with UDP and TCP carriers, the longest behind IPv6 extension
+                    headers with the shim at byte 174, 16 cycles apart to collector 0, with
+                    transit frames and two sink errors among them. Every export must leave
+                    byte for byte and in sequence, with the beats the generator computes
+                    from the datasheet. Then sink frames on frozen time that raise every
+                    flow watch reason, alone and several together, each sending one
+                    report with the sink reason and the reasons the generator expects.
+sink_report_rate    100,000 back-to-back sink frames of 16 flows whose exports take 1, 2,
+                    3 and 6 beats, to collector 1 at 0.05 beats per ns with a burst of 16.
+                    The report beats that leave must be within 1% of the burst plus the
+                    beats earned between the first and last egress time, every report a
+                    model report in order with the next sequence number.
+sink_report_stall   3,000 sink frames of two to five beats, each at least a beat longer
+                    than its export, sent with the report port ready and again with it
+                    held low for 2,500 cycles in every 3,000. Each frame's latency and
+                    the output rate must be the same both times, and the exports dropped
+                    for a full FIFO must be counted.
+sink_sweep          Sink frames of 60 to 300 bytes, byte by byte, each with the deepest
+                    block that fits the received frame. The rate on received bytes must
+                    reach 200 Gb/s with every frame checked. Exports go to collector 0 at
+                    0.9 beats per cycle with a burst of 16, so they are dropped for
+                    tokens alone.
+sink_latency        Isolated frames of 64 to 1,500 bytes whose blocks end in the first
+                    beat, around byte 256 and in the tenth beat, first with SINK_PORTS
+                    clear and then set. Every sink frame must leave within 96 cycles and
+                    within 2 cycles of the same frame as a transit frame.
+==================  ========================================================================
+
 5. Ports and Reset
 ==================
 
