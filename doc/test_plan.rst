@@ -280,9 +280,9 @@ case unless an earlier one does.
 Sink frames and the reports of one to eleven beats are sampled from the
 model's report for each frame. A report with the sink reason is the export
 of a stripped frame, and the clone length in its header gives the end of the
-telemetry block (section 9.1 of the datasheet). A sink error sends no
-report, so it is sampled from reads of SINK_ERR that return a nonzero count.
-The points are listed in the following table.
+telemetry block (section 9.1 of the datasheet). The outcome of a sink frame,
+stripped or sink error, is the telemetry case of the model's record. The
+points are listed in the following table.
 
 =================================  ==============================  ==================================  ==============================
 Point                              Samples                         Bins                                Hit by
@@ -293,7 +293,7 @@ Point                              Samples                         Bins         
                                                                    1,264)
 ``cg_sink_export.cp_watch``        Flow watch reasons with the     Export alone, with reasons          sink_exports
                                    export
-``cg_sink_outcome.cp_outcome``     Sink frame outcome              Stripped, sink error                sink_exports
+``cg_sink_outcome.cp_outcome``     Telemetry case of a sink frame  Stripped, sink error                sink_exports
 =================================  ==============================  ==================================  ==============================
 
 The export and report-rate tests of sink mode are listed in the following

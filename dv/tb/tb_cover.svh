@@ -722,7 +722,7 @@ class tb_cover;
       REG_RPT_DROP_TOKEN: if (data != 0) sample_drop(DROP_TOKEN);
       REG_RPT_DROP_FULL: if (data != 0) sample_drop(DROP_FULL);
       REG_RPT_DROP_OFF: if (data != 0) sample_drop(DROP_OFF);
-      default: sample_sink_read(addr, data);
+      default: ;
     endcase
   endfunction
 

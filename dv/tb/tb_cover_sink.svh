@@ -3,8 +3,9 @@
 // ============================================================================
 // Included in the body of class tb_cover.
 
-  localparam bit [15:0] COVER_SINK_ERR_ADDR = 16'h084C;
   localparam int COVER_SINK_REASON = 7;
+  localparam int TEL_SINK_ERR = 5;
+  localparam int TEL_STRIPPED = 6;
   localparam int REPORT_CLONE_BYTE = 44;
 
   typedef enum int {
@@ -48,28 +49,23 @@
 
   function void sample_sink(tb_frame frame);
     int length;
+    int sink_case = mi_dpi_cov_tel_case();
+    if (sink_case == TEL_SINK_ERR || sink_case == TEL_STRIPPED) begin
+      sink_outcome = (sink_case == TEL_STRIPPED) ? SINK_STRIPPED : SINK_ERROR;
+      cg_sink_outcome.sample();
+    end
     if (!frame.exp_report) begin
       return;
     end
     length       = mi_dpi_rpt_len();
     report_beats = (length + BUS_BYTES - 1) / BUS_BYTES;
     cg_report_beats.sample();
-    if (!frame.exp_reasons[COVER_SINK_REASON] || length < REPORT_CLONE_BYTE + 2) begin
+    if (sink_case != TEL_STRIPPED || !frame.exp_reasons[COVER_SINK_REASON] ||
+        length < REPORT_CLONE_BYTE + 2) begin
       return;
     end
     block_end = ((mi_dpi_rpt_byte(REPORT_CLONE_BYTE) & 'h7) << 8) |
         mi_dpi_rpt_byte(REPORT_CLONE_BYTE + 1);
     sink_with_watch = (frame.exp_reasons & ((1 << COVER_SINK_REASON) - 1)) != 0;
     cg_sink_export.sample();
-    sink_outcome = SINK_STRIPPED;
-    cg_sink_outcome.sample();
-  endfunction
-
-  // Sink errors are counted, not reported, so they are taken from reads of
-  // SINK_ERR that return a nonzero count
-  function void sample_sink_read(bit [15:0] addr, bit [31:0] data);
-    if (addr == COVER_SINK_ERR_ADDR && data != 0) begin
-      sink_outcome = SINK_ERROR;
-      cg_sink_outcome.sample();
-    end
   endfunction
