@@ -166,6 +166,11 @@
     reports = env.reports_checked - reports;
     beats   = env.col.beats - beats;
 
+    if (first == null || !first.sampled || !last.sampled) begin
+      tb_error("the first or the last frame was never sampled, so no rate is measured");
+      sink_finish();
+      return;
+    end
     elapsed   = real'(last.egress_time - first.egress_time);
     expected  = real'(BURST) + elapsed * real'(RATE) / 4294967296.0;
     deviation = 100.0 * (real'(beats) - expected) / expected;
@@ -258,6 +263,12 @@
     end_report_subset(0, dropped);
     env.report_phase();
 
+    if (env.frames_checked != frame_count || env.out_frames != frame_count ||
+        env.frames_lost != 0) begin
+      tb_error($sformatf("sink sweep checked %0d of %0d frames", env.frames_checked, frame_count));
+      sink_finish();
+      return;
+    end
     foreach (sink_sent[i]) begin
       bits += real'((sink_sent[i].bytes.size() + 20) * 8);
       if (!sink_sent[i].exp_reasons[SINK_REASON]) missing++;
@@ -271,10 +282,6 @@
     end
     if (rate < 200.0) begin
       tb_error($sformatf("sink sweep %0.2f Gb/s on received bytes, below 200", rate));
-    end
-    if (env.frames_checked != frame_count || env.out_frames != frame_count ||
-        env.frames_lost != 0) begin
-      tb_error($sformatf("sink sweep checked %0d of %0d frames", env.frames_checked, frame_count));
     end
     sink_finish();
   endtask
