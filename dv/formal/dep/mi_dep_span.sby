@@ -7,7 +7,7 @@
 # stalls between them, so it covers insertion and deletion in the first,
 # second or a later beat, whole beats inside a deleted span, spans that end
 # at the last byte, back-to-back frames and backpressure. Each step past 12
-# doubles the solver time (about 12 minutes at 12).
+# doubles the solver time, which is about 9 minutes at 12.
 
 [tasks]
 bmc
