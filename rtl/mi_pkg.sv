@@ -24,7 +24,6 @@ package mi_pkg;
   localparam int PRS_STEPS      = 6;
   localparam int NUM_INST       = 8;
   localparam int RPT_FIFO_BEATS = 16;
-  localparam int RPT_FIFO_DEPTH = 4;
 `else
   localparam int NUM_STAGES     = 6;
   localparam int NUM_CONT       = 64;
@@ -41,7 +40,6 @@ package mi_pkg;
   localparam int PRS_STEPS      = 12;
   localparam int NUM_INST       = 16;
   localparam int RPT_FIFO_BEATS = 32;
-  localparam int RPT_FIFO_DEPTH = 16;
 `endif
 
   // ===========================================================================
@@ -73,6 +71,22 @@ package mi_pkg;
       end
     end
     return level[0];
+  endfunction
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  // Low byte lanes below a count
+  function automatic logic [KEEP_W-1:0] lanes_below(input logic [KEEP_CNT_W-1:0] count);
+    return (KEEP_W'(1) << count) - 1'b1;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] bytes_of(input logic [KEEP_W-1:0] lanes);
+    logic [DATA_W-1:0] mask;
+    for (int i = 0; i < KEEP_W; i++) begin
+      mask[8*i+:8] = {8{lanes[i]}};
+    end
+    return mask;
   endfunction
 
   // ===========================================================================

@@ -599,6 +599,8 @@ module mi_top
       .i_time_ns    (i_time_ns),
       .i_req_valid  (rpt_valid),
       .i_req        (rpt_req),
+      .i_beat_valid (1'b0),
+      .i_beat       ('0),
       .o_r_tvalid   (unit_r_tvalid),
       .i_r_tready   (unit_r_tready),
       .o_r_tdata    (o_r_tdata),

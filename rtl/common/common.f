@@ -1,5 +1,5 @@
 // =============================================================================
-// common.f : shared RAM wrappers, FIFO, slice, SECDED, CRC and register slave
+// common.f : shared RAM wrappers, FIFO, slice, SECDED, CRC, adder tree, register slave
 // =============================================================================
 rtl/common/mi_secded_pkg.sv
 rtl/common/mi_secded_enc.sv
@@ -11,6 +11,7 @@ rtl/common/mi_ram_1p.sv
 rtl/common/mi_ram_2p.sv
 rtl/common/mi_fifo_dw.sv
 rtl/common/mi_fifo_sliced.sv
+rtl/common/mi_csa.sv
 rtl/common/mi_skid.sv
 rtl/common/mi_write_history.sv
 rtl/common/mi_rb_slave.sv

@@ -2,7 +2,6 @@
 // dep.f : deparser and inserter
 // =============================================================================
 rtl/dep/mi_dep_pkg.sv
-rtl/dep/mi_dep_csa.sv
 rtl/dep/mi_dep_csum_tree.sv
 rtl/dep/mi_dep_csum.sv
 rtl/dep/mi_dep_wb.sv

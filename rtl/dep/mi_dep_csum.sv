@@ -100,7 +100,7 @@ module mi_dep_csum
 
   assign inserting = i_ins_words != '0;
 
-  mi_dep_csa #(
+  mi_csa #(
       .TERMS(2 * MD_MAX_WORDS)
   ) u_ins_csa (
       .i_terms(ins_halves),

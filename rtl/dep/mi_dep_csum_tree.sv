@@ -33,7 +33,7 @@ module mi_dep_csum_tree
     end
   end
 
-  mi_dep_csa #(
+  mi_csa #(
       .TERMS(TERMS)
   ) u_csa (
       .i_terms(terms),

@@ -149,17 +149,4 @@ package mi_dep_pkg;
     return sum[HALF_W-1:0] + HALF_W'(sum[HALF_W]);
   endfunction
 
-  // Low byte lanes below a count
-  function automatic logic [KEEP_W-1:0] lanes_below(input logic [KEEP_CNT_W-1:0] count);
-    return (KEEP_W'(1) << count) - 1'b1;
-  endfunction
-
-  function automatic logic [DATA_W-1:0] bytes_of(input logic [KEEP_W-1:0] lanes);
-    logic [DATA_W-1:0] mask;
-    for (int i = 0; i < KEEP_W; i++) begin
-      mask[8*i+:8] = {8{lanes[i]}};
-    end
-    return mask;
-  endfunction
-
 endpackage

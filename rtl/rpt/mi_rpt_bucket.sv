@@ -3,6 +3,7 @@
 // =============================================================================
 
 module mi_rpt_bucket
+  import mi_pkg::*;
   import mi_rpt_pkg::*;
 (
     input  logic                   i_clk,
@@ -11,8 +12,10 @@ module mi_rpt_bucket
     input  logic [    DELTA_W-1:0] i_delta,
     input  logic [     RATE_W-1:0] i_rate,
     input  logic [TOKEN_INT_W-1:0] i_burst,
+    // Whole tokens to take, valid from a register of the caller
+    input  logic [RPT_BEATS_W-1:0] i_take_tokens,
     input  logic                   i_take,
-    output logic                   o_has_token
+    output logic [TOKEN_INT_W-1:0] o_tokens
 );
 
   localparam int HALF_W = RATE_W / 2;
@@ -43,11 +46,12 @@ module mi_rpt_bucket
   // ===========================================================================
   // Bucket
   // ===========================================================================
-  // Tokens carry 32 fraction bits. One whole token leaves with each report
-  // taken, and the level is capped at the burst size after the take, so a
-  // report taken from a full bucket loses none of the gain of its cycle. The
-  // level with and without the token taken are summed side by side to keep
-  // the loop to one adder.
+  // Tokens carry 32 fraction bits. The tokens of a report leave with it, and
+  // the level is capped at the burst size after the take, so a report taken
+  // from a full bucket loses none of the gain of its cycle. The level with
+  // and without the take are summed side by side to keep the loop to one
+  // adder, and the take is subtracted from the whole tokens first, off the
+  // carry path of the fraction.
   logic               gain_over;
   logic [TOKEN_W-1:0] tokens_less;
   logic [TOKEN_W-1:0] tokens_r;
@@ -59,7 +63,9 @@ module mi_rpt_bucket
   logic [TOKEN_W-1:0] tokens_nxt;
 
   assign gain_over = (gain_r[GAIN_W-1:TOKEN_W] != '0);
-  assign tokens_less = {tokens_r[TOKEN_W-1:TOKEN_FRAC_W] - 1'b1, tokens_r[TOKEN_FRAC_W-1:0]};
+  assign tokens_less = {
+    tokens_r[TOKEN_W-1:TOKEN_FRAC_W] - TOKEN_INT_W'(i_take_tokens), tokens_r[TOKEN_FRAC_W-1:0]
+  };
   assign sum = {1'b0, tokens_r} + (TOKEN_W + 1)'(gain_r[TOKEN_W-1:0]);
   assign sum_less = {1'b0, tokens_less} + (TOKEN_W + 1)'(gain_r[TOKEN_W-1:0]);
   assign full = gain_over || (sum[TOKEN_W:TOKEN_FRAC_W] >= (TOKEN_INT_W + 1)'(i_burst));
@@ -82,14 +88,15 @@ module mi_rpt_bucket
     end
   end
 
-  assign o_has_token = (tokens_r[TOKEN_W-1:TOKEN_FRAC_W] != '0);
+  assign o_tokens = tokens_r[TOKEN_W-1:TOKEN_FRAC_W];
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
   a_take_whole :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_has_token)
-  else $error("mi_rpt_bucket: token taken from a bucket without one");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_take |-> i_take_tokens != '0 && o_tokens >= TOKEN_INT_W'(i_take_tokens))
+  else $error("mi_rpt_bucket: tokens taken from a bucket without them");
 
   a_capped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(

@@ -1,5 +1,5 @@
 // =============================================================================
-// mi_rpt_build.sv : report frame assembly and report stream
+// mi_rpt_build.sv : report frame assembly, one beat per cycle
 // =============================================================================
 
 module mi_rpt_build
@@ -8,105 +8,95 @@ module mi_rpt_build
 (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
-    // Report queue head
+    // Request queue head
     input  logic                               i_valid,
     input  rpt_entry_t                         i_entry,
     output logic                               o_ready,
+    // Clone beats past the window, in request order
+    input  logic                               i_clone_valid,
+    input  logic          [        DATA_W-1:0] i_clone,
+    output logic                               o_clone_ready,
     input  rpt_template_t [NUM_COLLECTORS-1:0] i_template,
-    // Report stream
-    output logic                               o_r_tvalid,
-    input  logic                               i_r_tready,
-    output logic          [        DATA_W-1:0] o_r_tdata,
-    output logic          [        KEEP_W-1:0] o_r_tkeep,
-    output logic                               o_r_tlast,
-    output logic                               o_r_sof,
-    output logic          [        COLL_W-1:0] o_r_collector
+    // Report FIFO push, which always has room for an admitted report
+    output logic                               o_valid,
+    output rpt_beat_t                          o_beat
 );
 
-  localparam int CLONE_MAX = RPT_CLONE_BYTES;
-  localparam int BEAT_W = $clog2(BEAT_BYTES);
-  localparam int SHIFT_STEPS = $clog2(MD_MAX_WORDS + 1);
-
-  typedef struct packed {
-    rpt_frame_t           frame;
-    logic [RPT_LEN_W-1:0] length;
-    logic [COLL_W-1:0]    collector;
-  } report_t;
-
-  // Keep of a beat that carries the first count bytes
-  function automatic logic [KEEP_W-1:0] keep_of(input logic [BEAT_W:0] count);
-    logic [KEEP_W-1:0] keep;
-    for (int i = 0; i < KEEP_W; i++) begin
-      keep[i] = (BEAT_W + 1)'(i) < count;
-    end
-    return keep;
-  endfunction
+  localparam int WORD_SHIFT_W = 2;
 
   // ===========================================================================
-  // Flow control
+  // Beat sequencing
   // ===========================================================================
-  // Each stage loads when the one after it is empty or empties in this cycle
-  logic build_valid_r;
-  logic sum_valid_r;
-  logic out_free;
-  logic sum_move;
-  logic sum_free;
-  logic build_move;
-  logic build_free;
-  logic take;
+  // Report beat j holds the clone bytes of frame beats j - 1 and j. Frame
+  // beats 0 and 1 are the window, later ones wait on the clone queue.
+  logic [RPT_BEATS_W-1:0] beat_r;
+  logic                   need_clone;
+  logic                   issue;
+  logic                   last;
+  logic [     DATA_W-1:0] frame_beat;
 
-  assign out_free   = !o_r_tvalid || (i_r_tready && o_r_tlast);
-  assign sum_move   = sum_valid_r && out_free;
-  assign sum_free   = !sum_valid_r || sum_move;
-  assign build_move = build_valid_r && sum_free;
-  assign build_free = !build_valid_r || build_move;
-  assign take       = i_valid && build_free;
-  assign o_ready    = build_free;
+  assign need_clone = (beat_r >= RPT_BEATS_W'(WIN_BEATS)) && (beat_r < i_entry.frame_beats);
+  assign issue = i_valid && (!need_clone || i_clone_valid);
+  assign last = (beat_r == i_entry.last_beat);
+  assign o_ready = issue && last;
+  assign o_clone_ready = issue && need_clone;
 
-  // ===========================================================================
-  // Build, from the queue head
-  // ===========================================================================
-  logic          [CLONE_BYTES_W-1:0] clone_bytes;
-  logic          [     MD_CNT_W-1:0] md_words;
-  logic          [    RPT_LEN_W-1:0] length;
-  rpt_template_t                     collector_template;
-  rpt_frame_t                        head;
-  rpt_frame_t                        metadata;
-  rpt_frame_t                        clone;
-  report_t                           build_nxt;
-  report_t                           build_r;
-
-  assign clone_bytes = (i_entry.clone_bytes > CLONE_BYTES_W'(CLONE_MAX)) ? CLONE_BYTES_W'(CLONE_MAX) :
-      i_entry.clone_bytes;
-  assign md_words = (i_entry.md_words > MD_CNT_W'(MD_MAX_WORDS)) ? MD_CNT_W'(MD_MAX_WORDS) :
-      i_entry.md_words;
-  assign length = RPT_LEN_W'(RPT_MD_OFF) + RPT_LEN_W'({md_words, 2'b00}) + RPT_LEN_W'(clone_bytes);
-  assign collector_template = i_template[i_entry.collector];
-
-  // Template with lengths, and the report header
   always_comb begin
-    logic [IP_FIELD_W-1:0] ip_length;
-    logic [IP_FIELD_W-1:0] udp_length;
-    ip_length  = IP_FIELD_W'(length) - IP_FIELD_W'(IPV4_OFF);
-    udp_length = IP_FIELD_W'(length) - IP_FIELD_W'(UDP_OFF);
-    head       = '0;
+    frame_beat = '0;
+    if (beat_r < RPT_BEATS_W'(WIN_BEATS)) begin
+      frame_beat = i_entry.clone[DATA_W*beat_r[0]+:DATA_W];
+    end else if (need_clone) begin
+      frame_beat = i_clone;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_r <= '0;
+    end else if (issue) begin
+      beat_r <= last ? '0 : beat_r + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Template, header and metadata
+  // ===========================================================================
+  rpt_template_t                  collector_template;
+  rpt_head_t                      head;
+  logic          [IP_FIELD_W-1:0] ip_length;
+  logic          [IP_FIELD_W-1:0] udp_length;
+  logic          [KEEP_CNT_W-1:0] last_bytes;
+
+  assign collector_template = i_template[i_entry.collector];
+  assign ip_length = IP_FIELD_W'(i_entry.length) - IP_FIELD_W'(IPV4_OFF);
+  assign udp_length = IP_FIELD_W'(i_entry.length) - IP_FIELD_W'(UDP_OFF);
+  assign last_bytes = (i_entry.length[BEAT_SHIFT-1:0] == '0) ? KEEP_CNT_W'(BEAT_BYTES) :
+      KEEP_CNT_W'(i_entry.length[BEAT_SHIFT-1:0]);
+
+  always_comb begin
+    logic [31:0] word0;
+    head = '0;
     for (int b = 0; b < RPT_TMPL_BYTES; b++) begin
       head[b] = collector_template[b/4][31-8*(b%4)-:8];
     end
-    head[IPV4_LEN_OFF]    = ip_length[IP_FIELD_W-1:8];
-    head[IPV4_LEN_OFF+1]  = ip_length[7:0];
-    head[IPV4_CSUM_OFF]   = '0;
+    head[IPV4_LEN_OFF] = ip_length[IP_FIELD_W-1:8];
+    head[IPV4_LEN_OFF+1] = ip_length[7:0];
+    head[IPV4_CSUM_OFF] = '0;
     head[IPV4_CSUM_OFF+1] = '0;
-    head[UDP_LEN_OFF]     = udp_length[IP_FIELD_W-1:8];
-    head[UDP_LEN_OFF+1]   = udp_length[7:0];
-    head[UDP_CSUM_OFF]    = '0;
-    head[UDP_CSUM_OFF+1]  = '0;
+    head[UDP_LEN_OFF] = udp_length[IP_FIELD_W-1:8];
+    head[UDP_LEN_OFF+1] = udp_length[7:0];
+    head[UDP_CSUM_OFF] = '0;
+    head[UDP_CSUM_OFF+1] = '0;
 
-    head[RPT_HDR_OFF]     = {4'(RPT_VERSION), 4'h0};
-    head[RPT_HDR_OFF+1]   = 8'(i_entry.reasons);
-    head[RPT_HDR_OFF+2]   = 8'(md_words);
-    head[RPT_HDR_OFF+3]   = clone_bytes[7:0];
+    word0 = {
+      HDR_VERSION_W'(RPT_VERSION),
+      i_entry.reasons,
+      i_entry.md_words,
+      1'b0,
+      HDR_CLONE_W'(i_entry.clone_bytes)
+    };
     for (int b = 0; b < 4; b++) begin
+      head[RPT_HDR_OFF+b]   = word0[31-8*b-:8];
       head[RPT_HDR_OFF+4+b] = i_entry.seq[31-8*b-:8];
       head[RPT_HDR_OFF+8+b] = i_entry.node_id[31-8*b-:8];
     end
@@ -114,204 +104,149 @@ module mi_rpt_build
     head[RPT_HDR_OFF+13] = '0;
     head[RPT_HDR_OFF+14] = 8'(i_entry.frame_len[LEN_W-1:8]);
     head[RPT_HDR_OFF+15] = i_entry.frame_len[7:0];
-  end
 
-  // Metadata words in wire order, none past the count
-  always_comb begin
-    metadata = '0;
     for (int w = 0; w < MD_MAX_WORDS; w++) begin
       for (int b = 0; b < 4; b++) begin
-        if (MD_CNT_W'(w) < md_words) begin
-          metadata[RPT_MD_OFF+4*w+b] = i_entry.md[w][31-8*b-:8];
+        if (MD_CNT_W'(w) < i_entry.md_words) begin
+          head[RPT_MD_OFF+4*w+b] = i_entry.md[w][31-8*b-:8];
         end
       end
     end
   end
 
-  // Clone behind the metadata: a shift of 4m bytes in binary steps
+  // IPv4 header words, checksum field zero
+  logic [IPV4_WORDS-1:0][IP_FIELD_W-1:0] ip_words;
+  logic [IP_FIELD_W-1:0]                 ip_sum;
+  logic [IP_FIELD_W-1:0]                 ip_carry;
+
   always_comb begin
-    clone = '0;
-    for (int b = 0; b < CLONE_MAX; b++) begin
-      if (CLONE_BYTES_W'(b) < clone_bytes) begin
-        clone[RPT_MD_OFF+b] = i_entry.clone[8*b+:8];
-      end
-    end
-    for (int step = 0; step < SHIFT_STEPS; step++) begin
-      if (md_words[step]) begin
-        clone = clone << (32 * (1 << step));
-      end
-    end
-  end
-
-  assign build_nxt = '{
-          frame: head | metadata | clone,
-          length: length,
-          collector: i_entry.collector
-      };
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      build_valid_r <= 1'b0;
-    end else if (build_free) begin
-      build_valid_r <= take;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (take) begin
-      build_r <= build_nxt;
-    end
-  end
-
-  // ===========================================================================
-  // Checksum sum
-  // ===========================================================================
-  logic       [CSUM_SUM_W-1:0] sum_nxt;
-  logic       [CSUM_SUM_W-1:0] sum_r;
-  rpt_frame_t                  sum_frame_r;
-  logic       [    COLL_W-1:0] sum_collector_r;
-  logic                        two_beats_r;
-  logic       [    KEEP_W-1:0] first_keep_r;
-  logic       [    KEEP_W-1:0] second_keep_r;
-
-  // Ten header words through a carry-save tree and one adder
-  always_comb begin
-    logic [IPV4_WORDS-1:0][CSUM_SUM_W-1:0] level;
-    logic [CSUM_SUM_W-1:0] a;
-    logic [CSUM_SUM_W-1:0] b;
-    logic [CSUM_SUM_W-1:0] c;
-    int count;
-    int next;
     for (int w = 0; w < IPV4_WORDS; w++) begin
-      level[w] = CSUM_SUM_W'({build_r.frame[IPV4_OFF+2*w], build_r.frame[IPV4_OFF+2*w+1]});
+      ip_words[w] = {head[IPV4_OFF+2*w], head[IPV4_OFF+2*w+1]};
     end
-    count = IPV4_WORDS;
-    for (int step = 0; step < IPV4_WORDS; step++) begin
-      if (count > 2) begin
-        next = 0;
-        for (int group = 0; group < count / 3; group++) begin
-          a             = level[3*group];
-          b             = level[3*group+1];
-          c             = level[3*group+2];
-          level[next]   = a ^ b ^ c;
-          level[next+1] = ((a & b) | (a & c) | (b & c)) << 1;
-          next          = next + 2;
-        end
-        for (int rest = 3 * (count / 3); rest < count; rest++) begin
-          level[next] = level[rest];
-          next        = next + 1;
-        end
-        count = next;
-      end
-    end
-    sum_nxt = level[0] + level[1];
   end
+
+  mi_csa #(
+      .TERMS(IPV4_WORDS)
+  ) u_ip_csa (
+      .i_terms(ip_words),
+      .o_sum  (ip_sum),
+      .o_carry(ip_carry)
+  );
+
+  // ===========================================================================
+  // Stage 1: beat selected
+  // ===========================================================================
+  logic                       s1_valid_r;
+  logic                       s1_first_r;
+  logic                       s1_last_r;
+  logic      [KEEP_CNT_W-1:0] s1_bytes_r;
+  logic      [  MD_CNT_W-1:0] s1_words_r;
+  logic      [    COLL_W-1:0] s1_collector_r;
+  logic      [    DATA_W-1:0] s1_current_r;
+  logic      [    DATA_W-1:0] s1_previous_r;
+  rpt_head_t                  s1_head_r;
+  logic      [IP_FIELD_W-1:0] s1_sum_r;
+  logic      [IP_FIELD_W-1:0] s1_carry_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sum_valid_r <= 1'b0;
-    end else if (sum_free) begin
-      sum_valid_r <= build_move;
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= issue;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (build_move) begin
-      sum_r <= sum_nxt;
-      sum_frame_r <= build_r.frame;
-      sum_collector_r <= build_r.collector;
-      two_beats_r <= (build_r.length > RPT_LEN_W'(BEAT_BYTES));
-      first_keep_r <= (build_r.length > RPT_LEN_W'(BEAT_BYTES)) ? '1 : keep_of(
-          (BEAT_W + 1)'(build_r.length)
-      );
-      second_keep_r <= keep_of((BEAT_W + 1)'(build_r.length - RPT_LEN_W'(BEAT_BYTES)));
+    if (issue) begin
+      s1_first_r     <= (beat_r == '0);
+      s1_last_r      <= last;
+      s1_bytes_r     <= last ? last_bytes : KEEP_CNT_W'(BEAT_BYTES);
+      s1_words_r     <= i_entry.md_words;
+      s1_collector_r <= i_entry.collector;
+      s1_current_r   <= frame_beat;
+      s1_previous_r  <= (beat_r == '0) ? '0 : s1_current_r;
+      s1_head_r      <= head;
+      s1_sum_r       <= ip_sum;
+      s1_carry_r     <= ip_carry;
     end
   end
 
   // ===========================================================================
-  // Stream
+  // Stage 2: clone shifted behind the metadata
   // ===========================================================================
-  // Folded one's complement sum, inverted into the header on the way out
-  logic       [  IP_FIELD_W:0] fold;
-  logic       [IP_FIELD_W-1:0] checksum;
-  rpt_frame_t                  out_frame;
-  logic                        second_pending_r;
-  logic       [    DATA_W-1:0] second_data_r;
-  logic       [    KEEP_W-1:0] second_keep_hold_r;
+  // The clone starts at byte 58 + 4m, so a report beat is a window of the
+  // two frame beats, one of thirteen positions.
+  logic      [  2*DATA_W-1:0] pair;
+  logic      [    DATA_W-1:0] shifted;
+  logic      [    DATA_W-1:0] head_bytes;
+  logic      [  IP_FIELD_W:0] fold;
+  logic      [IP_FIELD_W-1:0] checksum;
+  rpt_beat_t                  beat_nxt;
 
-  assign fold = (IP_FIELD_W + 1)'(sum_r[IP_FIELD_W-1:0])
-      + (IP_FIELD_W + 1)'(sum_r[CSUM_SUM_W-1:IP_FIELD_W]);
+  assign pair = {s1_current_r, s1_previous_r};
 
   always_comb begin
-    logic [IP_FIELD_W-1:0] folded;
+    shifted = '0;
+    for (int w = 0; w <= MD_MAX_WORDS; w++) begin
+      if (s1_words_r == MD_CNT_W'(w)) begin
+        shifted = pair[8*(BEAT_BYTES-RPT_MD_OFF-(w<<WORD_SHIFT_W))+:DATA_W];
+      end
+    end
+  end
+
+  // Ones' complement sum of the carry-save pair, inverted into the header
+  assign fold = {1'b0, s1_sum_r} + {1'b0, s1_carry_r};
+
+  always_comb begin
+    logic      [IP_FIELD_W-1:0] folded;
+    rpt_head_t                  with_checksum;
     folded = fold[IP_FIELD_W-1:0] + IP_FIELD_W'(fold[IP_FIELD_W]);
     checksum = ~folded;
-    out_frame = sum_frame_r;
-    out_frame[IPV4_CSUM_OFF] = checksum[IP_FIELD_W-1:8];
-    out_frame[IPV4_CSUM_OFF+1] = checksum[7:0];
+    with_checksum = s1_head_r;
+    with_checksum[IPV4_CSUM_OFF] = checksum[IP_FIELD_W-1:8];
+    with_checksum[IPV4_CSUM_OFF+1] = checksum[7:0];
+    head_bytes = s1_first_r ? DATA_W'(with_checksum) : '0;
+  end
+
+  always_comb begin
+    beat_nxt.data      = (shifted | head_bytes) & bytes_of(lanes_below(s1_bytes_r));
+    beat_nxt.bytes     = s1_bytes_r;
+    beat_nxt.last      = s1_last_r;
+    beat_nxt.sof       = s1_first_r;
+    beat_nxt.collector = s1_collector_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_r_tvalid       <= 1'b0;
-      o_r_tlast        <= 1'b0;
-      o_r_sof          <= 1'b0;
-      second_pending_r <= 1'b0;
-    end else if (sum_move) begin
-      o_r_tvalid       <= 1'b1;
-      o_r_tlast        <= !two_beats_r;
-      o_r_sof          <= 1'b1;
-      second_pending_r <= two_beats_r;
-    end else if (o_r_tvalid && i_r_tready) begin
-      o_r_tvalid       <= second_pending_r;
-      o_r_tlast        <= 1'b1;
-      o_r_sof          <= 1'b0;
-      second_pending_r <= 1'b0;
+      o_valid <= 1'b0;
+    end else begin
+      o_valid <= s1_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (sum_move) begin
-      o_r_tdata          <= out_frame[BEAT_BYTES-1:0];
-      o_r_tkeep          <= first_keep_r;
-      o_r_collector      <= sum_collector_r;
-      second_data_r      <= out_frame[RPT_FRAME_BYTES-1:BEAT_BYTES];
-      second_keep_hold_r <= second_keep_r;
-    end else if (o_r_tvalid && i_r_tready && second_pending_r) begin
-      o_r_tdata <= second_data_r;
-      o_r_tkeep <= second_keep_hold_r;
+    if (s1_valid_r) begin
+      o_beat <= beat_nxt;
     end
   end
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  a_hold_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_r_tvalid && !i_r_tready |=> o_r_tvalid)
-  else $error("mi_rpt_build: report beat withdrawn");
-
-  a_hold_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_r_tvalid && !i_r_tready |=> $stable(
-      o_r_tdata
-  ) && $stable(
-      o_r_tkeep
-  ) && $stable(
-      o_r_tlast
-  ) && $stable(
-      o_r_sof
-  ) && $stable(
-      o_r_collector
-  ))
-  else $error("mi_rpt_build: report beat changed under backpressure");
-
-  a_keep_formed :
+  a_entry_formed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_r_tvalid |-> o_r_tkeep[0] && ((o_r_tkeep & (o_r_tkeep + 1'b1)) == '0) &&
-      (o_r_tlast || (&o_r_tkeep)))
-  else $error("mi_rpt_build: malformed report keep");
+      i_valid |-> i_entry.md_words <= MD_CNT_W'(MD_MAX_WORDS) &&
+      i_entry.last_beat < RPT_BEATS_W'(RPT_MAX_BEATS) &&
+      i_entry.frame_beats <= i_entry.last_beat + 1'b1)
+  else $error("mi_rpt_build: malformed queue entry");
 
-  a_two_beats :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_r_tvalid && !o_r_sof |-> o_r_tlast)
-  else $error("mi_rpt_build: report longer than two beats");
+  a_clone_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clone_ready |-> i_clone_valid && i_valid)
+  else $error("mi_rpt_build: clone beat taken out of turn");
+
+  a_beats_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> o_beat.bytes != '0 && (o_beat.last || o_beat.bytes == KEEP_CNT_W'(BEAT_BYTES)))
+  else $error("mi_rpt_build: short beat inside a report");
 
 endmodule

@@ -7,7 +7,7 @@
 CSUM_EQ_DIR     := $(BUILD)/formal/csum
 CSUM_EQ_MUTANT  := $(CSUM_EQ_DIR)/mi_dep_csum_mutant.sv
 CSUM_EQ_SOURCES := dv/formal/csum/tb_mi_dep_csum_eq.vlt rtl/mi_pkg.sv rtl/dep/mi_dep_pkg.sv \
-                   rtl/dep/mi_dep_csa.sv rtl/dep/mi_dep_csum_tree.sv rtl/dep/mi_dep_csum.sv \
+                   rtl/common/mi_csa.sv rtl/dep/mi_dep_csum_tree.sv rtl/dep/mi_dep_csum.sv \
                    $(CSUM_EQ_MUTANT) $(TB_COMMON)/mi_tb_pkg.sv dv/formal/csum/mi_dep_csum_eq.sv \
                    dv/formal/csum/tb_mi_dep_csum_eq.sv
 

@@ -19,13 +19,13 @@ depth 6
 smtbmc bitwuzla
 
 [script]
-read_slang mi_pkg.sv mi_dep_pkg.sv mi_dep_csa.sv mi_dep_csum_tree.sv mi_dep_csum.sv mi_dep_csum_mutant.sv mi_dep_csum_eq.sv --top mi_dep_csum_eq
+read_slang mi_pkg.sv mi_dep_pkg.sv mi_csa.sv mi_dep_csum_tree.sv mi_dep_csum.sv mi_dep_csum_mutant.sv mi_dep_csum_eq.sv --top mi_dep_csum_eq
 prep -top mi_dep_csum_eq
 
 [files]
 ../../../rtl/mi_pkg.sv
 ../../../rtl/dep/mi_dep_pkg.sv
-../../../rtl/dep/mi_dep_csa.sv
+../../../rtl/common/mi_csa.sv
 ../../../rtl/dep/mi_dep_csum_tree.sv
 ../../../rtl/dep/mi_dep_csum.sv
 $MI_MUTANT_DIR/mi_dep_csum_mutant.sv

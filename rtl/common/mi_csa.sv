@@ -1,11 +1,10 @@
 // =============================================================================
-// mi_dep_csa.sv : carry-save adder tree modulo 0xFFFF
+// mi_csa.sv : carry-save adder tree modulo 0xFFFF
 // =============================================================================
 
-module mi_dep_csa
-  import mi_dep_pkg::*;
-#(
-    parameter int TERMS = 3
+module mi_csa #(
+    parameter  int TERMS  = 3,
+    localparam int HALF_W = 16
 ) (
     input  logic [ TERMS-1:0][HALF_W-1:0] i_terms,
     output logic [HALF_W-1:0]             o_sum,
@@ -58,7 +57,7 @@ module mi_dep_csa
   assign o_carry = reduced[1];
 
   if (TERMS < 1 || TERMS > 1024) begin : g_terms_check
-    $error("mi_dep_csa: TERMS out of range");
+    $error("mi_csa: TERMS out of range");
   end
 
 endmodule
