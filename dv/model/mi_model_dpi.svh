@@ -37,7 +37,7 @@ function automatic void mi_model_check_sizes();
       mi_pkg::PG_ENTRIES,
       mi_pkg::PRS_STEPS,
       mi_pkg::NUM_INST,
-      mi_pkg::RPT_FIFO_DEPTH,
+      mi_pkg::RPT_FIFO_BEATS,
       mi_pkg::DL_BEATS,
       mi_pkg::HRF_DEPTH,
       mi_pkg::SIDE_DEPTH

@@ -29,7 +29,7 @@ extern "C" {
 #define MI_PG_ENTRIES   16
 #define MI_PARSE_STEPS  6
 #define MI_HDRS         8
-#define MI_RPT_FIFO     4
+#define MI_RPT_FIFO     16
 #define MI_DL_BEATS     64
 #define MI_HRF_DEPTH    64
 #define MI_SIDE_DEPTH   16
@@ -45,7 +45,7 @@ extern "C" {
 #define MI_PG_ENTRIES   64
 #define MI_PARSE_STEPS  12
 #define MI_HDRS         16
-#define MI_RPT_FIFO     16
+#define MI_RPT_FIFO     32
 #define MI_DL_BEATS     256
 #define MI_HRF_DEPTH    128
 #define MI_SIDE_DEPTH   64

@@ -37,9 +37,10 @@ package mi_rpt_ref_pkg;
     end
   endfunction
 
-  // The report frame of one request
-  function automatic bytes_t report(input rpt_req_t req, input logic [31:0] seq,
-                                    input logic [31:0] node_id, input template_t template_words);
+  // The report frame of one request, with the clone bytes as received
+  function automatic bytes_t report(input rpt_req_t req, input bytes_t clone_bytes,
+                                    input logic [31:0] seq, input logic [31:0] node_id,
+                                    input template_t template_words);
     bytes_t        frame;
     int            clone;
     int            words;
@@ -65,8 +66,8 @@ package mi_rpt_ref_pkg;
     checksum = ~ones_sum(frame, 14, 20);
     put16(frame, 24, checksum);
 
-    // Report header
-    put32(frame, HEADER_OFF, {4'd1, 4'd0, 1'b0, req.reasons[6:0], 4'd0, 4'(words), 8'(clone)});
+    // Report header, version 2
+    put32(frame, HEADER_OFF, {4'd2, req.reasons, 4'(words), 1'b0, 11'(clone)});
     put32(frame, HEADER_OFF + 4, seq);
     put32(frame, HEADER_OFF + 8, node_id);
     put32(frame, HEADER_OFF + 12, {2'b00, req.sb.qid, 10'h0, req.frame_len});
@@ -76,7 +77,7 @@ package mi_rpt_ref_pkg;
       put32(frame, MD_OFF + 4 * w, req.md[w]);
     end
     for (int b = 0; b < clone; b++) begin
-      frame[MD_OFF+4*words+b] = req.clone[8*b+:8];
+      frame[MD_OFF+4*words+b] = clone_bytes[b];
     end
     return frame;
   endfunction

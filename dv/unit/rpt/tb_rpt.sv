@@ -13,8 +13,11 @@ module tb_rpt;
 
   localparam int CYCLE_PS = 2778;
   // Bucket timing of microarchitecture section 6.6
-  localparam int REQUEST_LAG = 5;
+  localparam int REQUEST_LAG = 4;
   localparam int WRITE_LAG = 2;
+
+  // Requests whose clone beats are still due, as the deparser can have them
+  localparam int LONG_LIMIT = 4;
 
   // Outcome codes of the model
   localparam int OUTCOME_SENT = 0;
@@ -33,6 +36,8 @@ module tb_rpt;
   logic          [TIME_W-1:0] time_ns;
   logic                       req_valid;
   rpt_req_t                   req;
+  logic                       beat_valid;
+  logic          [DATA_W-1:0] beat_data;
   logic                       r_tvalid;
   logic                       r_tready;
   logic          [DATA_W-1:0] r_tdata;
@@ -66,6 +71,8 @@ module tb_rpt;
       .i_time_ns    (time_ns),
       .i_req_valid  (req_valid),
       .i_req        (req),
+      .i_beat_valid (beat_valid),
+      .i_beat       (beat_data),
       .o_r_tvalid   (r_tvalid),
       .i_r_tready   (r_tready),
       .o_r_tdata    (r_tdata),
@@ -91,22 +98,36 @@ module tb_rpt;
 
   typedef struct {
     rpt_req_t        req;
+    bytes_t          clone;
     bit              enable;
     logic [31:0]     node_id;
     longint unsigned now_ns;
   } pending_t;
 
-  mi_tb_random                  rng;
-  string                        mode;
-  int unsigned                  errors;
-  longint unsigned              time_ps;
+  mi_tb_random            rng;
+  string                  mode;
+  int unsigned            errors;
+  longint unsigned        time_ps;
 
   // Templates and sequence numbers for the second reference
-  template_t                    templates           [NUM_COLLECTORS];
-  logic            [      31:0] seq_model           [NUM_COLLECTORS];
+  template_t              templates[NUM_COLLECTORS];
+  logic            [31:0] seq_model[NUM_COLLECTORS];
+
+  // Clone beats past the window, in request order, each with the cycle of
+  // its request and a flag on the last beat of a request
+  typedef struct {
+    logic [DATA_W-1:0] data;
+    int unsigned       after;
+    bit                last;
+  } clone_beat_t;
+
+  clone_beat_t                  stream_beats        [                $];
+  int unsigned                  long_pending;
 
   // Traffic shape of the running phase
   int unsigned                  req_pct;
+  int unsigned                  beat_pct;
+  int unsigned                  max_beats;
   int unsigned                  ready_pct;
   logic            [       3:0] collector_mask;
   bit                           round_robin;
@@ -117,16 +138,16 @@ module tb_rpt;
   int unsigned                  forced_clone;
 
   // Requests waiting for their outcome, reports waiting on the stream
-  pending_t                     pending             [             $];
-  bytes_t                       expected_reports    [             $];
-  int unsigned                  expected_collector  [             $];
+  pending_t                     pending             [                $];
+  bytes_t                       expected_reports    [                $];
+  int unsigned                  expected_collector  [                $];
   bytes_t                       receiving;
   bit                           in_report;
   int unsigned                  receiving_collector;
 
   // Register accesses
-  rb_req_t                      rb_todo             [             $];
-  response_t                    rb_expect           [             $];
+  rb_req_t                      rb_todo             [                $];
+  response_t                    rb_expect           [                $];
   bit                           rb_pending;
   response_t                    rb_current;
 
@@ -143,8 +164,10 @@ module tb_rpt;
   logic            [       3:0] stalled_flags;
 
   // Outcome counts of the phase and in all
-  int unsigned                  sent                [NUM_COLLECTORS];
-  int unsigned                  dropped_token       [NUM_COLLECTORS];
+  int unsigned                  sent                [   NUM_COLLECTORS];
+  int unsigned                  sent_beats          [   NUM_COLLECTORS];
+  int unsigned                  beats_seen          [RPT_MAX_BEATS + 1];
+  int unsigned                  dropped_token       [   NUM_COLLECTORS];
   int unsigned                  dropped_full;
   int unsigned                  dropped_off;
   int                           first_full_sent;
@@ -153,11 +176,42 @@ module tb_rpt;
   int unsigned                  model_mismatches;
 
   // Outcomes since the last reset, by model outcome code
-  int unsigned                  outcome_total       [             4];
+  int unsigned                  outcome_total       [                4];
 
   // ===========================================================================
   // Requests
   // ===========================================================================
+  function automatic int unsigned beats_of(input int unsigned words, input int unsigned clone);
+    return (58 + 4 * words + clone + BEAT_BYTES - 1) / BEAT_BYTES;
+  endfunction
+
+  // Clone length of a random request. Lengths past the window need beats on
+  // the clone stream and are drawn only while few requests wait for theirs.
+  function automatic int unsigned random_clone(input int unsigned words);
+    bit long_ok;
+    int target;
+    long_ok = long_pending < LONG_LIMIT;
+    case (rng.below(
+        10
+    ))
+      0: return 128;
+      1: return 60 + rng.below(10);
+      2: return 1 + rng.below(4);
+      3: return 129 + rng.below(128);
+      4, 5: return long_ok ? 257 + rng.below(RPT_CLONE_MAX - 256) : 1 + rng.below(256);
+      6: return long_ok ? RPT_CLONE_MAX : 256;
+      7: begin
+        // A report that ends at, or one byte past or short of, a beat edge
+        target = BEAT_BYTES * (1 + rng.below(RPT_MAX_BEATS)) - 58 - 4 * words + rng.below(3) - 1;
+        if (target < 1 || target > RPT_CLONE_MAX || (target > WIN_BYTES && !long_ok)) begin
+          return 1 + rng.below(WIN_BYTES);
+        end
+        return target;
+      end
+      default: return 1 + rng.below(128);
+    endcase
+  endfunction
+
   function automatic rpt_req_t random_request(input int unsigned collector);
     rpt_req_t r;
     logic [$bits(rpt_req_t)-1:0] raw;
@@ -169,16 +223,9 @@ module tb_rpt;
       end
       raw[i] = chunk[i%64];
     end
+    // The window keeps the frame bytes past the clone length
     r = rpt_req_t'(raw);
     r.collector = 2'(collector);
-    case (rng.below(
-        6
-    ))
-      0: r.clone_bytes = 8'd128;
-      1: r.clone_bytes = 8'(60 + rng.below(10));
-      2: r.clone_bytes = 8'(1 + rng.below(4));
-      default: r.clone_bytes = 8'(1 + rng.below(128));
-    endcase
     case (rng.below(
         5
     ))
@@ -186,15 +233,51 @@ module tb_rpt;
       1: r.md_words = 4'd0;
       default: r.md_words = 4'(rng.below(13));
     endcase
+    r.clone_bytes = CLONE_BYTES_W'(random_clone(int'(r.md_words)));
+    for (
+        int tries = 0;
+        tries < 8 && beats_of(int'(r.md_words), int'(r.clone_bytes)) > max_beats;
+        tries++
+    ) begin
+      r.clone_bytes = CLONE_BYTES_W'(random_clone(int'(r.md_words)));
+    end
+    if (beats_of(int'(r.md_words), int'(r.clone_bytes)) > max_beats) begin
+      r.md_words = '0;
+      r.clone_bytes = CLONE_BYTES_W'(1);
+    end
     if (force_length) begin
       r.md_words = 4'(forced_words);
-      r.clone_bytes = 8'(forced_clone);
-    end
-    // Clone bytes past the frame are zero, as the deparser sends them
-    for (int b = int'(r.clone_bytes); b < RPT_CLONE_BYTES; b++) begin
-      r.clone[8*b+:8] = 8'h00;
+      r.clone_bytes = CLONE_BYTES_W'(forced_clone);
     end
     return r;
+  endfunction
+
+  // The clone as received: the window, then frame beats 2 on, which are
+  // queued for the clone stream
+  function automatic bytes_t clone_of(input rpt_req_t r);
+    bytes_t              clone;
+    int                  length;
+    int                  frame_beats;
+    logic   [DATA_W-1:0] data;
+    length = int'(r.clone_bytes);
+    frame_beats = (length + BEAT_BYTES - 1) / BEAT_BYTES;
+    clone = {};
+    for (int b = 0; b < length && b < WIN_BYTES; b++) begin
+      clone.push_back(r.clone[8*b+:8]);
+    end
+    for (int k = WIN_BEATS; k < frame_beats; k++) begin
+      for (int w = 0; w < DATA_W / 64; w++) begin
+        data[64*w+:64] = rng.next();
+      end
+      for (int b = 0; b < BEAT_BYTES && clone.size() < length; b++) begin
+        clone.push_back(data[8*b+:8]);
+      end
+      stream_beats.push_back('{data: data, after: cycle, last: k == frame_beats - 1});
+    end
+    if (frame_beats > WIN_BEATS) begin
+      long_pending++;
+    end
+    return clone;
   endfunction
 
   function automatic int unsigned pick_collector();
@@ -220,12 +303,15 @@ module tb_rpt;
   // sequence numbers of every later report.
   function automatic int model_request(input pending_t p, input bit full, input int follow);
     int unsigned md[12];
-    int unsigned clone[32];
+    int unsigned clone[RPT_CLONE_MAX/4];
     for (int w = 0; w < 12; w++) begin
       md[w] = p.req.md[w];
     end
-    for (int w = 0; w < 32; w++) begin
-      clone[w] = p.req.clone[32*w+:32];
+    for (int w = 0; w < RPT_CLONE_MAX / 4; w++) begin
+      clone[w] = 0;
+    end
+    foreach (p.clone[b]) begin
+      clone[b/4][8*(b%4)+:8] = p.clone[b];
     end
     void'(mi_dpi_reg_write(32'h0008, {30'h0, p.enable, 1'b0}, 32'hF));
     void'(mi_dpi_reg_write(32'h0400, p.node_id, 32'hF));
@@ -281,12 +367,13 @@ module tb_rpt;
       for (int i = 0; i < mi_dpi_rpt_req_len(); i++) begin
         frame.push_back(8'(mi_dpi_rpt_req_byte(i)));
       end
-      second = report(p.req, seq_model[c], p.node_id, templates[c]);
+      second = report(p.req, p.clone, seq_model[c], p.node_id, templates[c]);
       if (frame != second) begin
         $display("ERROR cycle %0d: model and second reference disagree on a report", cycle);
         errors++;
       end
-      expected_reports.push_back(frame);
+      sent_beats[c] += beats_of(int'(p.req.md_words), int'(p.req.clone_bytes));
+      expected_reports.push_back(second);
       expected_collector.push_back(c);
       seq_model[c]++;
     end
@@ -393,12 +480,15 @@ module tb_rpt;
     in_report = !r_tlast;
     if (r_tlast) begin
       mi_dpi_rpt_left();
+    end else begin
+      mi_dpi_rpt_beat_left();
     end
-    if (!r_sof && !r_tlast) begin
-      $display("ERROR cycle %0d: report longer than two beats", cycle);
+    if (receiving.size() > RPT_MAX_BEATS * BEAT_BYTES) begin
+      $display("ERROR cycle %0d: report longer than %0d beats", cycle, RPT_MAX_BEATS);
       errors++;
     end
     if (r_tlast) begin
+      beats_seen[(receiving.size()+BEAT_BYTES-1)/BEAT_BYTES]++;
       check_report();
     end
   endtask
@@ -435,13 +525,26 @@ module tb_rpt;
       // The write was on the bus in the cycle before this one
       model_write_ns = time_back_ns(WRITE_LAG + 1);
     end
-    r_tready  = rng.chance(ready_pct);
+    r_tready   = rng.chance(ready_pct);
+
+    // Clone beats come in order, each after its request, and may pass later
+    // requests
+    beat_valid = 1'b0;
+    if (stream_beats.size() > 0 && stream_beats[0].after < cycle && rng.chance(beat_pct)) begin
+      beat_valid = 1'b1;
+      beat_data  = stream_beats[0].data;
+      if (stream_beats[0].last) begin
+        long_pending--;
+      end
+      void'(stream_beats.pop_front());
+    end
+
     req_valid = 1'b0;
     if (allow_request && rng.chance(req_pct)) begin
       c = pick_collector();
       req_valid = 1'b1;
       req = random_request(c);
-      pending.push_back('{req: req, enable: rpt_enable, node_id: node_id,
+      pending.push_back('{req: req, clone: clone_of(req), enable: rpt_enable, node_id: node_id,
                         now_ns: time_back_ns(REQUEST_LAG)});
       total_requests++;
     end
@@ -490,7 +593,7 @@ module tb_rpt;
     int unsigned guard;
     guard = 0;
     while ((pending.size() > 0 || expected_reports.size() > 0 || in_report || rb_todo.size() > 0 ||
-            rb_pending) && guard < 100000) begin
+            rb_pending || stream_beats.size() > 0) && guard < 100000) begin
       cycle_step(1'b0);
       guard++;
     end
@@ -581,6 +684,7 @@ module tb_rpt;
   function automatic void clear_counts();
     for (int c = 0; c < NUM_COLLECTORS; c++) begin
       sent[c] = 0;
+      sent_beats[c] = 0;
       dropped_token[c] = 0;
     end
     dropped_full = 0;
@@ -595,6 +699,8 @@ module tb_rpt;
     collector_mask = mask;
     round_robin = 1'b0;
     strict = strict_outcome;
+    beat_pct = 100;
+    max_beats = RPT_MAX_BEATS;
   endfunction
 
   // Below every limit each report matches the reference, none is dropped
@@ -605,10 +711,23 @@ module tb_rpt;
     shape(0, 100, 4'hF, 1'b0);
     settle();
     run(400, 1'b0);
-    shape(15, 90, 4'hF, 1'b1);
-    run(cycles, 1'b1);
+    // Below the FIFO limit too with clone beats at once, then clone beats
+    // late and interleaved with later requests, where the FIFO may fill
+    shape(5, 95, 4'hF, 1'b1);
+    run(cycles / 2, 1'b1);
+    for (int part = 0; part < 2; part++) begin
+      shape(12, 90, 4'hF, 1'b0);
+      beat_pct = 40 + 30 * part;
+      run(cycles / 4, 1'b1);
+    end
     shape(0, 100, 4'hF, 1'b0);
     settle();
+    for (int b = 1; b <= RPT_MAX_BEATS; b++) begin
+      if (beats_seen[b] == 0) begin
+        $display("ERROR: no report of %0d beats was checked", b);
+        errors++;
+      end
+    end
     node_id = 32'(rng.next());
     check_registers();
     settle();
@@ -618,12 +737,13 @@ module tb_rpt;
   // order, and the requests are never held
   task automatic backpressure_phase(input int unsigned cycles);
     for (int c = 0; c < NUM_COLLECTORS; c++) begin
-      program_collector(c, 32'h4000_0000 >> rng.below(4), 8'(4 + rng.below(60)));
+      program_collector(c, 32'h4000_0000 >> rng.below(4), 8'(RPT_MAX_BEATS + rng.below(53)));
     end
     settle();
     run(200, 1'b0);
     for (int part = 0; part < 8; part++) begin
       shape(10 + rng.below(60), 5 + rng.below(95), 4'(1 + rng.below(15)), 1'b0);
+      beat_pct = 20 + rng.below(81);
       run(cycles / 8, 1'b1);
     end
     shape(0, 100, 4'hF, 1'b0);
@@ -653,19 +773,36 @@ module tb_rpt;
       errors++;
     end
 
-    // A bucket of 5 tokens with no refill
-    reg_write(collector_base(2) + 16'h30, 32'd5);
+    // A bucket of 12 tokens with no refill: two reports of five beats, then
+    // two of one beat
+    reg_write(collector_base(2) + 16'h30, 32'd12);
     settle();
     run(50, 1'b0);
     reg_write(collector_base(2) + 16'h2C, 32'd0);
     settle();
     clear_counts();
+    force_length = 1'b1;
+    forced_words = 0;
+    forced_clone = 542;
     shape(30, 100, 4'b0100, 1'b0);
     run(100, 1'b1);
     shape(0, 100, 4'hF, 1'b0);
     settle();
-    if (sent[2] != 5 || dropped_token[2] == 0) begin
-      $display("ERROR: bucket of 5 tokens sent %0d and dropped %0d", sent[2], dropped_token[2]);
+    if (sent[2] != 2 || sent_beats[2] != 10 || dropped_token[2] == 0) begin
+      $display("ERROR: bucket of 12 tokens sent %0d reports of 5 beats and dropped %0d", sent[2],
+               dropped_token[2]);
+      errors++;
+    end
+    clear_counts();
+    forced_clone = 60;
+    shape(30, 100, 4'b0100, 1'b0);
+    run(100, 1'b1);
+    shape(0, 100, 4'hF, 1'b0);
+    settle();
+    force_length = 1'b0;
+    if (sent[2] != 2 || dropped_token[2] == 0) begin
+      $display("ERROR: 2 tokens left sent %0d reports of 1 beat and dropped %0d", sent[2],
+               dropped_token[2]);
       errors++;
     end
     reg_write(collector_base(2) + 16'h2C, 32'hFFFF_FFFF);
@@ -673,64 +810,70 @@ module tb_rpt;
     settle();
     run(300, 1'b0);
 
-    // Queue full while the stream is stopped, with a request in every
-    // cycle. The FIFO holds RPT_FIFO_DEPTH and the path behind it up to
-    // five more.
+    // FIFO full while the stream is stopped, with a request in every cycle.
+    // The FIFO holds RPT_FIFO_BEATS beats and the output slice two more.
     clear_counts();
     shape(100, 0, 4'hF, 1'b0);
     run(60, 1'b1);
     shape(0, 0, 4'hF, 1'b0);
-    run(2, 1'b0);
-    fill = sent[0] + sent[1] + sent[2] + sent[3];
-    if (fill < RPT_FIFO_DEPTH || fill > RPT_FIFO_DEPTH + 5 || dropped_full == 0 ||
-        fill + dropped_full != 60) begin
-      $display("ERROR: stopped stream held %0d reports and dropped %0d", fill, dropped_full);
+    run(40, 1'b0);
+    fill = sent_beats[0] + sent_beats[1] + sent_beats[2] + sent_beats[3];
+    if (fill + RPT_MAX_BEATS - 1 < RPT_FIFO_BEATS + 2 || fill > RPT_FIFO_BEATS + 2 ||
+        dropped_full == 0 || sent[0] + sent[1] + sent[2] + sent[3] + dropped_full != 60) begin
+      $display("ERROR: stopped stream held %0d beats and dropped %0d reports", fill, dropped_full);
       errors++;
     end
     shape(0, 100, 4'hF, 1'b0);
     settle();
-    $display("tb_rpt: stopped stream held %0d reports", fill);
+    $display("tb_rpt: stopped stream held %0d beats", fill);
 
-    // The same with requests 20 cycles apart, where the first drop must come
-    // after exactly RPT_FIFO_DEPTH + 5 reports of one beat, or + 4 of two
+    // The same with requests 16 cycles apart, where the first drop must come
+    // after exactly (RPT_FIFO_BEATS + 2) / b reports of b beats
     spaced_fill(0, 60);
-    spaced_fill(12, 128);
     spaced_fill(0, 71);
+    spaced_fill(12, 128);
+    spaced_fill(12, 256);
+    spaced_fill(0, 542);
+    spaced_fill(12, RPT_CLONE_MAX);
   endtask
 
-  // Fills the stopped stream with reports of one length, placed 20 cycles
+  // Fills the stopped stream with reports of one length, placed 16 cycles
   // apart from an empty report path
   task automatic spaced_fill(input int unsigned words, input int unsigned clone);
     int unsigned length;
+    int unsigned beats;
     int          expected;
     length = 58 + 4 * words + clone;
-    expected = RPT_FIFO_DEPTH + (length > 128 ? 4 : 5);
+    beats = beats_of(words, clone);
+    expected = (RPT_FIFO_BEATS + 2) / beats;
     force_length = 1'b1;
     forced_words = words;
     forced_clone = clone;
     settle();
     clear_counts();
-    for (int i = 0; i < RPT_FIFO_DEPTH + 8; i++) begin
+    for (int i = 0; i < expected + 3; i++) begin
       shape(100, 0, 4'hF, 1'b0);
       run(1, 1'b1);
       shape(0, 0, 4'hF, 1'b0);
-      run(19, 1'b0);
+      run(15, 1'b0);
     end
     force_length = 1'b0;
     if (first_full_sent != expected || sent[0] + sent[1] + sent[2] + sent[3] != 32'(expected)) begin
       $display(
-          "ERROR: reports of %0d bytes 20 cycles apart: first drop after %0d, %0d placed, expected %0d",
+          "ERROR: reports of %0d bytes 16 cycles apart: first drop after %0d, %0d placed, expected %0d",
           length, first_full_sent, sent[0] + sent[1] + sent[2] + sent[3], expected);
       errors++;
     end
-    $display("tb_rpt: reports of %0d bytes 20 cycles apart, first drop after %0d placed", length,
+    $display("tb_rpt: reports of %0d beats 16 cycles apart, first drop after %0d placed", beats,
              first_full_sent);
     shape(0, 100, 4'hF, 1'b0);
     settle();
   endtask
 
-  // Reports offered above each collector's rate for 100,000 requests
+  // Reports of one to six beats offered above each collector's rate for
+  // 100,000 requests, with a bucket of six tokens. The rate is in beats.
   task automatic rate_phase();
+    localparam int BURST = 6;
     logic [31:0] set[NUM_COLLECTORS];
     longint unsigned start_ns;
     longint unsigned span_ns;
@@ -741,12 +884,13 @@ module tb_rpt;
     set[2] = 32'd85899346;  // 0.02
     set[3] = 32'd128849019;  // 0.03
     for (int c = 0; c < NUM_COLLECTORS; c++) begin
-      program_collector(c, set[c], 8'd4);
+      program_collector(c, set[c], 8'(BURST));
     end
     settle();
     run(2000, 1'b0);
     clear_counts();
     shape(100, 85, 4'hF, 1'b0);
+    max_beats = BURST;
     round_robin = 1'b1;
     start_ns = time_ns;
     run(100_000, 1'b1);
@@ -754,46 +898,58 @@ module tb_rpt;
     shape(0, 100, 4'hF, 1'b0);
     settle();
     for (int c = 0; c < NUM_COLLECTORS; c++) begin
-      expected = real'(set[c]) * real'(span_ns) / 4294967296.0 + 4.0;
-      ratio = real'(sent[c]) / expected;
-      $display("tb_rpt: collector %0d sent %0d of %0d, expected %0.1f (ratio %0.5f)", c, sent[c],
-               sent[c] + dropped_token[c], expected, ratio);
+      expected = real'(set[c]) * real'(span_ns) / 4294967296.0 + real'(BURST);
+      ratio = real'(sent_beats[c]) / expected;
+      $display(
+          "tb_rpt: collector %0d sent %0d beats in %0d of %0d reports, expected %0.1f (ratio %0.5f)",
+          c, sent_beats[c], sent[c], sent[c] + dropped_token[c], expected, ratio);
       if (ratio < 0.99 || ratio > 1.01) begin
         $display("ERROR: collector %0d rate off by more than 1%%", c);
         errors++;
       end
     end
     if (dropped_full != 0) begin
-      $display("ERROR: %0d reports dropped for a full queue in the rate run", dropped_full);
+      $display("ERROR: %0d reports dropped for a full FIFO in the rate run", dropped_full);
       errors++;
     end
   endtask
 
-  // One collector with a bucket of one token and a request in every cycle
-  // for 100,000 requests, so that every token is taken from a full bucket
+  // One collector with a request in every cycle for 100,000 requests: first
+  // one-beat reports and a bucket of one token, so that every token is taken
+  // from a full bucket, then reports of one to eleven beats and a bucket of
+  // eleven. The rate is in beats.
   task automatic single_rate_phase();
     localparam logic [31:0] RATE = 32'd42949673;  // 0.01 tokens per ns
     longint unsigned start_ns;
     longint unsigned span_ns;
     real expected;
     real ratio;
-    program_collector(1, RATE, 8'd1);
-    settle();
-    run(2000, 1'b0);
-    clear_counts();
-    shape(100, 100, 4'b0010, 1'b0);
-    start_ns = time_ns;
-    run(100_000, 1'b1);
-    span_ns = time_ns - start_ns;
-    shape(0, 100, 4'hF, 1'b0);
-    settle();
-    expected = real'(RATE) * real'(span_ns) / 4294967296.0 + 1.0;
-    ratio = real'(sent[1]) / expected;
-    $display("tb_rpt: collector 1 sent %0d of %0d, expected %0.1f (ratio %0.5f)", sent[1],
-             sent[1] + dropped_token[1], expected, ratio);
-    if (ratio < 0.99 || ratio > 1.01) begin
-      $display("ERROR: collector 1 rate off by more than 1%%");
-      errors++;
+    for (int part = 0; part < 2; part++) begin
+      program_collector(1, RATE, part == 0 ? 8'd1 : 8'(RPT_MAX_BEATS));
+      settle();
+      run(2000, 1'b0);
+      clear_counts();
+      shape(100, 100, 4'b0010, 1'b0);
+      max_beats = part == 0 ? 1 : RPT_MAX_BEATS;
+      start_ns  = time_ns;
+      run(100_000, 1'b1);
+      span_ns = time_ns - start_ns;
+      shape(0, 100, 4'hF, 1'b0);
+      settle();
+      expected = real'(RATE) * real'(span_ns) / 4294967296.0 +
+          (part == 0 ? 1.0 : real'(RPT_MAX_BEATS));
+      ratio = real'(sent_beats[1]) / expected;
+      $display(
+          "tb_rpt: collector 1 sent %0d beats in %0d of %0d reports, expected %0.1f (ratio %0.5f)",
+          sent_beats[1], sent[1], sent[1] + dropped_token[1], expected, ratio);
+      if (ratio < 0.99 || ratio > 1.01) begin
+        $display("ERROR: collector 1 rate off by more than 1%%");
+        errors++;
+      end
+      if (dropped_full != 0) begin
+        $display("ERROR: %0d reports dropped for a full FIFO in the rate run", dropped_full);
+        errors++;
+      end
     end
   endtask
 
@@ -818,6 +974,7 @@ module tb_rpt;
     cycle++;
     rst_n = 1'b0;
     req_valid = 1'b0;
+    beat_valid = 1'b0;
     rb_req = '0;
     repeat (2) begin
       @(negedge clk);
@@ -829,6 +986,8 @@ module tb_rpt;
     end
     rst_n = 1'b1;
     pending.delete();
+    stream_beats.delete();
+    long_pending = 0;
     expected_reports.delete();
     expected_collector.delete();
     rb_todo.delete();
@@ -898,6 +1057,10 @@ module tb_rpt;
     in_report = 1'b0;
     stalled = 1'b0;
     reports_checked = 0;
+    beat_valid = 1'b0;
+    beat_data = '0;
+    long_pending = 0;
+    foreach (beats_seen[b]) beats_seen[b] = 0;
     total_requests = 0;
     model_mismatches = 0;
     next_collector = 0;
