@@ -772,12 +772,13 @@ class tb_cover;
     cg_ecc_flow_race.sample();
   endfunction
 
-  // Used counts of the three FIFOs, sampled once each time one fills up
+  // Used counts of the three FIFOs, sampled once each time one fills up.
+  // The report FIFO counts beats, with those reserved for admitted reports.
   function void sample_fill(int reports, int beats, int results);
     int used [3];
     int depth[3];
     used  = '{reports, beats, results};
-    depth = '{mi_pkg::RPT_FIFO_DEPTH, mi_pkg::DL_BEATS, mi_pkg::HRF_DEPTH};
+    depth = '{mi_pkg::RPT_FIFO_BEATS, mi_pkg::DL_BEATS, mi_pkg::HRF_DEPTH};
     foreach (used[k]) begin
       bit full = used[k] >= depth[k];
       fill_now[k] = used[k];

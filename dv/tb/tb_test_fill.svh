@@ -9,9 +9,8 @@
   localparam int FILL_QUEUE = 4;
   localparam int FILL_GROUP = 8;
 
-  // Storage behind the report FIFO and the delay line
-  localparam int FILL_REPORT_PATH = 5;
-  localparam int FILL_REPORT_PATH_LONG = 4;
+  // Storage behind the report FIFO, in beats, and the delay line
+  localparam int FILL_REPORT_PATH = 2;
   localparam int FILL_DEPARSER_BEATS = 45;
   localparam int FILL_DEPARSER_RESULTS = 11;
 
@@ -21,12 +20,12 @@
   // The report port is held not ready while frames that each raise a report
   // arrive one at a time. Tokens are plentiful and reports are enabled, so
   // every report that finds the FIFO full is dropped and counted as such.
-  // Nothing leaves the FIFO while the port is held, so once the first drop
-  // is counted every later report is dropped too, and the reports that
-  // leave when the port is released are the oldest ones, in order. The
-  // reports are placed far more than 16 cycles apart, so the path behind
-  // the FIFO fills with five reports, or four when either of the first two
-  // has two beats, before the first drop.
+  // Nothing leaves while the port is held, and the reports arrive far more
+  // than 16 cycles apart, so a report of b beats is placed exactly when the
+  // beats placed before it and b together are at most RPT_FIFO_BEATS + 2,
+  // the two being the output slice. A shorter report can still be placed
+  // after a drop. The reports that leave when the port is released are the
+  // placed ones, in order.
   task fill_drop_counts(output bit [31:0] sent, output bit [31:0] token, output bit [31:0] full,
                         output bit [31:0] off);
     reg_read(REG_RPT_SENT, sent, 1'b0);
@@ -46,11 +45,13 @@
     bit [31:0]   off;
     int unsigned raised = 0;
     int unsigned held = 0;
+    int unsigned placed_beats = 0;
+    int unsigned expected_sent = 0;
+    int unsigned beats;
     int unsigned dropped;
     int unsigned skipped;
     int unsigned checked;
     int unsigned first_bytes[$];
-    int unsigned expected;
 
     begin_report_subset();
     fill_drop_counts(sent_base, token_base, full_base, off_base);
@@ -63,6 +64,13 @@
       if (frame.exp_report && first_bytes.size() < 2) begin
         first_bytes.push_back(frame.exp_rpt.size());
       end
+      if (frame.exp_report) begin
+        beats = (frame.exp_rpt.size() + BUS_BYTES - 1) / BUS_BYTES;
+        if (placed_beats + beats <= mi_pkg::RPT_FIFO_BEATS + FILL_REPORT_PATH) begin
+          placed_beats += beats;
+          expected_sent++;
+        end
+      end
       fill_drop_counts(sent, token, full, off);
       sent -= sent_base;
       full -= full_base;
@@ -74,28 +82,17 @@
         tb_error($sformatf("report FIFO: %0d placed and %0d dropped of %0d reports raised",
                            sent, full, raised));
       end
-      if (sent > mi_pkg::RPT_FIFO_DEPTH + FILL_REPORT_PATH) begin
-        tb_error($sformatf("report FIFO: %0d reports placed and none sent, depth %0d", sent,
-                           mi_pkg::RPT_FIFO_DEPTH));
+      if (sent != expected_sent) begin
+        tb_error($sformatf(
+                 "report FIFO: %0d reports placed, not %0d of %0d beats (FIFO of %0d beats)", sent,
+                 expected_sent, placed_beats, mi_pkg::RPT_FIFO_BEATS));
       end
       if (full != 0 && held == 0) begin
         held = sent;
-        expected = mi_pkg::RPT_FIFO_DEPTH + FILL_REPORT_PATH_LONG;
-        if (first_bytes.size() == 2 && first_bytes[0] <= BUS_BYTES && first_bytes[1] <= BUS_BYTES)
-        begin
-          expected = mi_pkg::RPT_FIFO_DEPTH + FILL_REPORT_PATH;
-        end
-        if (held != expected) begin
-          tb_error($sformatf("report FIFO: first drop with %0d reports placed, not %0d (depth %0d)",
-                             held, expected, mi_pkg::RPT_FIFO_DEPTH));
-        end
-      end else if (held != 0 && sent != held) begin
-        tb_error($sformatf("report FIFO: %0d reports placed after the first drop, %0d before",
-                           sent, held));
       end
     end
-    $display("MEASURE fill report_fifo raised=%0d placed=%0d dropped_full=%0d depth=%0d peak=%0d",
-             raised, sent, full, mi_pkg::RPT_FIFO_DEPTH,
+    $display("MEASURE fill report_fifo raised=%0d placed=%0d beats=%0d dropped_full=%0d depth=%0d peak=%0d",
+             raised, sent, placed_beats, full, mi_pkg::RPT_FIFO_BEATS,
              env.cover_points.fill_peak[tb_cover::FILL_REPORTS]);
     $display("MEASURE fill report_fifo first_drop_after=%0d first_report_bytes=%0d,%0d", held,
              first_bytes.size() > 0 ? first_bytes[0] : 0,
@@ -110,9 +107,9 @@
     checked = env.reports_checked;
     env.col.ready_pct = 100;
     wait_quiet();
-    if (env.reports_skipped != skipped || env.reports_checked - checked != held) begin
+    if (env.reports_skipped != skipped || env.reports_checked - checked != sent) begin
       tb_error($sformatf("report FIFO: %0d reports left after %0d skipped, %0d placed",
-                         env.reports_checked - checked, env.reports_skipped - skipped, held));
+                         env.reports_checked - checked, env.reports_skipped - skipped, sent));
     end
     end_report_subset(1, dropped);
     if (dropped != full) begin
