@@ -102,7 +102,7 @@ int mi_model_rpt_request(const mi_rpt_req_t *req, uint64_t now_ns, int full, int
   } else if (bucket[c] < need) {
     outcome = MI_RPT_DROP_TOKEN;
   } else if (held_total + beats > MI_RPT_FIFO + MI_RPT_PATH_BEATS ||
-             (full && held_total + beats > MI_RPT_FIFO)) {
+             (full && (held_total + beats > MI_RPT_FIFO || held >= MI_RPT_QUEUE))) {
     outcome = MI_RPT_DROP_FULL;
   } else {
     outcome = MI_RPT_SENT;

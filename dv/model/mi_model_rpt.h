@@ -41,9 +41,12 @@ void mi_model_rpt_advance(uint64_t now_ns);
 int  mi_model_rpt_write(uint32_t addr, uint32_t data, uint64_t now_ns);
 
 /* Beats behind the report FIFO that have left it and not yet been
- * accepted at the port: the output buffer of two beats and the read in
- * flight */
-#define MI_RPT_PATH_BEATS 3
+ * accepted at the port: the output slice of two beats */
+#define MI_RPT_PATH_BEATS 2
+
+/* Admitted reports that can wait to be built. A request that finds that
+ * many is dropped for a full FIFO. */
+#define MI_RPT_QUEUE 8
 
 /* Beats of a report of the given metadata words and clone bytes */
 int mi_model_rpt_beats(int md_words, int clone_bytes);
@@ -52,8 +55,9 @@ int mi_model_rpt_beats(int md_words, int clone_bytes);
  * b tokens and b free beats in the FIFO. The model counts the beats held,
  * placed and not yet accepted at the port, and takes the caller's full
  * only where the specification leaves it open: the report fits for sure
- * while held + b is at most RPT_FIFO_BEATS, and can never fit past
- * RPT_FIFO_BEATS + MI_RPT_PATH_BEATS. With follow set to an outcome, the
+ * while held + b is at most RPT_FIFO_BEATS and fewer than MI_RPT_QUEUE
+ * reports are held, and can never fit past RPT_FIFO_BEATS +
+ * MI_RPT_PATH_BEATS. With follow set to an outcome, the
  * model state goes on from that outcome in place of its own, and out holds
  * the report if it is MI_RPT_SENT. A follow of -1 takes the model's own
  * outcome. */

@@ -303,14 +303,25 @@ module tb_rpt;
   // sequence numbers of every later report.
   function automatic int model_request(input pending_t p, input bit full, input int follow);
     int unsigned md[12];
-    int unsigned clone[RPT_CLONE_MAX/4];
+    int unsigned clone[32];
     for (int w = 0; w < 12; w++) begin
       md[w] = p.req.md[w];
     end
-    for (int w = 0; w < RPT_CLONE_MAX / 4; w++) begin
+    for (int k = 0; k * BEAT_BYTES < p.clone.size(); k++) begin
+      for (int w = 0; w < 32; w++) begin
+        clone[w] = 0;
+      end
+      for (int b = 0; b < BEAT_BYTES && k * BEAT_BYTES + b < p.clone.size(); b++) begin
+        clone[b/4][8*(b%4)+:8] = p.clone[k*BEAT_BYTES+b];
+      end
+      if (k > 0) begin
+        mi_dpi_rpt_clone_beat(k, clone);
+      end
+    end
+    for (int w = 0; w < 32; w++) begin
       clone[w] = 0;
     end
-    foreach (p.clone[b]) begin
+    for (int b = 0; b < BEAT_BYTES && b < p.clone.size(); b++) begin
       clone[b/4][8*(b%4)+:8] = p.clone[b];
     end
     void'(mi_dpi_reg_write(32'h0008, {30'h0, p.enable, 1'b0}, 32'hF));
@@ -373,7 +384,7 @@ module tb_rpt;
         errors++;
       end
       sent_beats[c] += beats_of(int'(p.req.md_words), int'(p.req.clone_bytes));
-      expected_reports.push_back(second);
+      expected_reports.push_back(frame);
       expected_collector.push_back(c);
       seq_model[c]++;
     end
