@@ -984,21 +984,24 @@ that length. Which reports a bucket or a full FIFO drops depends on timing
 at the output, so a reference model predicts them only when neither limit
 is reached.
 
-A report is counted in RPT_SENT when it is placed in the report FIFO. The
-report path behind the FIFO takes reports from its head while it has room,
-and holds up to five reports that are counted and not yet sent: up to two
-in a two-beat buffer at the port, one waiting to enter that buffer, and
-two being assembled. A report of more than 128 bytes takes two beats, so
-when either of the two oldest reports is that long, these two fill the
-buffer and the waiting place, and the path holds four. While
-``i_r_tready`` is low, RPT_SENT therefore exceeds the reports whose last
-beat has been sent by at most RPT_FIFO_DEPTH + 5. When ``i_r_tready`` is
-held low from a time when no report is waiting, and the reports are
-placed at least 16 cycles apart, the first report dropped for a full FIFO
-comes after exactly RPT_FIFO_DEPTH + 5 reports have been placed if the
-first two have at most 128 bytes each, and after RPT_FIFO_DEPTH + 4
-otherwise (20 at full size and 8 in the reduced configuration for reports
-of two beats).
+A report is counted in RPT_SENT when it is placed, and its beats are then
+reserved in the report FIFO. The report beats are built into the FIFO in
+order at one beat per cycle, and an export whose clone runs past the window
+waits for the later beats of its frame to be read for the output. Up to
+eight placed reports
+can wait to be built, and a report that finds eight waiting is also dropped
+and counted in RPT_DROP_FULL. The path behind the FIFO is the output slice,
+which holds two beats. While ``i_r_tready`` is low, the reports counted in
+RPT_SENT therefore have at most RPT_FIFO_BEATS + 2 beats that have not been
+sent. When ``i_r_tready`` is held low from a time when no report is
+waiting, ``i_m_tready`` is high, and each report is raised at least 16
+cycles after the one before it, a report of *b* beats is placed
+exactly when the beats of the reports placed before it and *b* together
+are at most RPT_FIFO_BEATS + 2, and is otherwise dropped for a full FIFO.
+For reports of one length the first drop therefore comes after
+floor((RPT_FIFO_BEATS + 2) / *b*) reports have been placed: 34, 17, 11 and
+3 reports of one, two, three and eleven beats at full size, and 18, 9, 6
+and 1 in the reduced configuration.
 
 10. Table Access
 ================

@@ -149,10 +149,9 @@ slice. Its upstream ready is the registered empty state of its spare
 entry, so ``i_m_tready`` and ``i_r_tready`` reach only the slice: the
 output entry's load enable and the two valid bits. The inserter, the
 window, body and result queues of mi_dep and the delay line read move on
-the slice's ready, as do the report builder and the report queue in
-mi_rpt. When the output is not stalled, a beat enters and leaves the slice
-in every cycle, so the output still runs one beat per cycle with no idle
-cycle between frames. The slice adds one cycle to DEP_LAT and to the
+the slice's ready, as does the report FIFO in mi_rpt. When the output is
+not stalled, a beat enters and leaves the slice in every cycle, so the
+output still runs one beat per cycle with no idle cycle between frames. The slice adds one cycle to DEP_LAT and to the
 report path. Every output stays a register.
 
 TX_FRAMES is counted at the handshake of ``m_axis`` itself, after the
@@ -270,7 +269,9 @@ ceil(clone length / 128) - 1 of the frame as received, in order, one per
 cycle at most, each after its request. mi_dep sends them as it reads those
 beats for the output, so they can follow later requests, and every beat
 belongs to the oldest request that still lacks beats. mi_rpt discards the
-beats of a request that it dropped.
+beats of a request that it dropped. mi_rpt tracks up to eight requests
+whose clone beats are still due, so mi_dep must not send a ninth such
+request before the last beat of the oldest.
 
 5.6 Telemetry blocks
 --------------------
@@ -421,14 +422,38 @@ mi_rpt has ``i_time_ns``, ``i_req_valid`` and ``i_req``, the clone beat
 stream (``i_beat_valid``, ``i_beat``), the report stream ports of mi_top,
 driven by its output slice, ``i_rpt_enable``, ``i_node_id``, the register
 bus and ``o_events``. Reports are built beat by beat into the report FIFO,
-which holds RPT_FIFO_BEATS beats in SRAM. A request is admitted when its
-collector's bucket holds one token per beat of the report and the FIFO,
-counting the beats reserved for admitted reports not yet built, has room for
-all of its beats.
+which holds RPT_FIFO_BEATS beats in SRAM.
+
+A request is registered with its length and beat count and decided in the
+next cycle, so that the checks start from registers. It is admitted when
+its collector's bucket holds one token per beat of the report, the FIFO,
+counting the beats reserved for admitted reports not yet built, has room
+for all of its beats, and the request queue (eight entries) has room. The
+admitted request enters the request queue with its sequence number, and
+its beats stay reserved until they leave the FIFO for the output slice.
+
+The builder issues one beat per cycle from the head of the request queue.
+Report beat *j* holds the end of frame beat *j* - 1 and the start of frame
+beat *j*, so it is one of thirteen windows (at 58 + 4\ *m* bytes, *m* = 0
+to 12) of the two frame beats. Frame beats 0 and 1 come from the request's
+window and later ones from the clone queue, and a beat that needs a clone
+beat waits for it. The first stage registers the two frame beats, the
+template with its lengths, the report header, the metadata and the
+carry-save sum of the IPv4 header (mi_csa). The second stage selects the
+window, inserts the header and the checksum into the first beat and clears
+the bytes past the end of the last beat. Its register is the FIFO push,
+which always finds room because the beats were reserved.
+
+Clone beats are registered as they arrive. A tracker of eight entries holds
+every request with beats past the window, admitted or dropped, with its
+beat count. Each beat belongs to the oldest entry. It enters the clone
+queue (RPT_FIFO_BEATS beats) when that request was admitted, and is
+discarded otherwise. The clone queue never overflows, because every beat
+in it belongs to an admitted report whose beats are reserved in the FIFO.
 
 The token buckets are filled through a pipeline. A request in cycle *c*
 finds in its collector's bucket the gain up to the ``i_time_ns`` of cycle
-*c* - 5, less the tokens taken by the requests before it, so a request
+*c* - 4, less the tokens taken by the requests before it, so a request
 right behind another sees its take. A write of RPT_RATE or RPT_BURST on the
 register bus in cycle *w* sets the rate and the size for the gain from the
 ``i_time_ns`` of cycle *w* - 2 on. A bucket that reaches its size drops the
@@ -494,7 +519,8 @@ instead. The
 delay line, the side FIFO and the header-result FIFO are mi_fifo_dw, a FIFO on one
 one-port RAM of twice the entry width that writes two entries on one cycle
 and reads two on another. The window, body and result FIFOs of mi_dep and
-the report FIFO of mi_rpt are mi_fifo_sliced, which places several
+the request queue, clone queue and report FIFO of mi_rpt are
+mi_fifo_sliced, which places several
 mi_fifo_dw side by side on bit slices of the entry, so that each slice can
 be laid out as a block of its own. Every slice sees the same push and pop,
 slice 0 gives the handshake and fill count, and an assertion checks that

@@ -234,8 +234,11 @@ for a token, a full FIFO or reports off), every report frame with its keep,
 collector and order, and every register read against the C reference
 model, which takes one request at a time at the ``i_time_ns`` of its cycle.
 The model holds the token bucket of each collector and takes a full FIFO
-from the unit only where the datasheet leaves it open, from RPT_FIFO_DEPTH
-to RPT_FIFO_DEPTH + 5 reports held. After a wrong outcome the model goes on
+from the unit only where the datasheet leaves it open: past RPT_FIFO_BEATS
+beats held, or with eight reports held, and up to RPT_FIFO_BEATS + 2 beats
+held. The testbench drives the clone beats of every request whose clone
+passes the window, in order and at random delays after the request, so
+they arrive after later requests. After a wrong outcome the model goes on
 from the unit's, so each difference is reported once. The unit's outcome
 pulses must add up to the model's counters, and the testbench's own report
 reference checks every frame a second time. The tests are listed in the
@@ -244,18 +247,21 @@ following table.
 ================  ========================================================================
 Test              Stimulus and checks
 ================  ========================================================================
-rpt_exact         Requests below every limit, each reported and matched byte for byte,
-                  then a register read of every collector
-rpt_backpressure  Random request rates, collectors and output ready, with buckets of 4 to
-                  63 tokens at 0.03 to 0.25 tokens per ns
-rpt_drops         Reports off, a bucket of five tokens with no refill, a request in every
-                  cycle with the output held, and reports 20 cycles apart with the output
-                  held, whose first drop must follow exactly RPT_FIFO_DEPTH + 5 reports of
-                  one beat, or + 4 of two beats
-rpt_rate          A request in every cycle over four collectors for 100,000 requests, each
-                  collector's reports within 1% of its setting
-rpt_rate_single   A request in every cycle to one collector with a bucket of one token for
-                  100,000 requests, its reports within 1% of the setting
+rpt_exact         Requests below every limit with clone beats at once, then with clone
+                  beats late, reports of every length from one to eleven beats, each
+                  matched byte for byte, then a register read of every collector
+rpt_backpressure  Random request rates, collectors, clone beat delays and output ready,
+                  with buckets of 11 to 63 tokens at 0.03 to 0.25 tokens per ns
+rpt_drops         Reports off, a bucket of 12 tokens with no refill taken by two reports
+                  of five beats and two of one, a request in every cycle with the output
+                  held, and reports 16 cycles apart with the output held, whose first
+                  drop must follow exactly (RPT_FIFO_BEATS + 2) / b reports of b beats for
+                  b of 1, 2, 3, 5 and 11
+rpt_rate          A request in every cycle over four collectors for 100,000 requests of
+                  one to six beats, each collector's beats within 1% of its setting
+rpt_rate_single   A request in every cycle to one collector for 100,000 requests of one
+                  beat with a bucket of one token, then 100,000 of one to eleven beats
+                  with a bucket of eleven, its beats within 1% of the setting
 rpt_reset         A reset in the middle of a report, and a request and register reads in
                   the first cycles after it
 ================  ========================================================================
@@ -649,13 +655,11 @@ and the header-result FIFO of the reduced build. With the report port held
 not ready, sixteen frames that each raise a report arrive one at a time,
 and RPT_SENT and the three drop counters are read after each. Tokens are
 plentiful, reports are enabled and the reports are placed far more than 16
-cycles apart, so the first drop must come after exactly RPT_FIFO_DEPTH + 5
-placed reports when the first two reports have one beat each, and after
-RPT_FIFO_DEPTH + 4 otherwise (datasheet, section 9.2). RPT_SENT may never
-pass RPT_FIFO_DEPTH + 5 while the port is held, every later report must be
-dropped and counted in RPT_DROP_FULL, and the reports that leave once it is
-released must be the oldest ones, in order and with consecutive sequence
-numbers. The model is then told of the drops, and the counters and sequence
+cycles apart, so a report of b beats must be placed exactly when the beats
+placed before it and b are at most RPT_FIFO_BEATS + 2, and dropped and
+counted in RPT_DROP_FULL otherwise (datasheet, section 9.2). The reports
+that leave once the port is released must be the placed ones, in order and
+with consecutive sequence numbers. The model is then told of the drops, and the counters and sequence
 numbers are compared with it. The output is then held not ready while
 frames of one kind arrive back to back with no maintenance pending:
 nine-beat frames (1,025 to 1,100 bytes), then two-beat frames, then
@@ -855,9 +859,9 @@ Graph entries and containers past 16 refused, and     smoke_reduced
 the three-bit instance fields of PG_NEXT and CMAP
 A frame of six steps parsed, and one that needs a     smoke_reduced
 seventh step counted as a parse error
-Report FIFO full: RPT_DROP_FULL counts from           fill_reduced
-RPT_FIFO_DEPTH + 4 placed reports of two beats on,
-and the oldest reports leave
+Report FIFO full: a report placed exactly while the   fill_reduced
+placed beats fit RPT_FIFO_BEATS + 2, and the placed
+reports leave
 Delay line full: input held off with fewer than       fill_reduced
 HRF_DEPTH frames started, in and between frames,
 with DL_BEATS - 1 and DL_BEATS beats in the line

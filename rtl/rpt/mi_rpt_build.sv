@@ -140,6 +140,7 @@ module mi_rpt_build
   logic                       s1_first_r;
   logic                       s1_last_r;
   logic      [KEEP_CNT_W-1:0] s1_bytes_r;
+  logic      [    KEEP_W-1:0] s1_keep_r;
   logic      [  MD_CNT_W-1:0] s1_words_r;
   logic      [    COLL_W-1:0] s1_collector_r;
   logic      [    DATA_W-1:0] s1_current_r;
@@ -161,6 +162,7 @@ module mi_rpt_build
       s1_first_r     <= (beat_r == '0);
       s1_last_r      <= last;
       s1_bytes_r     <= last ? last_bytes : KEEP_CNT_W'(BEAT_BYTES);
+      s1_keep_r      <= last ? lanes_below(last_bytes) : '1;
       s1_words_r     <= i_entry.md_words;
       s1_collector_r <= i_entry.collector;
       s1_current_r   <= frame_beat;
@@ -209,7 +211,7 @@ module mi_rpt_build
   end
 
   always_comb begin
-    beat_nxt.data      = (shifted | head_bytes) & bytes_of(lanes_below(s1_bytes_r));
+    beat_nxt.data      = (shifted | head_bytes) & bytes_of(s1_keep_r);
     beat_nxt.bytes     = s1_bytes_r;
     beat_nxt.last      = s1_last_r;
     beat_nxt.sof       = s1_first_r;
