@@ -111,7 +111,7 @@ The layouts and the gate-level checks are of the reduced configuration
 six, 16 header vector containers, 4 operations per action program, 16
 exact-match rows per bank, 8 ternary entries and 8 action programs per
 stage, 64 stateful ALU words per stage, 256 flow records, 16 parse graph
-entries per bank, 6 parse steps, 8 header instances, 4 report FIFO entries,
+entries per bank, 6 parse steps, 8 header instances, 16 report FIFO beats,
 64 delay-line beats, 64 header-result FIFO entries and 16 header-location
 entries. The 1,024-bit streams, the 256-byte header window, the twelve
 metadata words and the latency of each unit are those of the full size.
@@ -425,9 +425,9 @@ Each line gives an open item and its reason.
 | No write in the first cycles of a pending command | A write is performed no earlier than 7 cycles after the write before it (Datasheet, section 14.1), so no testbench performs a write in cycles 2 to 6, where a read already sees STATUS.switch_pending or TBL_STATUS.busy. top_refuse meets each command with writes at 7 and in the last pending cycle (Test Plan, section 6). |
 | Scrub walk over two bad exact-match ways at full size not tested | At full size the walk comes back to a row only after 2,335,744 cycles at the shortest interval, so only top_ecc_em_scrub_reduced meets two bad ways with the walk, and the way order is checked for bank 1 of the reduced build only. top_ecc_em_row flips two ways of a bank 0 row at full size and meets them with lookups (Test Plan, section 6). |
 | Reduced build coverage | Only the VLAN-tag program of top_smoke_reduced reaches the sixth parse step and the step limit, because the reduced parse program takes five of the six steps. The model does not hold the report FIFO, the delay line or the header-result FIFO, so top_fill_reduced checks them through counters, ready, report order and used counts (Test Plan, sections 5 and 7). |
-| Five-report case of the report FIFO not run at the top level | The reports of top_fill_reduced all have two beats, and its 16 reports do not reach the full-size figure of 20 (Datasheet, section 9.2). The mi_rpt unit test rpt_drops runs both cases at full size (Test Plan, section 4). |
+| Report FIFO fill of one report length at the top level | The reports of top_fill_reduced all have two beats, so the top level checks the fill rule of the report FIFO (Datasheet, section 9.2) for two-beat reports in the reduced build only. The mi_rpt unit test rpt_drops runs reports of one, two, three, five and eleven beats at full size (Test Plan, section 4). |
 | Input hold-off cycle not predicted from the ports | The specification gives only upper bounds (45 beats, 11 header results) for what the deparser takes ahead of a held output (Datasheet, section 3.5). top_fill_reduced checks the bounds and, once the input is held off, the used counts (Test Plan, section 7). |
-| Duplicated RTL left in the release | mi_sal and mi_fw_rec gate their RAM enables with reset, although mi_ram_2p already drops every access in reset, and their write-port glue is written twice. mi_csr_global, mi_csr_table and mi_prs_bank implement the register-bus held write and response themselves, because mi_rb_slave has no error response or range decode. mi_rpt_build has its own carry-save IPv4 checksum beside mi_dep_csa. The count-to-keep and keep-to-byte helpers are defined in mi_rx_frame, mi_rpt_build and mi_dep_pkg instead of once in mi_pkg. The exact-match index fields are defined with equal values in mi_stage_pkg and mi_csr_pkg, and nothing checks that they agree. Every copy runs under the tests, and none is changed, because a change to the RTL would void the release synthesis, layouts and gate-level checks. |
+| Duplicated RTL left in the release | mi_sal and mi_fw_rec gate their RAM enables with reset, although mi_ram_2p already drops every access in reset, and their write-port glue is written twice. mi_csr_global, mi_csr_table and mi_prs_bank implement the register-bus held write and response themselves, because mi_rb_slave has no error response or range decode. The count-to-keep and keep-to-byte helpers of mi_rx_frame repeat the lane helpers of mi_pkg. The exact-match index fields are defined with equal values in mi_stage_pkg and mi_csr_pkg, and nothing checks that they agree. Every copy runs under the tests, and none is changed, because a change to the RTL would void the release synthesis, layouts and gate-level checks. |
 | Reset test stimulus | The last reset of top_reset_mid_report waits, for up to 96 cycles, for an open table command when no earlier reset met one, because register writes now take longer and two random resets no longer always met one. The check that every kind of activity met a reset is unchanged. |
 | Window FIFO at full size built from flops | The bit slices of the window FIFO of mi_dep fall below the 4,096-bit macro threshold at both sizes, so its RAM is built from flops. The behaviour is the same, and the area and flop counts of the full-size design have not been measured since. |
 | Sweep with maintenance tests throughput, not ordering | top_sweep_maint sends its table writes to stages that no frame uses. The output is the bottleneck, so the input cycles that maintenance takes do not show in its figure. |
