@@ -202,11 +202,8 @@ module mi_top
 
   logic                                rpt_valid;
   rpt_req_t                            rpt_req;
-  // Clone beat stream, which mi_rpt does not take yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                rpt_beat_valid;
   logic           [       DATA_W-1:0]  rpt_beat;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Reset tree
@@ -606,8 +603,8 @@ module mi_top
       .i_time_ns    (i_time_ns),
       .i_req_valid  (rpt_valid),
       .i_req        (rpt_req),
-      .i_beat_valid (1'b0),
-      .i_beat       ('0),
+      .i_beat_valid (rpt_beat_valid),
+      .i_beat       (rpt_beat),
       .o_r_tvalid   (unit_r_tvalid),
       .i_r_tready   (unit_r_tready),
       .o_r_tdata    (o_r_tdata),
