@@ -10,7 +10,7 @@
 `ifdef TB_GATE_MI_RPT
 `define TB_FILL_REPORTS 0
 `else
-`define TB_FILL_REPORTS (mi_pkg::RPT_FIFO_BEATS - u_dut.u_rpt.free_r)
+`define TB_FILL_REPORTS (mi_pkg::RPT_FIFO_BEATS - int'(u_dut.u_rpt.free_r))
 `endif
 
 always @(posedge clk) begin
