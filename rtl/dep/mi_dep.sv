@@ -334,7 +334,7 @@ module mi_dep
     end
   end
 
-  mi_dep_csa #(
+  mi_csa #(
       .TERMS(BEAT_HALVES)
   ) u_beat_csa (
       .i_terms(p1_halves_r),
