@@ -1403,6 +1403,231 @@ def shim_unknown(f):
 TESTS.update({"shim_length": shim_length, "shim_unknown": shim_unknown})
 
 
+# -----------------------------------------------------------------------------
+# Sink mode
+# -----------------------------------------------------------------------------
+
+SINK_PORT_ALL = 0xFF
+SINK_PORTS_SOME = 0x0F
+SINK_ORIGINAL_DSCP = 0x0A
+
+
+def sink_block(f, words, bitmap=0xF000, rhc=32, shim_type=1, version=1, next_field=0x1234,
+               shim_length=None):
+    """A telemetry block of 'words' words; 'shim_length' overrides the shim
+    length field."""
+    block = bytearray(f.tel(bitmap, rhc=rhc, stack=max(words - 3, 0), shim_type=shim_type,
+                            version=version, next_field=next_field))
+    block[1] = (words if shim_length is None else shim_length) & 0xFF
+    return bytes(block)
+
+
+def sink_carrier(f, kind, ipv6=False, inner_ipv6=False, udp_zero=False, dport=SHIM_PORT,
+                 dscp=SHIM_DSCP, ecn=0, ext=()):
+    """Headers up to the carrier: kind is udp, tcp, vxlan or geneve."""
+    tos = (dscp << 2) | ecn
+    if kind == "tcp":
+        if ipv6:
+            ip = IPv6(src="2001:db8::7", dst="2001:db8::%x" % f.rng.randrange(1, 65535),
+                      tc=tos, hlim=64)
+        else:
+            ip = IP(src="10.0.0.7", dst="10.6.%d.%d" % (f.rng.randrange(256),
+                                                         f.rng.randrange(1, 255)), tos=tos)
+        return (f.ether() / ip / TCP(sport=SOURCE_PORT, dport=OTHER_PORT, flags="PA",
+                                     seq=f.rng.getrandbits(32), ack=f.rng.getrandbits(32)))
+    carrier = UDP(sport=OTHER_PORT, dport=dport)
+    if udp_zero:
+        carrier.chksum = 0
+    if kind == "udp":
+        return f.ether() / f.ip(ipv6, ext=ext) / carrier
+    if kind == "vxlan":
+        return (f.ether() / f.ip(ipv6, ext=ext) / UDP(sport=SOURCE_PORT, dport=VXLAN_PORT) /
+                VXLAN(vni=42) / f.ether(inner=True) / f.ip(inner_ipv6) / carrier)
+    option = struct.pack("!HBB", 0x0102, 0x03, 0x01) + f.random_bytes(4)
+    return (f.ether() / f.ip(ipv6, ext=ext) / UDP(sport=SOURCE_PORT, dport=GENEVE_PORT) /
+            GENEVE(vni=7, proto=0x6558, optionlen=2, options=option) / f.ether(inner=True) /
+            f.ip(inner_ipv6) / carrier)
+
+
+def sink_frame(f, kind, length, words, **args):
+    """A frame as a sink receives it: the block behind the carrier, then
+    payload up to 'length' bytes. Block arguments go to sink_block."""
+    block_args = {k: args.pop(k) for k in ("bitmap", "rhc", "shim_type", "version",
+                                           "next_field", "shim_length") if k in args}
+    head = sink_carrier(f, kind, **args)
+    return Frames.fill(head / Raw(sink_block(f, words, **block_args)), length, f.rng)
+
+
+def sink_round_trip(f):
+    """Pairs of frames: the frame a source receives, then the same frame as
+    the source sends it, with a block of three words behind its carrier
+    (carrier restored from the shim's next field, lengths and checksums
+    computed afresh). The testbench passes the second through transit hops on
+    the model and into the sink, which must give back the first. Port 3 has an
+    MTU that stops the hops, and there every frame takes as many hops as it
+    allows (hops=0)."""
+    report_templates(f)
+    f.settings.update(sink_ports=SINK_PORT_ALL, mtu3=1500)
+    cases = [("udp", False, False, False), ("udp", True, False, False),
+             ("udp", False, False, True), ("vxlan", True, False, True),
+             ("tcp", False, False, False), ("tcp", True, False, False),
+             ("vxlan", False, False, False), ("vxlan", False, False, True),
+             ("geneve", False, False, False), ("geneve", True, True, False),
+             ("geneve", True, False, True), ("vxlan", True, True, False)]
+    for round_number in range(3):
+        for kind, ipv6, inner_ipv6, udp_zero in cases:
+            length = f.rng.choice((64, 100, 128, 200, 256, 300, 700, 1400))
+            bitmap = f.rng.choice((0xFFFF, 0xF000, 0x8000, 0x0000, f.rng.getrandbits(16)))
+            port = f.rng.randrange(8)
+            hops = 0 if port == 3 else f.rng.randint(1, 6)
+            ecn = f.rng.randrange(4)
+            state = f.rng.getstate()
+            if kind == "tcp":
+                original = sink_carrier(f, kind, ipv6, dscp=SINK_ORIGINAL_DSCP, ecn=ecn)
+                block = sink_block(f, 3, bitmap, rhc=255, next_field=SINK_ORIGINAL_DSCP)
+            else:
+                original = sink_carrier(f, kind, ipv6, inner_ipv6, udp_zero, dport=OTHER_PORT)
+                block = sink_block(f, 3, bitmap, rhc=255, next_field=OTHER_PORT)
+            original = Frames.fill(original, max(length, len(bytes(original))), f.rng)
+            f.rng.setstate(state)
+            if kind == "tcp":
+                sent = sink_carrier(f, kind, ipv6, ecn=ecn)
+            else:
+                sent = sink_carrier(f, kind, ipv6, inner_ipv6, udp_zero)
+            sent = Frames.fill(sent / Raw(block), max(length, len(bytes(original))) + 12, f.rng)
+            f.add(original, eg_port=port, original=1)
+            f.add(sent, eg_port=port, bitmap=bitmap, hops=hops, rhc=255,
+                  udp_zero=int(udp_zero))
+
+
+def sink_blocks(f):
+    """Blocks that end before, at and past byte 256 of the frame, in the
+    tenth beat and at the last byte of the frame, behind IPv4 and IPv6
+    carriers. 'end' gives the end of the block, E, as the generator placed
+    it."""
+    report_templates(f)
+    f.settings.update(sink_ports=SINK_PORT_ALL)
+    ipv4_head, ipv6_head = 42, 62
+    vxlan4, vxlan6 = 92, 112
+    geneve_ext = 136
+
+    def add(kind, shim_offset, end, length, **args):
+        words = (end - shim_offset) // 4
+        frame = sink_frame(f, kind, length, words, bitmap=f.rng.getrandbits(16), **args)
+        f.add(frame, eg_port=f.rng.randrange(8), end=end, strip=4 * words)
+
+    for ipv6, head, tunnel in ((False, ipv4_head, vxlan4), (True, ipv6_head, vxlan6)):
+        for end in (head + 12, 150 + head % 4, 254, 258, 262, 400 + head % 4):
+            for length in (end, end + 1, end + 2 + f.rng.randrange(100), end + 300):
+                add("udp", head, end, max(length, 64), ipv6=ipv6)
+        add("udp", head, head + 1020, head + 1020, ipv6=ipv6)
+        add("udp", head, head + 1020, 1600, ipv6=ipv6)
+        add("tcp", head + 12, 256 + 2, 600, ipv6=ipv6, dscp=SHIM_DSCP)
+        for length in (256, 257, 384, 1000):
+            add("vxlan", tunnel, 256, length, inner_ipv6=ipv6)
+        add("vxlan", tunnel, 256 + 4, 260, inner_ipv6=ipv6, udp_zero=True)
+    ext = (IPv6ExtHdrHopByHop, IPv6ExtHdrDestOpt)
+    for length in (1156, 1157, 1280, 1281, 3000):
+        add("geneve", geneve_ext, geneve_ext + 1020, length, ipv6=True, ext=ext)
+    add("geneve", geneve_ext, 1152 + 4, 1400, ipv6=True, ext=ext)
+
+
+def sink_errors(f):
+    """Sink frames that must leave unedited: a shim length of 0 to 2, a block
+    past the header-path length, a block past the end of a frame whose IP
+    length promises more than arrives, and a shim type or telemetry version
+    that is not 1. 'expect' is 0 for no processing, 1 for a sink error and 2
+    for a strip."""
+    report_templates(f)
+    f.settings.update(sink_ports=SINK_PORT_ALL)
+    for ipv6 in (False, True):
+        for length_field in (0, 1, 2):
+            for length in (100, 600):
+                f.add(sink_frame(f, "udp", length, 3, shim_length=length_field, ipv6=ipv6), expect=1)
+        for length, words in ((100, 30), (200, 40), (400, 100), (256, 60)):
+            f.add(sink_frame(f, "udp", length, 3, shim_length=words, ipv6=ipv6), expect=1)
+        f.add(sink_frame(f, "udp", 300, 3, shim_type=2, ipv6=ipv6), expect=0)
+        f.add(sink_frame(f, "udp", 300, 3, shim_type=0, ipv6=ipv6), expect=0)
+        f.add(sink_frame(f, "udp", 300, 3, version=2, ipv6=ipv6), expect=0)
+        f.add(sink_frame(f, "udp", 700, 20, version=0, ipv6=ipv6), expect=0)
+        f.add(sink_frame(f, "tcp", 300, 3, version=15, ipv6=ipv6), expect=0)
+
+        # IP length of 1,400 bytes on frames that end sooner
+        for received, words in ((300, 100), (700, 200), (300, 40), (1000, 200)):
+            head = 62 if ipv6 else 42
+            expect = 1 if head + 4 * words > received else 2
+            packet = sink_frame(f, "udp", received, words if expect == 2 else 3,
+                                shim_length=words, ipv6=ipv6)
+            if ipv6:
+                packet[IPv6].plen = 1400 - 54
+            else:
+                packet[IP].len = 1400 - 14
+                del packet[IP].chksum
+            f.add(packet, expect=expect, exclude=1, strip=4 * words if expect == 2 else 0)
+
+
+def sink_late(f):
+    """Sink frames with late receive errors: giants past a lowered limit and
+    malformed keep found after the second beat ('bad_keep_beat')."""
+    report_templates(f)
+    f.settings.update(sink_ports=SINK_PORT_ALL, giant_limit=600)
+    for index in range(24):
+        ipv6 = index % 2 == 1
+        words = f.rng.choice((3, 15, 60, 200, 255))
+        head = 62 if ipv6 else 42
+        length = f.rng.randint(max(head + 4 * words, 300), 2500)
+        meta = {"strip": 4 * words}
+        if index % 3 == 1:
+            meta["bad_keep_beat"] = f.rng.randint(2, (length - 1) // 128)
+        elif index % 3 == 2:
+            meta["bad_keep_beat"] = (length - 1) // 128
+        if length <= 600 and "bad_keep_beat" not in meta:
+            length = 601 + f.rng.randrange(400)
+        if (length - 1) // 128 < 2:
+            length = 384
+        f.add(sink_frame(f, "udp", length, words, ipv6=ipv6, bitmap=f.rng.getrandbits(16)),
+              **meta)
+    f.add(sink_frame(f, "udp", 200, 10), strip=40)
+
+
+SINK_MIXED_DESTINATIONS = ("10.9.0.1", "10.9.0.2", "10.9.0.3")
+SINK_MIXED_PORTS = (2, 5)
+
+
+def sink_mixed(f):
+    """Telemetry frames to three destinations on a port in SINK_PORTS and
+    one outside it. A stage sets the sink bit for the first destination,
+    clears it for the second and leaves it for the third."""
+    report_templates(f)
+    f.settings.update(sink_ports=SINK_PORTS_SOME)
+    for index in range(48):
+        destination = SINK_MIXED_DESTINATIONS[index % 3]
+        port = SINK_MIXED_PORTS[(index // 3) % 2]
+        words = f.rng.choice((3, 3, 15, 27))
+        bitmap = f.rng.choice((0xF000, 0xFFFF, 0x8000))
+        packet = (f.ether() / IP(src="10.0.0.1", dst=destination) /
+                  UDP(sport=SOURCE_PORT, dport=SHIM_PORT) /
+                  Raw(f.tel(bitmap, rhc=8, stack=(words - 3) // bitmap_words(bitmap) *
+                            bitmap_words(bitmap))))
+        f.add(Frames.fill(packet, f.rng.randint(100, 700), f.rng), eg_port=port)
+
+
+def sink_reset(f):
+    """Long sink frames, whose outputs and exports take several beats."""
+    report_templates(f)
+    f.settings.update(sink_ports=SINK_PORT_ALL)
+    for index in range(40):
+        ipv6 = index % 2 == 1
+        words = f.rng.choice((60, 150, 255))
+        f.add(sink_frame(f, "udp", f.rng.randint(1200, 3000), words, ipv6=ipv6,
+                         bitmap=0xFFFF), strip=4 * words)
+
+
+TESTS.update({"sink_round_trip": sink_round_trip, "sink_blocks": sink_blocks,
+              "sink_errors": sink_errors, "sink_late": sink_late, "sink_mixed": sink_mixed,
+              "sink_reset": sink_reset})
+
+
 def main():
     global FW_RECORDS
     parser_args = argparse.ArgumentParser(description=__doc__)
