@@ -101,6 +101,12 @@ class tb_test;
       "sweep_command":    test_sweep_command();
       "oversize":         test_oversize();
       "out_fields":       test_out_fields();
+      "sink_round_trip":  test_sink_round_trip();
+      "sink_blocks":      test_sink_blocks();
+      "sink_errors":      test_sink_errors();
+      "sink_late":        test_sink_late();
+      "sink_mixed":       test_sink_mixed();
+      "sink_reset":       test_sink_reset();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1102,5 +1108,6 @@ class tb_test;
   `include "tb_test_sal.svh"
   `include "tb_test_shim.svh"
   `include "tb_test_rules.svh"
+  `include "tb_test_sink.svh"
 
 endclass
