@@ -34,6 +34,13 @@
     end
   endtask
 
+  // +SINK_ONLY=N runs frame N of the file alone, to reduce a failing case
+  function bit sink_selected(int index);
+    int only;
+    if (!$value$plusargs("SINK_ONLY=%d", only)) return 1'b1;
+    return index == only;
+  endfunction
+
   function void sink_pcap_bytes(int index, ref byte unsigned bytes[$]);
     bytes.delete();
     for (int i = 0; i < tb_pcap_len(index); i++) begin
@@ -184,8 +191,10 @@
 
     for (int i = 0; i + 1 < frame_count && !stop_request; i += 2) begin
       byte unsigned bytes[$];
-      tb_frame      frame = make_frame(i + 1);
+      tb_frame      frame;
       int           done;
+      if (!sink_selected(i + 1)) continue;
+      frame = make_frame(i + 1);
       sink_pcap_bytes(i, bytes);
       done = sink_transit(frame, int'(tb_meta(i + 1, "hops", 1)));
       hops_total += done;
@@ -218,12 +227,13 @@
     env.tm.gap_in_pct = 10;
     env.mac.ready_pct = 70;
     for (int i = 0; i < frame_count; i++) begin
-      sent.push_back(make_frame(i));
-      env.tm.push(sent[i]);
+      if (sink_selected(i)) sent.push_back(make_frame(i));
     end
+    foreach (sent[i]) env.tm.push(sent[i]);
     wait_quiet();
     foreach (sent[i]) begin
-      sink_check_strip(sent[i], int'(tb_meta(i, "strip", 0)), int'(tb_meta(i, "end", -1)));
+      int index = sent[i].source;
+      sink_check_strip(sent[i], int'(tb_meta(index, "strip", 0)), int'(tb_meta(index, "end", -1)));
     end
     sink_counters(sent.size(), 0);
     finish();
@@ -240,21 +250,22 @@
     env.tm.gap_in_pct = 10;
     env.mac.ready_pct = 80;
     for (int i = 0; i < frame_count; i++) begin
-      sent.push_back(make_frame(i));
-      env.tm.push(sent[i]);
+      if (sink_selected(i)) sent.push_back(make_frame(i));
     end
+    foreach (sent[i]) env.tm.push(sent[i]);
     wait_quiet();
     foreach (sent[i]) begin
-      case (int'(tb_meta(i, "expect", 0)))
+      case (int'(tb_meta(sent[i].source, "expect", 0)))
         SINK_EXPECT_STRIP: begin
-          sink_check_strip(sent[i], int'(tb_meta(i, "strip", 0)));
+          sink_check_strip(sent[i], int'(tb_meta(sent[i].source, "strip", 0)));
           strips++;
         end
         SINK_EXPECT_ERROR: begin
           sink_check_unedited(sent[i]);
           errors++;
         end
-        default: sink_check_unedited(sent[i]);
+        SINK_EXPECT_NONE: sink_check_unedited(sent[i]);
+        default: tb_error($sformatf("%s: no expectation given", sent[i].describe()));
       endcase
     end
     sink_counters(strips, errors);
@@ -274,14 +285,15 @@
     env.tm.gap_out_pct = 10;
     env.mac.ready_pct  = 70;
     for (int i = 0; i < frame_count; i++) begin
-      sent.push_back(make_frame(i));
-      env.tm.push(sent[i]);
+      if (sink_selected(i)) sent.push_back(make_frame(i));
     end
+    foreach (sent[i]) env.tm.push(sent[i]);
     wait_quiet();
     foreach (sent[i]) begin
+      int index = sent[i].source;
       bit giant = sink_received(sent[i]) > int'(tb_meta(-1, "giant_limit", 9216));
-      bit bad_keep = tb_meta(i, "bad_keep_beat", -1) >= 0;
-      sink_check_strip(sent[i], int'(tb_meta(i, "strip", 0)));
+      bit bad_keep = tb_meta(index, "bad_keep_beat", -1) >= 0;
+      sink_check_strip(sent[i], int'(tb_meta(index, "strip", 0)));
       if (sent[i].exp_err != (giant || bad_keep)) begin
         tb_error($sformatf("%s: model gives err %0d for giant %0d and bad keep %0d",
                            sent[i].describe(), sent[i].exp_err, giant, bad_keep));
