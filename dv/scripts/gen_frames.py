@@ -1462,7 +1462,9 @@ def sink_round_trip(f):
     """Pairs of frames: the frame a source receives, then the same frame as
     the source sends it, with a block of three words behind its carrier
     (carrier restored from the shim's next field, lengths and checksums
-    computed afresh). The testbench passes the second through transit hops on
+    computed afresh). The driver's source instruments frames without a
+    tunnel, and must give the second. The testbench passes it through
+    transit hops on
     the model and into the sink, which must give back the first. Port 3 has an
     MTU that stops the hops, and there every frame takes as many hops as it
     allows (hops=0)."""
@@ -1496,8 +1498,8 @@ def sink_round_trip(f):
                 sent = sink_carrier(f, kind, ipv6, inner_ipv6, udp_zero)
             sent = Frames.fill(sent / Raw(block), max(length, len(bytes(original))) + 12, f.rng)
             f.add(original, eg_port=port, original=1)
-            f.add(sent, eg_port=port, bitmap=bitmap, hops=hops, rhc=255,
-                  udp_zero=int(udp_zero))
+            f.add(sent, eg_port=port, bitmap=bitmap, hops=hops, rhc=255, domain=0x0042,
+                  tunnel=int(kind in ("vxlan", "geneve")))
 
 
 def sink_blocks(f):

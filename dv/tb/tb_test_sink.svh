@@ -174,11 +174,31 @@
     return done;
   endfunction
 
+  // The driver's telemetry source on the frame a source receives, which must
+  // give the frame as the generator instrumented it
+  function void sink_source(int index, byte unsigned original[$], tb_frame frame);
+    int length;
+    byte unsigned bytes[$];
+    foreach (original[i]) mi_dpi_source_in_byte(i, int'(original[i]));
+    length = mi_dpi_source_run(original.size(), shim_port, dscp_value,
+                               int'(tb_meta(index, "bitmap", 0)), int'(tb_meta(index, "rhc", 0)),
+                               int'(tb_meta(index, "domain", 0)));
+    for (int i = 0; i < length; i++) bytes.push_back(8'(mi_dpi_source_out_byte(i)));
+    if (!race_same(bytes, frame.bytes)) begin
+      tb_error($sformatf("%s: the driver's source gives %0d bytes unlike the generator's frame",
+                         frame.describe(), length));
+      return;
+    end
+    frame.bytes = bytes;
+    frame.make_beats();
+  endfunction
+
   // ==========================================================================
   // Round trip from a source through transit hops to the sink
   // ==========================================================================
   // The generator gives each frame as the source receives it and as the
-  // source sends it. After the hops, the sink must give back the first.
+  // source sends it, which the driver's source gives as well for frames
+  // without a tunnel. After the hops, the sink must give back the first.
   task test_sink_round_trip();
     tb_frame      sent     [$];
     byte unsigned original [$] [$];
@@ -196,6 +216,7 @@
       if (!sink_selected(i + 1)) continue;
       frame = make_frame(i + 1);
       sink_pcap_bytes(i, bytes);
+      if (tb_meta(i + 1, "tunnel", 0) == 0) sink_source(i + 1, bytes, frame);
       done = sink_transit(frame, int'(tb_meta(i + 1, "hops", 1)));
       hops_total += done;
       frame.label = $sformatf("%s/hops%0d", frame.label, done);
