@@ -1515,11 +1515,14 @@ def sink_blocks(f):
 
     def add(kind, shim_offset, end, length, **args):
         words = (end - shim_offset) // 4
+        if shim_offset + 4 * words != end:
+            raise ValueError("block from %d cannot end at %d" % (shim_offset, end))
         frame = sink_frame(f, kind, length, words, bitmap=f.rng.getrandbits(16), **args)
         f.add(frame, eg_port=f.rng.randrange(8), end=end, strip=4 * words)
 
     for ipv6, head, tunnel in ((False, ipv4_head, vxlan4), (True, ipv6_head, vxlan6)):
         for end in (head + 12, 150 + head % 4, 254, 258, 262, 400 + head % 4):
+            end = head + (end - head) // 4 * 4
             for length in (end, end + 1, end + 2 + f.rng.randrange(100), end + 300):
                 add("udp", head, end, max(length, 64), ipv6=ipv6)
         add("udp", head, head + 1020, head + 1020, ipv6=ipv6)
