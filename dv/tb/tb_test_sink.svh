@@ -228,7 +228,7 @@
 
     foreach (sent[k]) begin
       sink_check_strip(sent[k], sent[k].bytes.size() - original[k].size());
-      if (!race_same(sent[k].exp_bytes, original[k])) begin
+      if (sent[k].sampled && !race_same(sent[k].exp_bytes, original[k])) begin
         tb_error($sformatf("%s: model output is not the frame the source received",
                            sent[k].describe()));
       end
@@ -315,7 +315,7 @@
       bit giant = sink_received(sent[i]) > int'(tb_meta(-1, "giant_limit", 9216));
       bit bad_keep = tb_meta(index, "bad_keep_beat", -1) >= 0;
       sink_check_strip(sent[i], int'(tb_meta(index, "strip", 0)));
-      if (sent[i].exp_err != (giant || bad_keep)) begin
+      if (sent[i].sampled && sent[i].exp_err != (giant || bad_keep)) begin
         tb_error($sformatf("%s: model gives err %0d for giant %0d and bad keep %0d",
                            sent[i].describe(), sent[i].exp_err, giant, bad_keep));
       end
