@@ -106,6 +106,12 @@ class tb_test;
       "sink_report_stall": test_sink_report_stall();
       "sink_sweep":       test_sink_sweep();
       "sink_latency":     test_sink_latency();
+      "sink_round_trip":  test_sink_round_trip();
+      "sink_blocks":      test_sink_blocks();
+      "sink_errors":      test_sink_errors();
+      "sink_late":        test_sink_late();
+      "sink_mixed":       test_sink_mixed();
+      "sink_reset":       test_sink_reset();
       default:            tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1109,5 +1115,6 @@ class tb_test;
   `include "tb_test_shim.svh"
   `include "tb_test_rules.svh"
   `include "tb_test_sink_rpt.svh"
+  `include "tb_test_sink.svh"
 
 endclass
