@@ -307,6 +307,15 @@ package mi_pkg;
   localparam int FW_IDX_W     = $clog2(FW_RECORDS);
   localparam int FW_HASH_CONT = 12;
 
+  // Exact-match table index: way, zero pad, row and bank
+  localparam int EM_IDX_WAY_LSB = 0;
+  localparam int EM_IDX_WAY_W   = 3;
+  localparam int EM_IDX_PAD_LSB = 3;
+  localparam int EM_IDX_PAD_W   = 4;
+  localparam int EM_IDX_ROW_LSB = 7;
+  localparam int EM_IDX_ROW_W   = 9;
+  localparam int EM_IDX_BANK    = 16;
+
   localparam logic [31:0] EM_POLY0 = 32'h04C1_1DB7;
   localparam logic [31:0] EM_POLY1 = 32'h1EDC_6F41;
   localparam logic [31:0] FW_POLY  = 32'h04C1_1DB7;

@@ -109,14 +109,6 @@ package mi_csr_pkg;
   localparam int TSTAT_ECC_DOUBLE = 3;
   localparam int TSTAT_ERROR = 4;
 
-  // Exact-match index fields
-  localparam int EM_IDX_BANK = 16;
-  localparam int EM_IDX_ROW_LSB = 7;
-  localparam int EM_IDX_ROW_W = 9;
-  localparam int EM_IDX_PAD_LSB = 3;
-  localparam int EM_IDX_PAD_W = 4;
-  localparam int EM_IDX_WAY_W = 3;
-
   // ===========================================================================
   // Counters and error log
   // ===========================================================================

@@ -210,12 +210,8 @@ package mi_stage_pkg;
   // Exact-match banks
   localparam int EM_BANKS = 2;
 
-  // Exact-match index: way, row and bank. Data: key, action data, action
-  // number and valid bit, each from the start of a word.
-  localparam int EM_IDX_WAY_LSB = 0;
-  localparam int EM_IDX_ROW_LSB = 7;
-  localparam int EM_IDX_ROW_W = 9;
-  localparam int EM_IDX_BANK = 16;
+  // Exact-match data: key, action data, action number and valid bit, each
+  // from the start of a word
   localparam int EM_DATA_KEY_LSB = 0;
   localparam int EM_DATA_ADATA_LSB = KEY_W;
   localparam int EM_DATA_ACTION_LSB = KEY_W + ACT_DATA_W;
