@@ -13,4 +13,5 @@ rtl/common/mi_fifo_dw.sv
 rtl/common/mi_fifo_sliced.sv
 rtl/common/mi_skid.sv
 rtl/common/mi_write_history.sv
+rtl/common/mi_sweep_write.sv
 rtl/common/mi_rb_slave.sv

@@ -157,7 +157,7 @@ module mi_fw_rec
   // the tiles in cycle R + 1 and the write port is driven one cycle ahead.
   // The tiles are read at the edge that ends cycle R + 1, and the word
   // selected across the tile rows is registered at the end of cycle R + 2.
-  assign ram_rd_en = i_rst_n && (i_kind != FW_ACC_NONE);
+  assign ram_rd_en = (i_kind != FW_ACC_NONE);
 
   mi_ram_2p #(
       .WORDS       (WORDS),
@@ -445,11 +445,7 @@ module mi_fw_rec
   // ===========================================================================
   // Write port
   // ===========================================================================
-  logic              port_wr_valid;
   logic [CODE_W-1:0] wr_code;
-  logic              sweep_write;
-
-  assign port_wr_valid = i_rst_n && wr_valid_nxt;
 
   for (genvar k = 0; k < FW_PER_WORD; k++) begin : g_enc
     mi_secded_enc #(
@@ -460,18 +456,25 @@ module mi_fw_rec
     );
   end
 
-  assign sweep_write = i_sweep_active && (32'(i_sweep_addr) < WORDS);
-  assign ram_wr_en   = port_wr_valid || (i_rst_n && sweep_write);
-  assign ram_wr_addr = port_wr_valid ? wr_nxt.addr : ADDR_W'(i_sweep_addr);
-  assign ram_wr_code = port_wr_valid ? wr_code : '0;
+  mi_sweep_write #(
+      .WORDS(WORDS),
+      .WIDTH(CODE_W)
+  ) u_sweep (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_wr_valid    (wr_valid_nxt),
+      .i_wr_addr     (wr_nxt.addr),
+      .i_wr_data     (wr_code),
+      .i_sweep_active(i_sweep_active),
+      .i_sweep_addr  (i_sweep_addr),
+      .o_wr_en       (ram_wr_en),
+      .o_wr_addr     (ram_wr_addr),
+      .o_wr_data     (ram_wr_code)
+  );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  a_one_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(port_wr_valid && sweep_write))
-  else $error("mi_fw_rec: access write and sweep write in one cycle");
-
   a_quiet_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_sweep_active || (i_kind == FW_ACC_NONE))

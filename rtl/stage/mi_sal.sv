@@ -121,7 +121,6 @@ module mi_sal
   // With STAGED the RAM registers its ports per group of tiles, so the read
   // lands one cycle later and one fewer carry register follows it, and the
   // write port is driven one cycle ahead.
-  logic              ram_rd_en;
   logic              ram_wr_en;
   logic [ IDX_W-1:0] ram_wr_addr;
   logic [CODE_W-1:0] ram_wr_code;
@@ -134,7 +133,7 @@ module mi_sal
   ) u_ram (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_rd_en  (ram_rd_en),
+      .i_rd_en  (i_rd_valid),
       .i_rd_addr(i_rd_index),
       .o_rd_data(ram_rd_code),
       .i_wr_en  (ram_wr_en),
@@ -363,14 +362,11 @@ module mi_sal
   logic                port_wr_valid;
   write_t              port_wr;
   logic   [CODE_W-1:0] wr_code;
-  logic                sweep_write;
 
   if (STAGED) begin : g_port_ahead
-    assign ram_rd_en     = i_rst_n && i_rd_valid;
-    assign port_wr_valid = i_rst_n && wr_valid_nxt;
+    assign port_wr_valid = wr_valid_nxt;
     assign port_wr       = wr_nxt;
   end else begin : g_port_now
-    assign ram_rd_en     = i_rd_valid;
     assign port_wr_valid = wr_valid_r;
     assign port_wr       = wr_r;
   end
@@ -382,20 +378,27 @@ module mi_sal
       .o_code(wr_code)
   );
 
-  assign sweep_write = i_sweep_active && (32'(i_sweep_addr) < WORDS);
-  assign ram_wr_en   = port_wr_valid || (sweep_write && (i_rst_n || !STAGED));
-  assign ram_wr_addr = port_wr_valid ? port_wr.index : IDX_W'(i_sweep_addr);
-  assign ram_wr_code = port_wr_valid ? wr_code : '0;
+  mi_sweep_write #(
+      .WORDS(WORDS),
+      .WIDTH(CODE_W)
+  ) u_sweep (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_wr_valid    (port_wr_valid),
+      .i_wr_addr     (port_wr.index),
+      .i_wr_data     (wr_code),
+      .i_sweep_active(i_sweep_active),
+      .i_sweep_addr  (i_sweep_addr),
+      .o_wr_en       (ram_wr_en),
+      .o_wr_addr     (ram_wr_addr),
+      .o_wr_data     (ram_wr_code)
+  );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
   logic unused_operand_fields;
   assign unused_operand_fields = ^{i_instr.cmp_opnd, i_instr.lo_opnd, i_instr.hi_opnd};
-
-  a_one_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(port_wr_valid && sweep_write))
-  else $error("mi_sal: frame write and sweep write in one cycle");
 
   a_op_has_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_op_valid || sel_valid)

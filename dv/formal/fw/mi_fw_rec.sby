@@ -16,7 +16,7 @@ depth 10
 smtbmc bitwuzla
 
 [script]
-read_slang mi_pkg.sv mi_secded_pkg.sv mi_secded_enc.sv mi_secded_dec.sv mi_ram_2p.sv mi_write_history.sv mi_fw_pkg.sv mi_fw_rec.sv mi_fw_rec_fv.sv --top mi_fw_rec_fv
+read_slang mi_pkg.sv mi_secded_pkg.sv mi_secded_enc.sv mi_secded_dec.sv mi_ram_2p.sv mi_write_history.sv mi_sweep_write.sv mi_fw_pkg.sv mi_fw_rec.sv mi_fw_rec_fv.sv --top mi_fw_rec_fv
 prep -top mi_fw_rec_fv
 
 [files]
@@ -26,6 +26,7 @@ prep -top mi_fw_rec_fv
 ../../../rtl/common/mi_secded_dec.sv
 ../../../rtl/common/mi_ram_2p.sv
 ../../../rtl/common/mi_write_history.sv
+../../../rtl/common/mi_sweep_write.sv
 ../../../rtl/fw/mi_fw_pkg.sv
 ../../../rtl/fw/mi_fw_rec.sv
 mi_fw_rec_fv.sv

@@ -18,8 +18,8 @@ stage: depth 20
 smtbmc bitwuzla
 
 [script]
-short: read_slang -G RD_TO_EX=2 mi_pkg.sv mi_secded_pkg.sv mi_secded_enc.sv mi_secded_dec.sv mi_ram_2p.sv mi_write_history.sv mi_sal.sv mi_sal_fv.sv --top mi_sal_fv
-stage: read_slang -G RD_TO_EX=6 mi_pkg.sv mi_secded_pkg.sv mi_secded_enc.sv mi_secded_dec.sv mi_ram_2p.sv mi_write_history.sv mi_sal.sv mi_sal_fv.sv --top mi_sal_fv
+short: read_slang -G RD_TO_EX=2 mi_pkg.sv mi_secded_pkg.sv mi_secded_enc.sv mi_secded_dec.sv mi_ram_2p.sv mi_write_history.sv mi_sweep_write.sv mi_sal.sv mi_sal_fv.sv --top mi_sal_fv
+stage: read_slang -G RD_TO_EX=6 mi_pkg.sv mi_secded_pkg.sv mi_secded_enc.sv mi_secded_dec.sv mi_ram_2p.sv mi_write_history.sv mi_sweep_write.sv mi_sal.sv mi_sal_fv.sv --top mi_sal_fv
 prep -top mi_sal_fv
 
 [files]
@@ -29,5 +29,6 @@ prep -top mi_sal_fv
 ../../../rtl/common/mi_secded_dec.sv
 ../../../rtl/common/mi_ram_2p.sv
 ../../../rtl/common/mi_write_history.sv
+../../../rtl/common/mi_sweep_write.sv
 ../../../rtl/stage/mi_sal.sv
 mi_sal_fv.sv
