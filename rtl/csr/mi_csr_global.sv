@@ -26,6 +26,49 @@ module mi_csr_global
 );
 
   // ===========================================================================
+  // Address map
+  // ===========================================================================
+  localparam int NUM_REGS = 10;
+  localparam int INDEX_W = $clog2(NUM_REGS);
+
+  typedef enum logic [INDEX_W-1:0] {
+    REG_ID             = INDEX_W'(0),
+    REG_VERSION        = INDEX_W'(1),
+    REG_CTRL           = INDEX_W'(2),
+    REG_STATUS         = INDEX_W'(3),
+    REG_IRQ_STATUS     = INDEX_W'(4),
+    REG_IRQ_ENABLE     = INDEX_W'(5),
+    REG_SCRUB_INTERVAL = INDEX_W'(6),
+    REG_COUNTER_CLEAR  = INDEX_W'(7),
+    REG_BANK_SWITCH    = INDEX_W'(8),
+    REG_ECC_UNCORR     = INDEX_W'(9)
+  } reg_e;
+
+  localparam page_offset_t [NUM_REGS-1:0] REG_OFFSET = {
+    GLB_ECC_UNCORR,
+    GLB_BANK_SWITCH,
+    GLB_COUNTER_CLEAR,
+    GLB_SCRUB_INTERVAL,
+    GLB_IRQ_ENABLE,
+    GLB_IRQ_STATUS,
+    GLB_STATUS,
+    GLB_CTRL,
+    GLB_VERSION,
+    GLB_ID
+  };
+
+  localparam logic [NUM_REGS-1:0] READ_ONLY = (NUM_REGS'(1) << REG_ID)
+      | (NUM_REGS'(1) << REG_VERSION) | (NUM_REGS'(1) << REG_STATUS);
+
+  function automatic logic [NUM_REGS-1:0][RB_ADDR_W-1:0] reg_addrs();
+    logic [NUM_REGS-1:0][RB_ADDR_W-1:0] addrs;
+    for (int r = 0; r < NUM_REGS; r++) begin
+      addrs[r] = {PAGE_GLOBAL, REG_OFFSET[r]};
+    end
+    return addrs;
+  endfunction
+
+  // ===========================================================================
   // State
   // ===========================================================================
   global_ctrl_t                        ctrl_r;
@@ -34,13 +77,7 @@ module mi_csr_global
   logic         [SCRUB_INTERVAL_W-1:0] scrub_interval_r;
   logic         [        NUM_RAMS-1:0] ecc_uncorr_r;
   logic                                switch_pending_r;
-  logic                                counter_clear_r;
-  logic                                bank_request_r;
-  logic                                held_write_r;
-  page_offset_t                        held_offset_r;
-  logic         [      AXI_DATA_W-1:0] held_data_r;
   logic                                irq_r;
-  rb_rsp_t                             rsp_r;
 
   global_ctrl_t                        ctrl_nxt;
   logic         [           IRQ_W-1:0] irq_status_nxt;
@@ -48,21 +85,20 @@ module mi_csr_global
   logic         [SCRUB_INTERVAL_W-1:0] scrub_interval_nxt;
   logic         [        NUM_RAMS-1:0] ecc_uncorr_nxt;
   logic                                switch_pending_nxt;
-  logic                                counter_clear_nxt;
-  logic                                bank_request_nxt;
-  logic                                held_write_nxt;
-  rb_rsp_t                             rsp_nxt;
 
   logic         [           IRQ_W-1:0] irq_set;
   logic         [           IRQ_W-1:0] irq_clear;
   logic         [        NUM_RAMS-1:0] ecc_uncorr_clear;
   logic         [        RAM_REGS-1:0] ecc_uncorr_word;
   logic         [      AXI_DATA_W-1:0] status_word;
-  logic                                select;
-  page_offset_t                        offset;
+  logic         [         INDEX_W-1:0] request_reg;
+  logic                                refuse;
+  logic         [      AXI_DATA_W-1:0] read_data;
   logic                                write;
-  logic         [      AXI_DATA_W-1:0] wdata;
-  logic                                action;
+  logic         [         INDEX_W-1:0] write_reg;
+  logic         [      AXI_DATA_W-1:0] write_data;
+  logic                                counter_clear;
+  logic                                bank_request;
 
   // ===========================================================================
   // Interrupt sources
@@ -96,77 +132,77 @@ module mi_csr_global
   end
 
   // ===========================================================================
+  // Register bus
+  // ===========================================================================
+  // A second switch request while one is in flight is refused.
+  mi_rb_slave #(
+      .NUM_REGS(NUM_REGS),
+      .ADDRS   (reg_addrs()),
+      .WRITABLE(~READ_ONLY)
+  ) u_slave (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rb_req     (i_rb_req),
+      .o_rb_rsp     (o_rb_rsp),
+      .o_index      (request_reg),
+      .o_word       (),
+      .i_refuse     (refuse),
+      .i_rdata      (read_data),
+      .o_write      (write),
+      .o_write_index(write_reg),
+      .o_write_word (),
+      .o_write_data (write_data)
+  );
+
+  assign refuse = i_rb_req.write && (reg_e'(request_reg) == REG_BANK_SWITCH)
+      && i_rb_req.wdata[GLB_ACTION_BIT] && switch_pending_r;
+
+  // ===========================================================================
   // Request cycle
   // ===========================================================================
-  // The answer is formed here and a write is held for the response cycle.
-  // COUNTER_CLEAR and BANK_SWITCH are held as their decoded pulses, so the
-  // counters clear and the switch starts at the same edge as every other
-  // write takes effect.
   always_comb begin
-    select            = i_rb_req.valid && (i_rb_req.addr[RB_ADDR_W-1:PAGE_OFFSET_W] == PAGE_GLOBAL);
-    offset            = i_rb_req.addr[PAGE_OFFSET_W-1:0];
-    write             = i_rb_req.write;
-    wdata             = i_rb_req.wdata;
-    action            = wdata[GLB_ACTION_BIT];
-
-    held_write_nxt    = 1'b0;
-    counter_clear_nxt = 1'b0;
-    bank_request_nxt  = 1'b0;
-    rsp_nxt           = '0;
-
-    if (select) begin
-      rsp_nxt.ack    = 1'b1;
-      held_write_nxt = write;
-      case (offset)
-        GLB_ID: begin
-          rsp_nxt.rdata = ID_VALUE;
-        end
-        GLB_VERSION: begin
-          rsp_nxt.rdata = VERSION_VALUE;
-        end
-        GLB_CTRL: begin
-          rsp_nxt.rdata[GCTRL_W-1:0] = ctrl_r;
-        end
-        GLB_STATUS: begin
-          rsp_nxt.rdata = status_word;
-        end
-        GLB_IRQ_STATUS: begin
-          rsp_nxt.rdata[IRQ_W-1:0] = irq_status_r;
-        end
-        GLB_IRQ_ENABLE: begin
-          rsp_nxt.rdata[IRQ_W-1:0] = irq_enable_r;
-        end
-        GLB_SCRUB_INTERVAL: begin
-          rsp_nxt.rdata[SCRUB_INTERVAL_W-1:0] = scrub_interval_r;
-        end
-        GLB_COUNTER_CLEAR: begin
-          counter_clear_nxt = write && action;
-        end
-        GLB_BANK_SWITCH: begin
-          // A second switch request while one is in flight is refused.
-          if (write && action) begin
-            if (switch_pending_r) begin
-              rsp_nxt.err    = 1'b1;
-              held_write_nxt = 1'b0;
-            end else begin
-              bank_request_nxt = 1'b1;
-            end
-          end
-        end
-        GLB_ECC_UNCORR: begin
-          rsp_nxt.rdata[RAM_REGS-1:0] = ecc_uncorr_word;
-        end
-        default: begin
-          rsp_nxt.ack    = 1'b0;
-          held_write_nxt = 1'b0;
-        end
-      endcase
-    end
+    read_data = '0;
+    case (reg_e'(request_reg))
+      REG_ID: begin
+        read_data = ID_VALUE;
+      end
+      REG_VERSION: begin
+        read_data = VERSION_VALUE;
+      end
+      REG_CTRL: begin
+        read_data[GCTRL_W-1:0] = ctrl_r;
+      end
+      REG_STATUS: begin
+        read_data = status_word;
+      end
+      REG_IRQ_STATUS: begin
+        read_data[IRQ_W-1:0] = irq_status_r;
+      end
+      REG_IRQ_ENABLE: begin
+        read_data[IRQ_W-1:0] = irq_enable_r;
+      end
+      REG_SCRUB_INTERVAL: begin
+        read_data[SCRUB_INTERVAL_W-1:0] = scrub_interval_r;
+      end
+      REG_ECC_UNCORR: begin
+        read_data[RAM_REGS-1:0] = ecc_uncorr_word;
+      end
+      default: begin
+      end
+    endcase
   end
 
   // ===========================================================================
   // Response cycle
   // ===========================================================================
+  // COUNTER_CLEAR and BANK_SWITCH act as pulses of the held write, so the
+  // counters clear and the switch starts at the same edge as every other
+  // write takes effect.
+  assign counter_clear = write && (reg_e'(write_reg) == REG_COUNTER_CLEAR)
+      && write_data[GLB_ACTION_BIT];
+  assign bank_request = write && (reg_e'(write_reg) == REG_BANK_SWITCH)
+      && write_data[GLB_ACTION_BIT];
+
   always_comb begin
     ctrl_nxt           = ctrl_r;
     irq_enable_nxt     = irq_enable_r;
@@ -174,23 +210,23 @@ module mi_csr_global
     irq_clear          = '0;
     ecc_uncorr_clear   = '0;
 
-    if (held_write_r) begin
-      case (held_offset_r)
-        GLB_CTRL: begin
-          ctrl_nxt = global_ctrl_t'(held_data_r[GCTRL_W-1:0]);
+    if (write) begin
+      case (reg_e'(write_reg))
+        REG_CTRL: begin
+          ctrl_nxt = global_ctrl_t'(write_data[GCTRL_W-1:0]);
         end
-        GLB_IRQ_STATUS: begin
-          irq_clear = held_data_r[IRQ_W-1:0];
+        REG_IRQ_STATUS: begin
+          irq_clear = write_data[IRQ_W-1:0];
         end
-        GLB_IRQ_ENABLE: begin
-          irq_enable_nxt = held_data_r[IRQ_W-1:0];
+        REG_IRQ_ENABLE: begin
+          irq_enable_nxt = write_data[IRQ_W-1:0];
         end
-        GLB_SCRUB_INTERVAL: begin
-          scrub_interval_nxt = held_data_r[SCRUB_INTERVAL_W-1:0];
+        REG_SCRUB_INTERVAL: begin
+          scrub_interval_nxt = write_data[SCRUB_INTERVAL_W-1:0];
         end
-        GLB_ECC_UNCORR: begin
-          ecc_uncorr_clear[RAM_FW-1:0] = held_data_r[RAM_FW-1:0];
-          ecc_uncorr_clear[RAM_FW]     = held_data_r[RAM_REG_FW];
+        REG_ECC_UNCORR: begin
+          ecc_uncorr_clear[RAM_FW-1:0] = write_data[RAM_FW-1:0];
+          ecc_uncorr_clear[RAM_FW]     = write_data[RAM_REG_FW];
         end
         default: begin
         end
@@ -200,7 +236,7 @@ module mi_csr_global
     // an event in the cycle of a clear stays set
     irq_status_nxt     = (irq_status_r & ~irq_clear) | irq_set;
     ecc_uncorr_nxt     = (ecc_uncorr_r & ~ecc_uncorr_clear) | i_ecc_uncorrected;
-    switch_pending_nxt = bank_request_r || (switch_pending_r && !i_bank_done);
+    switch_pending_nxt = bank_request || (switch_pending_r && !i_bank_done);
   end
 
   // ===========================================================================
@@ -214,13 +250,7 @@ module mi_csr_global
       scrub_interval_r <= SCRUB_INTERVAL_RESET;
       ecc_uncorr_r     <= '0;
       switch_pending_r <= 1'b0;
-      counter_clear_r  <= 1'b0;
-      bank_request_r   <= 1'b0;
-      held_write_r     <= 1'b0;
-      held_offset_r    <= '0;
-      held_data_r      <= '0;
       irq_r            <= 1'b0;
-      rsp_r            <= '0;
     end else begin
       ctrl_r           <= ctrl_nxt;
       irq_status_r     <= irq_status_nxt;
@@ -228,31 +258,24 @@ module mi_csr_global
       scrub_interval_r <= scrub_interval_nxt;
       ecc_uncorr_r     <= ecc_uncorr_nxt;
       switch_pending_r <= switch_pending_nxt;
-      counter_clear_r  <= counter_clear_nxt;
-      bank_request_r   <= bank_request_nxt;
-      held_write_r     <= held_write_nxt;
-      held_offset_r    <= offset;
-      held_data_r      <= wdata;
       irq_r            <= |(irq_status_r & irq_enable_r);
-      rsp_r            <= rsp_nxt;
     end
   end
 
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign o_rb_rsp         = rsp_r;
   assign o_ctrl           = ctrl_r;
   assign o_scrub_interval = scrub_interval_r;
-  assign o_counter_clear  = counter_clear_r;
-  assign o_bank_request   = bank_request_r;
+  assign o_counter_clear  = counter_clear;
+  assign o_bank_request   = bank_request;
   assign o_switch_pending = switch_pending_r;
   assign o_irq            = irq_r;
 
   // Only error events raise interrupts, and no field uses the top data bits
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{i_events, held_data_r};
+  assign unused_inputs = ^{i_events, write_data};
   // verilator lint_on UNUSEDSIGNAL
 
   // ===========================================================================
@@ -261,7 +284,7 @@ module mi_csr_global
 `ifndef SYNTHESIS
   a_bank_done_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_bank_done |-> switch_pending_r && !bank_request_r)
+    i_bank_done |-> switch_pending_r && !bank_request)
   else $error("mi_csr_global: bank switch done with none pending");
 
   a_flow_uncorr_bit :
@@ -270,7 +293,7 @@ module mi_csr_global
   else $error("mi_csr_global: flow-record error not in ECC_UNCORR bit 30");
 
   a_one_bank_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_request_r |-> !switch_pending_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_request |-> !switch_pending_r)
   else $error("mi_csr_global: bank switch requested while one is pending");
 
   a_irq_follows_status :
@@ -285,7 +308,7 @@ module mi_csr_global
   // next request is answered.
   a_write_lands_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    held_write_r || counter_clear_r || bank_request_r |-> !i_rb_req.valid)
+    write |-> !i_rb_req.valid)
   else $error("mi_csr_global: request in the response cycle of a write");
 `endif
 

@@ -18,8 +18,32 @@ module mi_csr_table
 );
 
   localparam int WORD_SEL_W = $clog2(MAINT_WORDS);
-  localparam logic [TBL_WORD_W-1:0] WDATA_FIRST = TBL_WDATA_OFF[PAGE_OFFSET_W-1:WORD_LSB];
-  localparam logic [TBL_WORD_W-1:0] RDATA_FIRST = TBL_RDATA_OFF[PAGE_OFFSET_W-1:WORD_LSB];
+
+  // ===========================================================================
+  // Address map
+  // ===========================================================================
+  // The write and read data words are ranges of MAINT_WORDS words
+  localparam int NUM_REGS = 5;
+  localparam int INDEX_W = $clog2(NUM_REGS);
+
+  typedef enum logic [INDEX_W-1:0] {
+    REG_CMD    = INDEX_W'(0),
+    REG_INDEX  = INDEX_W'(1),
+    REG_STATUS = INDEX_W'(2),
+    REG_WDATA  = INDEX_W'(3),
+    REG_RDATA  = INDEX_W'(4)
+  } reg_e;
+
+  localparam logic [NUM_REGS-1:0][RB_ADDR_W-1:0] REG_ADDRS = {
+    {PAGE_TABLE, TBL_RDATA_OFF},
+    {PAGE_TABLE, TBL_WDATA_OFF},
+    {PAGE_TABLE, TBL_STATUS_OFF},
+    {PAGE_TABLE, TBL_INDEX_OFF},
+    {PAGE_TABLE, TBL_CMD_OFF}
+  };
+  localparam int REG_WORDS[NUM_REGS] = '{1, 1, 1, MAINT_WORDS, MAINT_WORDS};
+  localparam logic [NUM_REGS-1:0] WRITABLE = (NUM_REGS'(1) << REG_CMD)
+      | (NUM_REGS'(1) << REG_INDEX) | (NUM_REGS'(1) << REG_WDATA);
 
   // ===========================================================================
   // Command check
@@ -66,46 +90,47 @@ module mi_csr_table
   logic                                           ecc_double_r;
   logic                                           error_r;
   logic                                           request_r;
-  logic                                           held_cmd_r;
-  logic                                           held_index_r;
-  logic                                           held_wdata_r;
-  logic         [ WORD_SEL_W-1:0]                 held_word_r;
-  logic         [ AXI_DATA_W-1:0]                 held_data_r;
-  rb_rsp_t                                        rsp_r;
 
-  logic                                           select;
-  page_offset_t                                   offset;
-  logic         [ TBL_WORD_W-1:0]                 word;
+  logic         [    INDEX_W-1:0]                 request_reg;
+  logic         [ WORD_SEL_W-1:0]                 request_word;
+  logic                                           refuse;
+  logic         [ AXI_DATA_W-1:0]                 read_data;
   logic                                           write;
-  logic                                           wdata_sel;
-  logic                                           rdata_sel;
-  logic         [ WORD_SEL_W-1:0]                 wdata_word;
-  logic         [ WORD_SEL_W-1:0]                 rdata_word;
-  logic         [ TBL_WORD_W-1:0]                 wdata_delta;
-  logic         [ TBL_WORD_W-1:0]                 rdata_delta;
+  logic         [    INDEX_W-1:0]                 write_reg;
+  logic         [ WORD_SEL_W-1:0]                 write_word;
+  logic         [ AXI_DATA_W-1:0]                 write_data;
   logic                                           cmd_write;
   logic                                           index_write;
   logic                                           wdata_write;
   logic                                           cmd_good;
   logic         [ AXI_DATA_W-1:0]                 status_word;
-  rb_rsp_t                                        rsp_nxt;
 
   // ===========================================================================
-  // Decode
+  // Register bus
   // ===========================================================================
-  always_comb begin
-    select = i_rb_req.valid && (i_rb_req.addr[RB_ADDR_W-1:PAGE_OFFSET_W] == PAGE_TABLE);
-    offset = i_rb_req.addr[PAGE_OFFSET_W-1:0];
-    word = offset[PAGE_OFFSET_W-1:WORD_LSB];
-    write = i_rb_req.write;
+  // Writes that would change a command in flight are refused while busy
+  mi_rb_slave #(
+      .NUM_REGS(NUM_REGS),
+      .ADDRS   (REG_ADDRS),
+      .WORDS   (REG_WORDS),
+      .WRITABLE(WRITABLE),
+      .WORD_W  (WORD_SEL_W)
+  ) u_slave (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rb_req     (i_rb_req),
+      .o_rb_rsp     (o_rb_rsp),
+      .o_index      (request_reg),
+      .o_word       (request_word),
+      .i_refuse     (refuse),
+      .i_rdata      (read_data),
+      .o_write      (write),
+      .o_write_index(write_reg),
+      .o_write_word (write_word),
+      .o_write_data (write_data)
+  );
 
-    wdata_delta = word - WDATA_FIRST;
-    rdata_delta = word - RDATA_FIRST;
-    wdata_sel = (word >= WDATA_FIRST) && (32'(wdata_delta) < 32'(MAINT_WORDS));
-    rdata_sel = (word >= RDATA_FIRST) && (32'(rdata_delta) < 32'(MAINT_WORDS));
-    wdata_word = wdata_delta[WORD_SEL_W-1:0];
-    rdata_word = rdata_delta[WORD_SEL_W-1:0];
-  end
+  assign refuse = i_rb_req.write && busy_r && WRITABLE[request_reg];
 
   always_comb begin
     status_word                   = '0;
@@ -119,44 +144,28 @@ module mi_csr_table
   // ===========================================================================
   // Request cycle
   // ===========================================================================
-  // Writes that would change a command in flight are refused while busy. A
-  // write taken is held for the response cycle.
   always_comb begin
-    cmd_write   = 1'b0;
-    index_write = 1'b0;
-    wdata_write = 1'b0;
-    rsp_nxt     = '0;
-
-    if (select) begin
-      rsp_nxt.ack = 1'b1;
-      if (offset == TBL_CMD_OFF) begin
-        cmd_write   = write && !busy_r;
-        rsp_nxt.err = write && busy_r;
-      end else if (offset == TBL_INDEX_OFF) begin
-        rsp_nxt.rdata[MAINT_IDX_W-1:0] = index_r;
-        index_write                    = write && !busy_r;
-        rsp_nxt.err                    = write && busy_r;
-      end else if (offset == TBL_STATUS_OFF) begin
-        rsp_nxt.rdata = status_word;
-      end else if (wdata_sel) begin
-        rsp_nxt.rdata = wdata_r[wdata_word];
-        wdata_write   = write && !busy_r;
-        rsp_nxt.err   = write && busy_r;
-      end else if (rdata_sel) begin
-        rsp_nxt.rdata = rdata_r[rdata_word];
-      end else begin
-        rsp_nxt.ack = 1'b0;
-      end
-    end
+    read_data = '0;
+    case (reg_e'(request_reg))
+      REG_INDEX:  read_data[MAINT_IDX_W-1:0] = index_r;
+      REG_STATUS: read_data = status_word;
+      REG_WDATA:  read_data = wdata_r[request_word];
+      REG_RDATA:  read_data = rdata_r[request_word];
+      default:    read_data = '0;
+    endcase
   end
 
   // ===========================================================================
   // Response cycle
   // ===========================================================================
+  assign cmd_write   = write && (reg_e'(write_reg) == REG_CMD);
+  assign index_write = write && (reg_e'(write_reg) == REG_INDEX);
+  assign wdata_write = write && (reg_e'(write_reg) == REG_WDATA);
+
   assign cmd_good = command_ok(
-      held_data_r[CMD_OP_LSB+:CMD_OP_W],
-      held_data_r[CMD_TABLE_LSB+:CMD_TABLE_W],
-      held_data_r[CMD_STAGE_LSB+:CMD_STAGE_W],
+      write_data[CMD_OP_LSB+:CMD_OP_W],
+      write_data[CMD_TABLE_LSB+:CMD_TABLE_W],
+      write_data[CMD_STAGE_LSB+:CMD_STAGE_W],
       index_r
   );
 
@@ -177,33 +186,21 @@ module mi_csr_table
       ecc_double_r <= 1'b0;
       error_r      <= 1'b0;
       request_r    <= 1'b0;
-      held_cmd_r   <= 1'b0;
-      held_index_r <= 1'b0;
-      held_wdata_r <= 1'b0;
-      held_word_r  <= '0;
-      held_data_r  <= '0;
-      rsp_r        <= '0;
     end else begin
-      rsp_r        <= rsp_nxt;
-      held_cmd_r   <= cmd_write;
-      held_index_r <= index_write;
-      held_wdata_r <= wdata_write;
-      held_word_r  <= wdata_word;
-      held_data_r  <= i_rb_req.wdata;
-      request_r    <= held_cmd_r && cmd_good;
+      request_r <= cmd_write && cmd_good;
 
-      if (held_index_r) begin
-        index_r <= held_data_r[MAINT_IDX_W-1:0];
+      if (index_write) begin
+        index_r <= write_data[MAINT_IDX_W-1:0];
       end
-      if (held_wdata_r) begin
-        wdata_r[held_word_r] <= held_data_r;
+      if (wdata_write) begin
+        wdata_r[write_word] <= write_data;
       end
 
       // command start, a bad command completes at once
-      if (held_cmd_r) begin
-        op_r         <= maint_op_e'(held_data_r[CMD_OP_LSB+:CMD_OP_W]);
-        table_r      <= table_e'(held_data_r[CMD_TABLE_LSB+:CMD_TABLE_W]);
-        stage_r      <= held_data_r[CMD_STAGE_LSB+:CMD_STAGE_W];
+      if (cmd_write) begin
+        op_r         <= maint_op_e'(write_data[CMD_OP_LSB+:CMD_OP_W]);
+        table_r      <= table_e'(write_data[CMD_TABLE_LSB+:CMD_TABLE_W]);
+        stage_r      <= write_data[CMD_STAGE_LSB+:CMD_STAGE_W];
         busy_r       <= cmd_good;
         done_r       <= !cmd_good;
         error_r      <= !cmd_good;
@@ -234,7 +231,6 @@ module mi_csr_table
     o_cmd.data     = wdata_r;
   end
 
-  assign o_rb_rsp      = rsp_r;
   assign o_cmd_request = request_r;
   assign o_busy        = busy_r;
 
@@ -250,7 +246,7 @@ module mi_csr_table
 `ifndef SYNTHESIS
   a_done_when_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cmd_done |-> busy_r && !request_r && !held_cmd_r)
+    i_cmd_done |-> busy_r && !request_r && !cmd_write)
   else $error("mi_csr_table: command returned with none in flight");
 
   a_request_when_busy :
@@ -275,7 +271,7 @@ module mi_csr_table
   // next request is answered.
   a_write_lands_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    held_cmd_r || held_index_r || held_wdata_r |-> !i_rb_req.valid)
+    write |-> !i_rb_req.valid)
   else $error("mi_csr_table: request in the response cycle of a write");
 `endif
 

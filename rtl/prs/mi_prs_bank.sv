@@ -16,6 +16,54 @@ module mi_prs_bank
     output logic            o_active_bank
 );
 
+  // ===========================================================================
+  // Address map
+  // ===========================================================================
+  // Register r of the slave is kind r / 2 of bank r % 2. The graph entries
+  // and the container map are ranges of words.
+  localparam int NUM_KINDS = 5;
+  localparam int NUM_REGS = 2 * NUM_KINDS;
+  localparam int INDEX_W = $clog2(NUM_REGS);
+  localparam int KIND_W = INDEX_W - 1;
+  localparam int GRAPH_WORD_W = PG_IDX_W + PG_REG_W;
+  localparam int WORD_W = (GRAPH_WORD_W > CMAP_IDX_W) ? GRAPH_WORD_W : CMAP_IDX_W;
+
+  typedef enum logic [KIND_W-1:0] {
+    KIND_GRAPH = KIND_W'(0),
+    KIND_CMAP  = KIND_W'(1),
+    KIND_INIT  = KIND_W'(2),
+    KIND_PORT  = KIND_W'(3),
+    KIND_DSCP  = KIND_W'(4)
+  } kind_e;
+
+  localparam int KIND_OFFSET[NUM_KINDS] = '{0, OFF_CMAP, OFF_INIT, OFF_SHIM_PORT, OFF_SHIM_DSCP};
+  localparam int KIND_WORDS[NUM_KINDS] = '{
+      PG_ENTRIES * PG_ENTRY_BYTES >> REG_WORD_LSB,
+      CONT_BYTES * NUM_CONT >> REG_WORD_LSB,
+      1,
+      1,
+      1
+  };
+
+  typedef logic [NUM_REGS-1:0][RB_ADDR_W-1:0] reg_addrs_t;
+  typedef int reg_words_t[NUM_REGS];
+
+  function automatic reg_addrs_t reg_addrs();
+    reg_addrs_t addrs;
+    for (int r = 0; r < NUM_REGS; r++) begin
+      addrs[r] = RB_PRS_BANK + RB_ADDR_W'((r % 2) * RB_PRS_SZ + KIND_OFFSET[r/2]);
+    end
+    return addrs;
+  endfunction
+
+  function automatic reg_words_t reg_words();
+    reg_words_t words;
+    for (int r = 0; r < NUM_REGS; r++) begin
+      words[r] = KIND_WORDS[r/2];
+    end
+    return words;
+  endfunction
+
   // Register addressed by a request or a held write
   typedef struct packed {
     logic                  bank;
@@ -29,81 +77,79 @@ module mi_prs_bank
     logic [CMAP_IDX_W-1:0] cmap_index;
   } reg_sel_t;
 
-  typedef struct packed {
-    logic        valid;
-    reg_sel_t    sel;
-    logic [31:0] data;
-  } held_write_t;
-
-  localparam int WORD_W = BANK_OFF_W - REG_WORD_LSB;
-
-  function automatic reg_sel_t decode(input logic [RB_ADDR_W-1:0] addr);
-    reg_sel_t                  sel;
-    logic     [BANK_OFF_W-1:0] offset;
-    offset          = addr[BANK_OFF_W-1:0];
-    sel.bank        = addr[BANK_OFF_W];
-    sel.is_graph    = 32'(offset) < PG_ENTRIES * PG_ENTRY_BYTES;
-    sel.is_cmap     = 32'(offset) >= OFF_CMAP && 32'(offset) < OFF_CMAP + CONT_BYTES * NUM_CONT;
-    sel.is_init     = offset[BANK_OFF_W-1:REG_WORD_LSB] == WORD_W'(OFF_INIT >> REG_WORD_LSB);
-    sel.is_port     = offset[BANK_OFF_W-1:REG_WORD_LSB] == WORD_W'(OFF_SHIM_PORT >> REG_WORD_LSB);
-    sel.is_dscp     = offset[BANK_OFF_W-1:REG_WORD_LSB] == WORD_W'(OFF_SHIM_DSCP >> REG_WORD_LSB);
-    sel.graph_index = offset[PG_ENTRY_LSB+:PG_IDX_W];
-    sel.graph_reg   = pg_reg_e'(offset[REG_WORD_LSB+:PG_REG_W]);
-    sel.cmap_index  = offset[REG_WORD_LSB+:CMAP_IDX_W];
+  function automatic reg_sel_t select(input logic [INDEX_W-1:0] index,
+                                      input logic [WORD_W-1:0] word);
+    reg_sel_t sel;
+    kind_e    kind;
+    kind            = kind_e'(index[INDEX_W-1:1]);
+    sel.bank        = index[0];
+    sel.is_graph    = (kind == KIND_GRAPH);
+    sel.is_cmap     = (kind == KIND_CMAP);
+    sel.is_init     = (kind == KIND_INIT);
+    sel.is_port     = (kind == KIND_PORT);
+    sel.is_dscp     = (kind == KIND_DSCP);
+    sel.graph_index = word[PG_REG_W+:PG_IDX_W];
+    sel.graph_reg   = pg_reg_e'(word[PG_REG_W-1:0]);
+    sel.cmap_index  = word[CMAP_IDX_W-1:0];
     return sel;
   endfunction
 
   // ===========================================================================
-  // Decode
+  // Register bus
   // ===========================================================================
-  reg_sel_t req;
-  logic     mine;
-  logic     refuse;
-  logic     do_write;
-  logic     active_r;
+  // A write to the active bank, or to either bank while a switch is pending,
+  // is refused. A write is held for the response cycle and lands at the edge
+  // that ends it. A read in that cycle is answered from the entry as the
+  // held write leaves it.
+  logic [INDEX_W-1:0] request_reg;
+  logic [ WORD_W-1:0] request_word;
+  logic               refuse;
+  logic [       31:0] rdata;
+  logic               write;
+  logic [INDEX_W-1:0] write_reg;
+  logic [ WORD_W-1:0] write_word;
+  logic [       31:0] write_data;
+  reg_sel_t           req;
+  reg_sel_t           held;
+  logic               active_r;
 
-  assign req = decode(i_rb_req.addr);
+  mi_rb_slave #(
+      .NUM_REGS(NUM_REGS),
+      .ADDRS   (reg_addrs()),
+      .WORDS   (reg_words()),
+      .WORD_W  (WORD_W)
+  ) u_slave (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rb_req     (i_rb_req),
+      .o_rb_rsp     (o_rb_rsp),
+      .o_index      (request_reg),
+      .o_word       (request_word),
+      .i_refuse     (refuse),
+      .i_rdata      (rdata),
+      .o_write      (write),
+      .o_write_index(write_reg),
+      .o_write_word (write_word),
+      .o_write_data (write_data)
+  );
 
-  // Byte lanes are not decoded, word addresses only
-  logic unused_lanes;
-  assign unused_lanes = ^i_rb_req.addr[REG_WORD_LSB-1:0];
-
-  assign mine = i_rb_req.valid && (i_rb_req.addr[RB_ADDR_W-1:BANK_REGION_LSB] == BANK_REGION) &&
-      (req.is_graph || req.is_cmap || req.is_init || req.is_port || req.is_dscp);
+  assign req    = select(request_reg, request_word);
+  assign held   = select(write_reg, write_word);
   assign refuse = i_rb_req.write && (req.bank == active_r || i_switch_pending);
-  assign do_write = mine && i_rb_req.write && !refuse;
-
-  // ===========================================================================
-  // Held write
-  // ===========================================================================
-  // A write is held for the response cycle and lands at the edge that ends
-  // it. A read in that cycle is answered from the entry as the held write
-  // leaves it.
-  held_write_t held_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_r <= '0;
-    end else begin
-      held_r.valid <= do_write;
-      held_r.sel   <= req;
-      held_r.data  <= i_rb_req.wdata;
-    end
-  end
 
   logic [           1:0] bank_write;
   logic [PG_ENTRIES-1:0] graph_hit;
   logic [  NUM_CONT-1:0] cmap_hit;
 
-  assign bank_write[0] = held_r.valid && !held_r.sel.bank;
-  assign bank_write[1] = held_r.valid && held_r.sel.bank;
+  assign bank_write[0] = write && !held.bank;
+  assign bank_write[1] = write && held.bank;
 
   always_comb begin
     for (int e = 0; e < PG_ENTRIES; e++) begin
-      graph_hit[e] = held_r.sel.is_graph && (held_r.sel.graph_index == PG_IDX_W'(e));
+      graph_hit[e] = held.is_graph && (held.graph_index == PG_IDX_W'(e));
     end
     for (int c = 0; c < NUM_CONT; c++) begin
-      cmap_hit[c] = held_r.sel.is_cmap && (held_r.sel.cmap_index == CMAP_IDX_W'(c));
+      cmap_hit[c] = held.is_cmap && (held.cmap_index == CMAP_IDX_W'(c));
     end
   end
 
@@ -132,25 +178,25 @@ module mi_prs_bank
       for (int b = 0; b < 2; b++) begin
         for (int e = 0; e < PG_ENTRIES; e++) begin
           if (bank_write[b] && graph_hit[e]) begin
-            bank_r[b].graph[e] <= pg_write(bank_r[b].graph[e], held_r.sel.graph_reg, held_r.data);
+            bank_r[b].graph[e] <= pg_write(bank_r[b].graph[e], held.graph_reg, write_data);
           end
         end
         for (int c = 0; c < NUM_CONT; c++) begin
           if (bank_write[b] && cmap_hit[c]) begin
-            bank_r[b].cmap[c] <= cmap_write(held_r.data);
+            bank_r[b].cmap[c] <= cmap_write(write_data);
           end
         end
-        if (bank_write[b] && held_r.sel.is_init) begin
-          bank_r[b].init.state   <= held_r.data[NEXT_STATE_LSB+:PG_STATE_W];
-          bank_r[b].init.key_off <= held_r.data[NEXT_KEY_OFF_LSB+:PG_OFF_W];
-          bank_r[b].init.len_off <= held_r.data[NEXT_LEN_OFF_LSB+:PG_OFF_W];
+        if (bank_write[b] && held.is_init) begin
+          bank_r[b].init.state   <= write_data[NEXT_STATE_LSB+:PG_STATE_W];
+          bank_r[b].init.key_off <= write_data[NEXT_KEY_OFF_LSB+:PG_OFF_W];
+          bank_r[b].init.len_off <= write_data[NEXT_LEN_OFF_LSB+:PG_OFF_W];
         end
-        if (bank_write[b] && held_r.sel.is_port) begin
-          bank_r[b].shim_port <= held_r.data[SHIM_PORT_LSB+:SHIM_PORT_W];
+        if (bank_write[b] && held.is_port) begin
+          bank_r[b].shim_port <= write_data[SHIM_PORT_LSB+:SHIM_PORT_W];
         end
-        if (bank_write[b] && held_r.sel.is_dscp) begin
-          bank_r[b].dscp.value <= held_r.data[DSCP_VALUE_LSB+:DSCP_W];
-          bank_r[b].dscp.mask  <= held_r.data[DSCP_MASK_LSB+:DSCP_W];
+        if (bank_write[b] && held.is_dscp) begin
+          bank_r[b].dscp.value <= write_data[DSCP_VALUE_LSB+:DSCP_W];
+          bank_r[b].dscp.mask  <= write_data[DSCP_MASK_LSB+:DSCP_W];
         end
       end
     end
@@ -178,7 +224,6 @@ module mi_prs_bank
   prs_dscp_t                     read_dscp;
   logic                          forward;
   logic                          forward_entry;
-  logic        [           31:0] rdata;
 
   always_comb begin
     for (int e = 0; e < PG_ENTRIES; e++) begin
@@ -208,17 +253,17 @@ module mi_prs_bank
   assign read_dscp = req.bank ? bank_r[1].dscp : bank_r[0].dscp;
 
   // Held write to the bank, and to the graph entry or map entry, of the read
-  assign forward = held_r.valid && held_r.sel.bank == req.bank;
+  assign forward = write && held.bank == req.bank;
   assign forward_entry = forward &&
-      ((held_r.sel.is_graph && req.is_graph && held_r.sel.graph_index == req.graph_index) ||
-       (held_r.sel.is_cmap && req.is_cmap && held_r.sel.cmap_index == req.cmap_index));
+      ((held.is_graph && req.is_graph && held.graph_index == req.graph_index) ||
+       (held.is_cmap && req.is_cmap && held.cmap_index == req.cmap_index));
 
   always_comb begin
     read_entry = req.bank ? bank_entry[1] : bank_entry[0];
     read_cmap  = req.bank ? bank_cmap[1] : bank_cmap[0];
     if (forward_entry) begin
-      read_entry = pg_write(read_entry, held_r.sel.graph_reg, held_r.data);
-      read_cmap  = cmap_write(held_r.data);
+      read_entry = pg_write(read_entry, held.graph_reg, write_data);
+      read_cmap  = cmap_write(write_data);
     end
 
     rdata = '0;
@@ -227,31 +272,14 @@ module mi_prs_bank
     end else if (req.is_cmap) begin
       rdata = cmap_read(read_cmap);
     end else if (req.is_init) begin
-      rdata = (forward && held_r.sel.is_init) ? held_r.data & INIT_BITS : init_read(read_init);
+      rdata = (forward && held.is_init) ? write_data & INIT_BITS : init_read(read_init);
     end else if (req.is_port) begin
-      rdata = (forward && held_r.sel.is_port) ? held_r.data & PORT_BITS :
+      rdata = (forward && held.is_port) ? write_data & PORT_BITS :
           32'(read_port) << SHIM_PORT_LSB;
     end else if (req.is_dscp) begin
-      rdata = (forward && held_r.sel.is_dscp) ? held_r.data & DSCP_BITS : dscp_read(read_dscp);
+      rdata = (forward && held.is_dscp) ? write_data & DSCP_BITS : dscp_read(read_dscp);
     end
   end
-
-  // ===========================================================================
-  // Response
-  // ===========================================================================
-  rb_rsp_t rsp_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_r <= '0;
-    end else begin
-      rsp_r.ack   <= mine;
-      rsp_r.err   <= mine && refuse;
-      rsp_r.rdata <= (mine && !i_rb_req.write) ? rdata : '0;
-    end
-  end
-
-  assign o_rb_rsp = rsp_r;
 
   // ===========================================================================
   // Active bank
@@ -271,12 +299,12 @@ module mi_prs_bank
   // Assertions
   // ===========================================================================
   a_no_write_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) do_write |-> req.bank != active_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> $past(req.bank != active_r))
   else $error("mi_prs_bank: write to the active bank");
 
   a_held_inactive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      held_r.valid |-> held_r.sel.bank != active_r)
+      write |-> held.bank != active_r)
   else $error("mi_prs_bank: held write lands on the active bank");
 
   a_switch_pending :
@@ -288,7 +316,7 @@ module mi_prs_bank
   else $error("mi_prs_bank: active bank changed without a switch slot");
 
   a_rsp_only_mine :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_r.err |-> rsp_r.ack)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rb_rsp.err |-> o_rb_rsp.ack)
   else $error("mi_prs_bank: error without acknowledge");
 
   a_select_onehot :

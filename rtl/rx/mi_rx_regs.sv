@@ -36,23 +36,20 @@ module mi_rx_regs
   logic [LEN_W-1:0] giant_nxt;
 
   mi_rb_slave #(
-      .ADDR_W  (RB_ADDR_W),
       .NUM_REGS(NUM_REGS),
       .ADDRS   (ADDRS)
   ) u_slave (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_req_valid  (i_rb_req.valid),
-      .i_req_write  (i_rb_req.write),
-      .i_req_addr   (i_rb_req.addr),
-      .i_req_wdata  (i_rb_req.wdata),
-      .o_rsp_ack    (o_rb_rsp.ack),
-      .o_rsp_err    (o_rb_rsp.err),
-      .o_rsp_rdata  (o_rb_rsp.rdata),
+      .i_rb_req     (i_rb_req),
+      .o_rb_rsp     (o_rb_rsp),
       .o_index      (request_reg),
+      .o_word       (),
+      .i_refuse     (1'b0),
       .i_rdata      (read_data),
       .o_write      (write),
       .o_write_index(write_reg),
+      .o_write_word (),
       .o_write_data (write_data)
   );
 
