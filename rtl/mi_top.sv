@@ -88,6 +88,27 @@ module mi_top
   localparam int RST_STAGE  = 11;
   localparam int RST_COPIES = RST_STAGE + NUM_STAGES;
 
+  // Register-bus request copies, one per unit that answers
+  localparam int REQ_RX     = 0;
+  localparam int REQ_PRS    = 1;
+  localparam int REQ_TMD    = 2;
+  localparam int REQ_FW     = 3;
+  localparam int REQ_RPT    = 4;
+  localparam int REQ_STAGE  = 5;
+  localparam int REQ_COPIES = REQ_STAGE + NUM_STAGES;
+
+  // Reset copy of the unit that takes a request copy
+  function automatic int req_reset(input int copy);
+    case (copy)
+      REQ_RX:  return RST_RX;
+      REQ_PRS: return RST_PRS;
+      REQ_TMD: return RST_TMD;
+      REQ_FW:  return RST_FW;
+      REQ_RPT: return RST_RPT;
+      default: return RST_STAGE + copy - REQ_STAGE;
+    endcase
+  endfunction
+
   logic                                root_rst_n_r;
   logic           [   RST_COPIES-1:0]  unit_rst_n_r;
   logic                                glue_rst_n;
@@ -116,7 +137,7 @@ module mi_top
   sideband_t                           s_sb;
 
   rb_req_t                             rb_req;
-  rb_req_t                             rb_req_r;
+  rb_req_t        [   REQ_COPIES-1:0]  unit_req_r;
   rb_rsp_t                             rb_rsp;
   rb_rsp_t                             rb_rsp_r;
   rb_rsp_t                             rsp_rx;
@@ -267,10 +288,12 @@ module mi_top
   // Configuration
   // ===========================================================================
   // The register bus is registered here, between mi_csr and the units, once
-  // each way. The request reaches every unit, so its net is split into two
-  // hops, and the OR of the answers gets a cycle of its own before mi_csr.
-  // mi_csr expects the answer RB_LAT cycles after its request and delays its
-  // own registers to match.
+  // each way. The request is registered once for every unit that answers,
+  // so each copy can be placed with its unit, and the OR of the answers gets
+  // a cycle of its own before mi_csr. mi_csr expects the answer RB_LAT
+  // cycles after its request and delays its own registers to match. The
+  // copies are equal, and keep stops synthesis from merging them, as in the
+  // reset tree.
   always_comb begin
     rb_rsp = rsp_rx | rsp_prs | rsp_tmd | rsp_fw | rsp_rpt;
     for (int s = 0; s < NUM_STAGES; s++) begin
@@ -278,12 +301,21 @@ module mi_top
     end
   end
 
+  for (genvar u = 0; u < REQ_COPIES; u++) begin : g_req_copy
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!unit_rst_n_r[req_reset(u)]) begin
+        unit_req_r[u] <= '0;
+      end else begin
+        unit_req_r[u] <= rb_req;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!glue_rst_n) begin
-      rb_req_r <= '0;
       rb_rsp_r <= '0;
     end else begin
-      rb_req_r <= rb_req;
       rb_rsp_r <= rb_rsp;
     end
   end
@@ -357,7 +389,7 @@ module mi_top
       .i_s_tlast     (i_s_tlast),
       .i_s_sof       (i_s_sof),
       .i_s_sb        (s_sb),
-      .i_rb_req      (rb_req_r),
+      .i_rb_req      (unit_req_r[REQ_RX]),
       .o_rb_rsp      (rsp_rx),
       .i_sweep_active(sweep_active),
       .i_maint_valid (maint_valid),
@@ -396,7 +428,7 @@ module mi_top
       .i_slot          (rx_slot),
       .o_slot          (stage_slot[0]),
       .o_side          (prs_side),
-      .i_rb_req        (rb_req_r),
+      .i_rb_req        (unit_req_r[REQ_PRS]),
       .o_rb_rsp        (rsp_prs),
       .i_switch_pending(switch_pending),
       .o_active_bank   (active_bank)
@@ -410,7 +442,7 @@ module mi_top
         .i_rst_n       (unit_rst_n_r[RST_STAGE+s]),
         .i_slot        (stage_slot[s]),
         .o_slot        (stage_slot[s+1]),
-        .i_rb_req      (rb_req_r),
+        .i_rb_req      (unit_req_r[REQ_STAGE+s]),
         .o_rb_rsp      (rsp_stage[s]),
         .i_sweep_active(sweep_active),
         .i_sweep_addr  (sweep_addr),
@@ -429,7 +461,7 @@ module mi_top
       .i_slot    (stage_slot[NUM_STAGES]),
       .o_slot    (tmd_slot),
       .o_tel     (tmd_tel),
-      .i_rb_req  (rb_req_r),
+      .i_rb_req  (unit_req_r[REQ_TMD]),
       .o_rb_rsp  (rsp_tmd),
       .o_node_id (node_id),
       .i_tx_beat (tx_beat),
@@ -448,7 +480,7 @@ module mi_top
       .o_reasons     (fw_reasons),
       .o_collector   (fw_collector),
       .o_maint       (fw_maint),
-      .i_rb_req      (rb_req_r),
+      .i_rb_req      (unit_req_r[REQ_FW]),
       .o_rb_rsp      (rsp_fw),
       .i_sweep_active(sweep_active),
       .i_sweep_addr  (sweep_addr),
@@ -608,7 +640,7 @@ module mi_top
       .o_r_collector(o_r_collector),
       .i_rpt_enable (global_ctrl.rpt_enable),
       .i_node_id    (node_id),
-      .i_rb_req     (rb_req_r),
+      .i_rb_req     (unit_req_r[REQ_RPT]),
       .o_rb_rsp     (rsp_rpt),
       .o_events     (events_rpt)
   );
@@ -695,12 +727,19 @@ module mi_top
   else $error("mi_top: more than one unit answered on the register bus");
 
   a_rb_answer_timed :
-  assert property (@(posedge i_clk) disable iff (!glue_rst_n) rb_rsp != '0 |-> $past(rb_req_r.valid))
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n)
+      rb_rsp != '0 |-> $past(unit_req_r[REQ_RX].valid))
   else $error("mi_top: register bus answer without a request the cycle before");
 
   a_rb_request_staged :
-  assert property (@(posedge i_clk) disable iff (!glue_rst_n) rb_req_r.valid |-> $past(rb_req.valid))
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n)
+      unit_req_r[REQ_RX].valid |-> $past(rb_req.valid))
   else $error("mi_top: register bus request register set without a request");
+
+  a_rb_copies_equal :
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n)
+      unit_req_r == {REQ_COPIES{unit_req_r[REQ_RX]}})
+  else $error("mi_top: register bus request copies differ");
 
   // Credits keep both FIFOs from overflowing
   a_dl_room :
