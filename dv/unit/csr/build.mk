@@ -2,7 +2,7 @@
 # build.mk : configuration unit testbench build
 # =============================================================================
 
-CSR_TB_SOURCES := dv/unit/csr/tb_csr.vlt rtl/mi_pkg.sv -f rtl/csr/csr.f \
+CSR_TB_SOURCES := dv/unit/csr/tb_csr.vlt rtl/mi_pkg.sv rtl/common/mi_rb_slave.sv -f rtl/csr/csr.f \
                   $(TB_COMMON)/mi_tb_pkg.sv dv/unit/csr/mi_csr_ref_pkg.sv \
                   -Idv/unit/csr dv/unit/csr/tb_csr.sv dv/unit/csr/tb_csr_regs.c
 

@@ -2,7 +2,7 @@
 # build.mk : parser unit testbench build
 # =============================================================================
 
-PRS_TB_SOURCES := dv/unit/prs/tb_prs.vlt rtl/mi_pkg.sv -f rtl/prs/prs.f \
+PRS_TB_SOURCES := dv/unit/prs/tb_prs.vlt rtl/mi_pkg.sv rtl/common/mi_rb_slave.sv -f rtl/prs/prs.f \
                   $(TB_COMMON)/mi_tb_pkg.sv -Idv/unit/prs dv/unit/prs/mi_prs_tb_pkg.sv \
                   dv/unit/prs/tb_prs.sv
 
