@@ -165,9 +165,11 @@ slice, and so are the utilization bytes.
 ----------------
 
 mi_csr drives one registered request (``rb_req_t``), and mi_top registers
-it once more before it reaches the units. The unit that owns the address
-answers in the next cycle exactly, from a register, with ``ack`` high, and
-``err`` high for a refused access. Every other unit answers all zero.
+it once more for each unit that answers, so that each copy can be placed
+with its unit. The copies are equal and carry the ``keep`` attribute, as
+the reset copies do, so synthesis does not merge them. The unit that owns
+the address answers in the next cycle exactly, from a register, with
+``ack`` high, and ``err`` high for a refused access. Every other unit answers all zero.
 mi_top ORs the answers and registers the result, so mi_csr receives the
 answer RB_LAT (3) cycles after its request. The local blocks of mi_csr
 (global registers, table commands, counters, error log) take the request
@@ -194,14 +196,19 @@ is accepted in cycle *h*. The next request leaves mi_csr after the answer,
 so a write has taken effect in its unit before the next access reaches
 any unit.
 
-The receive, stage, telemetry, flow watch and report registers answer
-through mi_rb_slave. It matches the request against a list of register addresses,
-holds a write for one cycle with its register number, and registers the
-answer. The unit gives it the read value of the addressed register as it
-will be after the held write, so a read right behind a write returns the
-written value. mi_prs_bank holds a write to a parse bank in the same way
-and answers a read of the entry or register that the held write changes
-with the value after it.
+The receive, stage, telemetry, flow watch and report registers, the parse
+banks and the global and table registers of mi_csr answer through
+mi_rb_slave. It matches the request against a list of registers, each one
+address or a range of words from a base address (the table data words, the
+parse graph entries and the container map), and gives the register number
+and the word within the range. It holds a write for one cycle with its
+register number, word and data, and registers the answer. The unit gives it
+the read value of the addressed register as it will be after the held
+write, so a read right behind a write returns the written value. The unit
+also gives it the refusal of the access, decided in the request cycle, and
+a refused access is answered with ``err`` and holds no write. mi_prs_bank
+answers a read of the entry or register that the held write changes with
+the value after it.
 
 5.2 Reset sweep
 ---------------
@@ -414,7 +421,10 @@ Both wrappers take ``i_rst_n``. No read or write reaches the array or a
 macro in a cycle in which it is low, and an access taken by the input stage
 is also dropped when reset is low at the edge that would perform it. The
 enables of the input stage are reset inside the wrapper, so the caller's
-enables may take any value during reset.
+enables may take any value during reset, and mi_sal and mi_fw_rec drive
+theirs without a reset term. Both take their write port from
+mi_sweep_write, which gives the port to the unit's write or, while the
+reset sweep runs, to the sweep's write of the all-zero code word.
 Both wrappers build the macro array in mi_ram_tiles, which takes the shape
 of least footprint from the table in mi_ram_pkg, enables one row of tiles
 per access and holds the last read word. The two-port wrapper can instead

@@ -427,13 +427,12 @@ Each line gives an open item and its reason.
 | Reduced build coverage | Only the VLAN-tag program of top_smoke_reduced reaches the sixth parse step and the step limit, because the reduced parse program takes five of the six steps. The model does not hold the report FIFO, the delay line or the header-result FIFO, so top_fill_reduced checks them through counters, ready, report order and used counts (Test Plan, sections 5 and 7). |
 | Five-report case of the report FIFO not run at the top level | The reports of top_fill_reduced all have two beats, and its 16 reports do not reach the full-size figure of 20 (Datasheet, section 9.2). The mi_rpt unit test rpt_drops runs both cases at full size (Test Plan, section 4). |
 | Input hold-off cycle not predicted from the ports | The specification gives only upper bounds (45 beats, 11 header results) for what the deparser takes ahead of a held output (Datasheet, section 3.5). top_fill_reduced checks the bounds and, once the input is held off, the used counts (Test Plan, section 7). |
-| Duplicated RTL left in the release | mi_sal and mi_fw_rec gate their RAM enables with reset, although mi_ram_2p already drops every access in reset, and their write-port glue is written twice. mi_csr_global, mi_csr_table and mi_prs_bank implement the register-bus held write and response themselves, because mi_rb_slave has no error response or range decode. mi_rpt_build has its own carry-save IPv4 checksum beside mi_dep_csa. The count-to-keep and keep-to-byte helpers are defined in mi_rx_frame, mi_rpt_build and mi_dep_pkg instead of once in mi_pkg. The exact-match index fields are defined with equal values in mi_stage_pkg and mi_csr_pkg, and nothing checks that they agree. Every copy runs under the tests, and none is changed, because a change to the RTL would void the release synthesis, layouts and gate-level checks. |
+| Duplicated RTL left in the release | mi_rpt_build has its own carry-save IPv4 checksum beside mi_dep_csa. The count-to-keep and keep-to-byte helpers are defined in mi_rx_frame, mi_rpt_build and mi_dep_pkg instead of once in mi_pkg. Every copy runs under the tests. |
 | Reset test stimulus | The last reset of top_reset_mid_report waits, for up to 96 cycles, for an open table command when no earlier reset met one, because register writes now take longer and two random resets no longer always met one. The check that every kind of activity met a reset is unchanged. |
 | Window FIFO at full size built from flops | The bit slices of the window FIFO of mi_dep fall below the 4,096-bit macro threshold at both sizes, so its RAM is built from flops. The behaviour is the same, and the area and flop counts of the full-size design have not been measured since. |
 | Sweep with maintenance tests throughput, not ordering | top_sweep_maint sends its table writes to stages that no frame uses. The output is the bottleneck, so the input cycles that maintenance takes do not show in its figure. |
 | Proof scope (make formal) | The credit proof covers mi_rx and the three FIFOs of mi_top in the reduced configuration only, with a fixed-length, drop-free 40-cycle delay line in place of the header path. The flow-record proof covers mi_fw_rec at 8 records of 11 bits on an error-free array, and the hash, buckets and output register of mi_fw are covered by simulation only. |
 | Unit references | The unit testbenches of mi_rx, mi_prs, mi_tmd, mi_csr, mi_em and mi_sal check against references written by the same engineer as the unit. The top-level tests and the deparser, stage, flow watch and report generator tests use the C reference model, and the mi_rpt and mi_fw testbenches also keep their own references, which agree with the model on every report and on every slot of their tests. |
-| Register-bus request net | mi_top registers the request once for every unit, because Yosys merges identical copies of the register, so the request still reaches every unit of the die from one flop. Copies placed near each unit would need enables of their own. |
 | Long scrub slots | A three-cycle scrub slot holds the input ready low for two to four cycles. |
 | Waived mutant (make mutants) | Row 15 of the mutant table survives its tests and is waived as equivalent, with the bounded proof named in the table. |
 | Model frame size | The reference model takes frames of at most 144 beats (18,432 bytes). |
