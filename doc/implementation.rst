@@ -135,6 +135,10 @@ register cell. The synthesis of mi_top by ``synth.tcl`` with the units as
 boxes (RTL commit e1dbd0a) keeps all 17 copies, the root and the port
 register of the Datasheet, section 12.1, as 19 flops. The same run with the
 attribute removed merged the 17 copies into one flop.
+The register-bus request is copied for each unit that answers in the same
+way (Microarchitecture, section 5.1). A Yosys read of mi_top with the units
+as black boxes, through ``proc`` and ``opt``, keeps the 11 copies of the
+full size as 550 flops, and merges them into 50 without the attribute.
 
 The handshake outputs of the block and ``o_irq`` are gated by ``i_rst_n``
 itself (Datasheet, section 12.2), so ``i_rst_n`` has a path of one gate to
