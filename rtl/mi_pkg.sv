@@ -572,7 +572,7 @@ package mi_pkg;
     logic [31:0] rdata;
   } rb_rsp_t;
 
-  // Request at mi_csr to answer back at mi_csr: the request register of
+  // Request at mi_csr to answer back at mi_csr: the unit's request copy in
   // mi_top, the unit's own answer register and the answer register of mi_top
   localparam int RB_LAT = 3;
 
