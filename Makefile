@@ -106,9 +106,11 @@ TB_COMMON    := dv/unit/common
 MACRO_MODELS := $(TB_COMMON)/mi_macro_model_pkg.sv $(TB_COMMON)/mi_macro_models.sv
 TB_CASES     := $(TB_COMMON)/mi_tb_pkg.sv $(TB_COMMON)/tb_case_control.sv
 
+# The register slave and the sweep write port of the common list take
+# their types and widths from mi_pkg, so every read of the list takes it first
 SIM_BUILDS += unit_ram_1p
 unit_ram_1p_TOP     := tb_ram_1p
-unit_ram_1p_SOURCES := -f $(COMMON_LIST) $(TB_CASES) $(TB_COMMON)/tb_read_check.sv \
+unit_ram_1p_SOURCES := rtl/mi_pkg.sv -f $(COMMON_LIST) $(TB_CASES) $(TB_COMMON)/tb_read_check.sv \
                        $(TB_COMMON)/tb_ram_1p.sv
 
 SIM_BUILDS += unit_ram_1p_macro
@@ -118,7 +120,7 @@ unit_ram_1p_macro_FLAGS   := +define+MI_ASAP7_MACROS
 
 SIM_BUILDS += unit_ram_2p
 unit_ram_2p_TOP     := tb_ram_2p
-unit_ram_2p_SOURCES := -f $(COMMON_LIST) $(TB_CASES) $(TB_COMMON)/tb_read_check.sv \
+unit_ram_2p_SOURCES := rtl/mi_pkg.sv -f $(COMMON_LIST) $(TB_CASES) $(TB_COMMON)/tb_read_check.sv \
                        $(TB_COMMON)/tb_ram_2p.sv
 
 SIM_BUILDS += unit_ram_2p_macro
@@ -128,7 +130,7 @@ unit_ram_2p_macro_FLAGS   := +define+MI_ASAP7_MACROS
 
 SIM_BUILDS += unit_fifo_dw
 unit_fifo_dw_TOP     := tb_fifo_dw
-unit_fifo_dw_SOURCES := -f $(COMMON_LIST) $(TB_CASES) $(TB_COMMON)/tb_fifo_dw.sv
+unit_fifo_dw_SOURCES := rtl/mi_pkg.sv -f $(COMMON_LIST) $(TB_CASES) $(TB_COMMON)/tb_fifo_dw.sv
 
 SIM_BUILDS += unit_fifo_dw_macro
 unit_fifo_dw_macro_TOP     := tb_fifo_dw
@@ -137,12 +139,12 @@ unit_fifo_dw_macro_FLAGS   := +define+MI_ASAP7_MACROS
 
 SIM_BUILDS += unit_secded_enc
 unit_secded_enc_TOP     := tb_secded_enc
-unit_secded_enc_SOURCES := -f $(COMMON_LIST) $(TB_CASES) \
+unit_secded_enc_SOURCES := rtl/mi_pkg.sv -f $(COMMON_LIST) $(TB_CASES) \
                            $(TB_COMMON)/mi_secded_ref_pkg.sv $(TB_COMMON)/tb_secded_enc.sv
 
 SIM_BUILDS += unit_secded_dec
 unit_secded_dec_TOP     := tb_secded_dec
-unit_secded_dec_SOURCES := -f $(COMMON_LIST) $(TB_CASES) \
+unit_secded_dec_SOURCES := rtl/mi_pkg.sv -f $(COMMON_LIST) $(TB_CASES) \
                            $(TB_COMMON)/mi_secded_ref_pkg.sv $(TB_COMMON)/tb_secded_dec.sv
 
 # Builds of other folders, each in its own build.mk
@@ -284,7 +286,7 @@ elab-macro: elab-rtl
 	  name=$(ELAB_DIR)/macro_$${module}_$${words}x$${width}; \
 	  echo "elab-macro: $$module WORDS=$$words WIDTH=$$width"; \
 	  $(YOSYS) -q -l $$name.log -p "read_liberty -lib $(MACRO_LIBS); \
-	    read_slang --ignore-assertions -D MI_ASAP7_MACROS -f $(COMMON_LIST) --top $$module \
+	    read_slang --ignore-assertions -D MI_ASAP7_MACROS rtl/mi_pkg.sv -f $(COMMON_LIST) --top $$module \
 	    -G WORDS=$$words -G WIDTH=$$width; $(call ELAB_DUMP,$$name.il,\); \
 	    script syn/elab.ys; $(ELAB_NO_THROUGH)" || exit 1; \
 	  $(PYTHON) syn/check_undriven.py $$name.il || exit 1; \

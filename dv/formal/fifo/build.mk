@@ -3,8 +3,9 @@
 # =============================================================================
 
 # The harness properties run in Verilator on random traffic and in SymbiYosys
-FIFO_FV_SOURCES := dv/formal/fifo/tb_mi_fifo_dw_fv.vlt -f $(COMMON_LIST) $(TB_COMMON)/mi_tb_pkg.sv \
-                   dv/formal/fifo/mi_fifo_dw_fv.sv dv/formal/fifo/tb_mi_fifo_dw_fv.sv
+FIFO_FV_SOURCES := dv/formal/fifo/tb_mi_fifo_dw_fv.vlt rtl/mi_pkg.sv -f $(COMMON_LIST) \
+                   $(TB_COMMON)/mi_tb_pkg.sv dv/formal/fifo/mi_fifo_dw_fv.sv \
+                   dv/formal/fifo/tb_mi_fifo_dw_fv.sv
 
 SIM_BUILDS += unit_fifo_dw_fv
 unit_fifo_dw_fv_TOP     := tb_mi_fifo_dw_fv
