@@ -49,27 +49,6 @@ module mi_rx_frame
   end
 
   // ===========================================================================
-  // Keep helpers
-  // ===========================================================================
-  // Byte i is kept when i is below the count
-  function automatic logic [KEEP_W-1:0] count_mask(input logic [KEEP_CNT_W-1:0] count);
-    logic [KEEP_W-1:0] mask;
-    for (int i = 0; i < KEEP_W; i++) begin
-      mask[i] = KEEP_CNT_W'(i) < count;
-    end
-    return mask;
-  endfunction
-
-  function automatic logic [DATA_W-1:0] mask_bytes(input logic [DATA_W-1:0] data,
-                                                   input logic [KEEP_W-1:0] mask);
-    logic [DATA_W-1:0] result;
-    for (int i = 0; i < KEEP_W; i++) begin
-      result[8*i+:8] = data[8*i+:8] & {8{mask[i]}};
-    end
-    return result;
-  endfunction
-
-  // ===========================================================================
   // Input beat decode
   // ===========================================================================
   logic [KEEP_CNT_W-1:0] in_count;
@@ -80,7 +59,7 @@ module mi_rx_frame
   logic                  in_bad;
 
   assign in_count  = keep_count(i_in_keep);
-  assign in_mask   = count_mask(in_count);
+  assign in_mask   = lanes_below(in_count);
   assign in_zero   = ~|i_in_keep;
   assign in_full   = &i_in_keep;
   assign in_packed = i_in_keep[0] & ~|(i_in_keep[KEEP_W-1:1] & ~i_in_keep[KEEP_W-2:0]);
@@ -112,7 +91,7 @@ module mi_rx_frame
   // Every beat of an aborted frame arrived as a beat before the last, so it
   // counts whole even when its keep was malformed.
   assign held_count = (i_in_valid & i_in_sof & held_open) ? KEEP_CNT_W'(BEAT_BYTES) : held_count_r;
-  assign held_mask  = count_mask(held_count);
+  assign held_mask  = lanes_below(held_count);
 
   // A first beat with no kept byte that ends its frame leaves nothing behind
   assign held_void  = (held_index_r == INDEX_FIRST) && (held_count == '0);
@@ -259,14 +238,14 @@ module mi_rx_frame
   always_comb begin
     // Window halves
     if (slot_single) begin
-      win_low = mask_bytes(i_in_data, in_mask);
+      win_low = i_in_data & bytes_of(in_mask);
     end else if (slot_held) begin
-      win_low = mask_bytes(held_data_r, held_mask);
+      win_low = held_data_r & bytes_of(held_mask);
     end else begin
       win_low = held_data_r;
     end
     if (slot_pair) begin
-      win_high = i_in_last ? mask_bytes(i_in_data, in_mask) : i_in_data;
+      win_high = i_in_last ? i_in_data & bytes_of(in_mask) : i_in_data;
     end else begin
       win_high = '0;
     end
