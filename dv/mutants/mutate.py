@@ -87,6 +87,18 @@ def candidate_lines(path):
     return result
 
 
+def changed_lines(path, since):
+    """Numbers of the lines of a file added or changed since a commit."""
+    diff = subprocess.run(["git", "diff", "--unified=0", since, "--", path], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    result = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        result.update(range(first, first + count))
+    return result
+
+
 def shuffled(candidates, seed):
     """Order candidates with shuf, fed a fixed random source."""
     source = os.path.join("/tmp", "mutate_seed_%d" % seed)
@@ -106,8 +118,10 @@ def draw(args):
         for name in names if re.match(args.files, name))
     pool = {"control": [], "data": []}
     for path in files:
+        changed = changed_lines(path, args.since) if args.since else None
         for number, kind, old, new in candidate_lines(os.path.join(ROOT, path)):
-            pool[kind].append((path, number, kind, old, new))
+            if changed is None or number in changed:
+                pool[kind].append((path, number, kind, old, new))
     picked = shuffled(pool["control"], args.seed)[:args.control] + \
         shuffled(pool["data"], args.seed)[:args.data]
     next_id = 1 + max([int(r["id"]) for r in rows] or [0])
@@ -255,6 +269,7 @@ def main():
     drawing.add_argument("--data", type=int, required=True)
     drawing.add_argument("--test", required=True, help="test names, comma separated")
     drawing.add_argument("--seed", type=int, required=True)
+    drawing.add_argument("--since", help="draw only lines changed since this commit")
     running = commands.add_parser("run")
     running.add_argument("--only", action="append")
     running.add_argument("--jobs", type=int, default=os.cpu_count())
