@@ -1114,7 +1114,7 @@ class tb_test;
   `include "tb_test_sal.svh"
   `include "tb_test_shim.svh"
   `include "tb_test_rules.svh"
-  `include "tb_test_sink_rpt.svh"
   `include "tb_test_sink.svh"
+  `include "tb_test_sink_rpt.svh"
 
 endclass

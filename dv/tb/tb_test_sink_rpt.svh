@@ -3,10 +3,6 @@
 // ============================================================================
 // Included in the body of class tb_test.
 
-  localparam bit [15:0] SINK_PORTS_ADDR = 16'h0418;
-  localparam bit [15:0] SINK_STRIP_ADDR = 16'h0848;
-  localparam bit [15:0] SINK_ERR_ADDR = 16'h084C;
-  localparam int SINK_REASON = 7;
   localparam int EXPORT_BEATS_MAX = 11;
   localparam int EXPORT_SPACING = 16;
 
@@ -15,22 +11,22 @@
   // --------------------------------------------------------------------------
   // Setup and checks shared by the sink tests
   // --------------------------------------------------------------------------
-  task sink_setup(string kind);
+  task export_setup(string kind);
     env.open_captures(base);
     void'(generate_frames(kind, "gen_sink_frames"));
     wait_reset_done();
     load_default_program();
     configure_from_meta();
     wait_sweep();
-    reg_write(SINK_PORTS_ADDR, 32'(tb_meta(-1, "sink_ports", 0)));
+    reg_write(REG_SINK_PORTS, 32'(tb_meta(-1, "sink_ports", 0)));
   endtask
 
   // Sink counters against the model, then the usual end of test
-  task sink_finish();
+  task export_finish();
     bit [31:0] value;
     wait_quiet();
-    reg_read(SINK_STRIP_ADDR, value);
-    reg_read(SINK_ERR_ADDR, value);
+    reg_read(REG_SINK_STRIP, value);
+    reg_read(REG_SINK_ERR, value);
     finish();
   endtask
 
@@ -69,7 +65,7 @@
     int      by_beats [EXPORT_BEATS_MAX+1];
     int      exports;
     int      reports;
-    sink_setup("sink_exports");
+    export_setup("sink_exports");
     load_watch_program();
     configure_watch(32'hFFFF_FFFF, 255);
     scripted = int'(tb_meta(-1, "scripted_first", longint'(frame_count)));
@@ -122,7 +118,7 @@
       tb_error($sformatf("%0d reports left for %0d scripted sink frames",
                          env.reports_checked - reports, frame_count - scripted));
     end
-    sink_finish();
+    export_finish();
   endtask
 
   // --------------------------------------------------------------------------
@@ -144,7 +140,7 @@
     int unsigned reports;
     longint      beats;
     longint      offered;
-    sink_setup("sink_report_rate");
+    export_setup("sink_report_rate");
     load_stage_tables();
     configure_reports();
     for (int collector = 0; collector < 4; collector++) begin
@@ -168,7 +164,7 @@
 
     if (first == null || !first.sampled || !last.sampled) begin
       tb_error("the first or the last frame was never sampled, so no rate is measured");
-      sink_finish();
+      export_finish();
       return;
     end
     elapsed   = real'(last.egress_time - first.egress_time);
@@ -184,7 +180,7 @@
     if (deviation > 1.0 || deviation < -1.0) begin
       tb_error($sformatf("%0d report beats, %0.1f expected at the set rate", beats, expected));
     end
-    sink_finish();
+    export_finish();
   endtask
 
   // --------------------------------------------------------------------------
@@ -197,7 +193,7 @@
     int          latency_ready[int];
     real         rate_ready;
     int unsigned dropped;
-    sink_setup("sink_report_stall");
+    export_setup("sink_report_stall");
     load_watch_program();
     configure_watch(32'hFFFF_FFFF, 255);
 
@@ -233,7 +229,7 @@
                            source, env.latency_of_source[source], latency_ready[source]));
       end
     end
-    sink_finish();
+    export_finish();
   endtask
 
   // --------------------------------------------------------------------------
@@ -250,7 +246,7 @@
     longint      cycles;
     int unsigned dropped;
     int          missing;
-    sink_setup("sink_sweep");
+    export_setup("sink_sweep");
     configure_watch(RATE, BURST);
     for (int collector = 1; collector < 4; collector++) begin
       set_bucket(collector, 0, BURST);
@@ -266,7 +262,7 @@
     if (env.frames_checked != frame_count || env.out_frames != frame_count ||
         env.frames_lost != 0) begin
       tb_error($sformatf("sink sweep checked %0d of %0d frames", env.frames_checked, frame_count));
-      sink_finish();
+      export_finish();
       return;
     end
     foreach (sink_sent[i]) begin
@@ -283,7 +279,7 @@
     if (rate < 200.0) begin
       tb_error($sformatf("sink sweep %0.2f Gb/s on received bytes, below 200", rate));
     end
-    sink_finish();
+    export_finish();
   endtask
 
   // --------------------------------------------------------------------------
@@ -294,13 +290,13 @@
   task test_sink_latency();
     int transit[int];
     int spread;
-    sink_setup("sink_latency");
+    export_setup("sink_latency");
     configure_watch(32'hFFFF_FFFF, 255);
-    reg_write(SINK_PORTS_ADDR, 32'h0);
+    reg_write(REG_SINK_PORTS, 32'h0);
     measure_isolated("transit", 0, frame_count);
     transit = env.latency_of_source;
 
-    reg_write(SINK_PORTS_ADDR, 32'(tb_meta(-1, "sink_ports", 0)));
+    reg_write(REG_SINK_PORTS, 32'(tb_meta(-1, "sink_ports", 0)));
     measure_isolated("sink", 0, frame_count);
     foreach (transit[source]) begin
       int difference;
@@ -316,5 +312,5 @@
     if (spread > 2) begin
       tb_error($sformatf("sink and transit latency differ by %0d cycles", spread));
     end
-    sink_finish();
+    export_finish();
   endtask
