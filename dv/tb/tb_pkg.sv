@@ -255,6 +255,8 @@ package tb_pkg;
   localparam bit [15:0] REG_RPT_DROP_TOKEN = 16'h083C;
   localparam bit [15:0] REG_RPT_DROP_FULL = 16'h0840;
   localparam bit [15:0] REG_RPT_DROP_OFF = 16'h0844;
+  localparam bit [15:0] REG_SINK_STRIP = 16'h0848;
+  localparam bit [15:0] REG_SINK_ERR = 16'h084C;
   localparam bit [15:0] REG_STAGE_COUNTERS = 16'h0880;
   localparam bit [15:0] REG_ECC_LOG = 16'h0A00;
   localparam bit [15:0] REG_STAGE_BASE = 16'h1000;

@@ -3,9 +3,6 @@
 // ============================================================================
 // Included in the body of class tb_test.
 
-  localparam bit [15:0] REG_SINK_PORTS = 16'h0418;
-  localparam bit [15:0] REG_SINK_STRIP = 16'h0848;
-  localparam bit [15:0] REG_SINK_ERR = 16'h084C;
   localparam int SINK_REASON = 7;
   localparam int SINK_HOP_LIMIT = 32;
   localparam int SINK_TEL_MTU = 3;
