@@ -110,6 +110,12 @@
     env.tm.abandon_on_reset = 1'b1;
     env.axil.delay_max      = $urandom_range(2);
 
+    // The last round keeps the MAC ready when no earlier fall of the reset
+    // met it ready, because the random ready above can miss every fall
+    if (round == reset_rounds - 1 && !cut_round && env.gate.partner_at_fall[PORT_M] == 0) begin
+      env.mac.ready_pct = 100;
+    end
+
     // Frames, table commands and register accesses in the background
     background_stop     = 1'b0;
     background_running  = 3;
