@@ -885,9 +885,9 @@ class tb_test;
   endtask
 
   // Reports offered far above the token rate of their collector. Every frame
-  // reports to collector 1, whose bucket is full at the start, so the
-  // reports that leave are the burst plus the tokens earned between the
-  // first and the last frame's egress time.
+  // reports to collector 1, whose bucket is full at the start, so the report
+  // beats that leave are the burst plus the tokens earned between the first
+  // and the last frame's egress time.
   task test_report_rate();
     localparam int unsigned RATE = 32'd214748365;
     localparam int unsigned BURST = 8;
@@ -899,6 +899,7 @@ class tb_test;
     real                    deviation;
     int unsigned            dropped;
     int unsigned            reports;
+    longint                 beats;
     standard_setup("report_rate");
     load_stage_tables();
     configure_reports();
@@ -910,6 +911,7 @@ class tb_test;
     idle_cycles(200);
     begin_report_subset();
     reports = env.reports_checked;
+    beats   = env.col.beats;
     repeats = int'(tb_meta(-1, "repeat", 1000));
     for (int i = 0; i < repeats && !stop_request; i++) begin
       last = make_frame(i % frame_count);
@@ -921,21 +923,21 @@ class tb_test;
     end
     end_report_subset(0, dropped);
     reports = env.reports_checked - reports;
+    beats   = env.col.beats - beats;
 
     elapsed  = real'(last.egress_time - first.egress_time);
     expected = real'(BURST) + elapsed * real'(RATE) / 4294967296.0;
-    deviation = 100.0 * (real'(reports) - expected) / expected;
-    $display(
-        "MEASURE report_rate frames=%0d offered=%0d reports=%0d dropped=%0d expected=%0.1f deviation_pct=%0.3f",
-        repeats, reports + dropped, reports, dropped, expected, deviation);
+    deviation = 100.0 * (real'(beats) - expected) / expected;
+    $display({"MEASURE report_rate frames=%0d offered=%0d reports=%0d dropped=%0d beats=%0d ",
+              "expected_beats=%0.1f deviation_pct=%0.3f"}, repeats, reports + dropped, reports,
+             dropped, beats, expected, deviation);
     if (dropped <= reports) begin
       tb_error($sformatf(
                "%0d reports offered, not well above the %0d the rate allows", reports + dropped,
                reports));
     end
     if (deviation > 1.0 || deviation < -1.0) begin
-      tb_error($sformatf(
-               "%0d reports, %0.1f expected at the set rate", reports, expected));
+      tb_error($sformatf("%0d report beats, %0.1f expected at the set rate", beats, expected));
     end
     finish();
   endtask
