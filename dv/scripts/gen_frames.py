@@ -1530,7 +1530,8 @@ def sink_blocks(f):
         add("tcp", head + 12, 256 + 2, 600, ipv6=ipv6, dscp=SHIM_DSCP)
         for length in (256, 257, 384, 1000):
             add("vxlan", tunnel, 256, length, inner_ipv6=ipv6)
-        add("vxlan", tunnel, 256 + 4, 260, inner_ipv6=ipv6, udp_zero=True)
+        # A zero UDP checksum is legal over IPv4 only
+        add("vxlan", tunnel, 256 + 4, 260, inner_ipv6=ipv6, udp_zero=not ipv6)
     ext = (IPv6ExtHdrHopByHop, IPv6ExtHdrDestOpt)
     for length in (1156, 1157, 1280, 1281, 3000):
         add("geneve", geneve_ext, geneve_ext + 1020, length, ipv6=True, ext=ext)
