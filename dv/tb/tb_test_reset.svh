@@ -7,6 +7,8 @@
   // ==========================================================================
 
   localparam int RESET_WINDOW = 96;
+  localparam int SWITCH_AIM_FIRST = 24;
+  localparam int SWITCH_AIM_LAST = 64;
   localparam int RESET_ROUNDS = 2;
   localparam int CHECK_FRAMES = 40;
 
@@ -131,6 +133,12 @@
     wait_cycles($urandom_range(300, 20));
     write_inactive_bank();
     reset_delay  = $urandom_range(RESET_WINDOW);
+
+    // The last round aims its reset inside the pending bank switch when no
+    // earlier reset met one, because a random delay can miss the switch
+    if (round == reset_rounds - 1 && resets_with_switch == 0) begin
+      reset_delay = $urandom_range(SWITCH_AIM_LAST, SWITCH_AIM_FIRST);
+    end
     reset_length = $urandom_range(8, 2);
     switch_req   = env.axil.write(REG_BANK_SWITCH, 32'h1);
     while (switch_req.issue_cycle == 0 && !stop_request) @(tick);
