@@ -101,7 +101,7 @@ module mi_dep_hdr
   logic [   NUM_INST-1:0]               l4_below;
   logic [   NUM_INST-1:0]               ip_inst;
   logic [   NUM_INST-1:0][NUM_INST-1:0] lower;
-  logic [   NUM_INST-1:0][NUM_INST-1:0] ip_under;
+  logic [   NUM_INST-1:0]               ip_cand;
   logic [   NUM_INST-1:0]               carrier;
   logic [   NUM_INST-1:0]               dscp_ip;
   logic                                 carrier_udp;
@@ -137,7 +137,8 @@ module mi_dep_hdr
   end
 
   // The carrier is the last L4 header in front of the shim, and the DSCP
-  // sits in the nearest IP header in front of the carrier
+  // sits in the nearest IP header in front of the carrier. Each is the
+  // candidate that no later candidate follows.
   always_comb begin
     for (int k = 0; k < NUM_INST; k++) begin
       logic [NUM_INST-1:0] higher;
@@ -145,14 +146,20 @@ module mi_dep_hdr
         higher[p] = lower[p][k];
       end
       carrier[k] = l4_below[k] && !(|(l4_below & higher));
-      for (int p = 0; p < NUM_INST; p++) begin
-        logic between;
-        between = 1'b0;
-        for (int q = 0; q < NUM_INST; q++) begin
-          between |= ip_inst[q] && lower[k][q] && lower[q][p];
-        end
-        ip_under[k][p] = ip_inst[p] && lower[k][p] && !between;
+    end
+    for (int p = 0; p < NUM_INST; p++) begin
+      ip_cand[p] = 1'b0;
+      for (int k = 0; k < NUM_INST; k++) begin
+        ip_cand[p] |= carrier[k] && lower[k][p];
       end
+      ip_cand[p] &= ip_inst[p];
+    end
+    for (int p = 0; p < NUM_INST; p++) begin
+      logic [NUM_INST-1:0] higher;
+      for (int q = 0; q < NUM_INST; q++) begin
+        higher[q] = lower[q][p];
+      end
+      dscp_ip[p] = ip_cand[p] && !(|(ip_cand & higher));
     end
   end
 
@@ -160,12 +167,10 @@ module mi_dep_hdr
     carrier_udp  = 1'b0;
     carrier_tcp  = 1'b0;
     carrier_half = '0;
-    dscp_ip      = '0;
     for (int k = 0; k < NUM_INST; k++) begin
       carrier_udp |= carrier[k] && hdr[k].udp;
       carrier_tcp |= carrier[k] && hdr[k].tcp;
       carrier_half |= carrier[k] ? hdr[k].half : '0;
-      dscp_ip |= carrier[k] ? ip_under[k] : '0;
     end
     dscp_half = '0;
     dscp_ipv6 = 1'b0;
