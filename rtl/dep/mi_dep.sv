@@ -42,6 +42,9 @@ module mi_dep
   localparam int WIN_USED_W = $clog2(WIN_DEPTH + 1);
   localparam int BODY_USED_W = $clog2(BODY_DEPTH + 1);
   localparam int RES_USED_W = $clog2(RES_DEPTH + 1);
+  localparam int BLK_USED_W = $clog2(BLK_DEPTH + 1);
+  localparam int BLK_COUNT_W = $clog2(BLK_DEPTH + 1);
+  localparam int DUE_W = $clog2(CLONE_DUE_MAX + 1);
 
   // Beats past the window up to the end of the longest block
   localparam int BLOCK_END_MAX = WIN_BYTES - 2 + BLOCK_MAX_BYTES;
@@ -67,6 +70,10 @@ module mi_dep
   // A first beat is read together with its frame's block entry. The window
   // is held until the beat that holds the last byte of the block has been
   // read, so that the block sum is known when the window's result is built.
+  // Beats past the window that lie wholly inside the block, other than the
+  // frame's last, go to the block queue, so that a stripped frame's span
+  // edit never reads them. The first body beat that still holds block bytes
+  // is also copied there, for the clone stream.
   logic                         fetch_valid_r;
   dl_beat_t                     fetch_beat_r;
   beat_pos_e                    fetch_pos_r;
@@ -105,6 +112,18 @@ module mi_dep
   logic                         win_pop;
   dep_win_t                     win;
   logic       [ WIN_USED_W-1:0] win_used;
+
+  logic                         to_blk;
+  logic                         blk_copy;
+  logic                         blk_push;
+  logic                         blk_push_ready;
+  logic       [BLK_BEATS_W-1:0] blk_count_r;
+  logic       [BLK_BEATS_W-1:0] win_push_blk_beats;
+  logic                         win_push_blk_copy;
+  logic                         blk_valid;
+  logic                         blk_pop;
+  dep_beat_t                    blk;
+  logic       [ BLK_USED_W-1:0] blk_used;
 
   logic                         body_push;
   logic                         body_push_ready;
@@ -145,7 +164,10 @@ module mi_dep
       unique case (fetch_pos_r)
         POS_FIRST:  fetch_move = !close || win_push_ready;
         POS_SECOND: fetch_move = !close || win_push_ready;
-        default:    fetch_move = body_push_ready && (!close || win_push_ready);
+        default: begin
+        fetch_move = (to_blk ? blk_push_ready : body_push_ready && (!blk_copy || blk_push_ready)) &&
+            (!close || win_push_ready);
+      end
       endcase
     end
   end
@@ -201,6 +223,11 @@ module mi_dep
     if (fetch_move && fetch_pos_r != POS_BODY) begin
       win_shape_r <= fetch_shape;
     end
+    if (fetch_move && fetch_pos_r != POS_BODY) begin
+      blk_count_r <= '0;
+    end else if (fetch_move && to_blk) begin
+      blk_count_r <= blk_count_r + 1'b1;
+    end
   end
 
   // ===========================================================================
@@ -222,18 +249,36 @@ module mi_dep
       default:    win_push_window = {second_beat_r, first_beat_r};
     endcase
 
-    body_push               = fetch_move && fetch_pos_r == POS_BODY;
+    blk_push                = fetch_move && fetch_pos_r == POS_BODY && (to_blk || blk_copy);
+    win_push_blk_beats      = '0;
+    win_push_blk_copy       = 1'b0;
+    if (fetch_pos_r == POS_BODY) begin
+      win_push_blk_beats = blk_count_r + BLK_BEATS_W'(to_blk);
+      win_push_blk_copy  = blk_copy;
+    end
+
+    body_push               = fetch_move && fetch_pos_r == POS_BODY && !to_blk;
     body_push_data.data     = fetch_data;
     body_push_data.bytes    = fetch_bytes;
     body_push_data.last     = fetch_beat_r.last;
     body_push_data.late_err = fetch_beat_r.last && fetch_beat_r.late_err;
   end
 
+  assign to_blk   = 32'(fetch_remain_r) >= BEAT_BYTES && !fetch_beat_r.last;
+  assign blk_copy = !to_blk && fetch_remain_r != '0;
+
   // Window fields other than the block sum, in the field order of
   // dep_win_t. A window that waited for body beats (deep) takes its sum from
   // its own queue, and every other window has none, so only deep windows
   // wait for the sum pipeline.
-  assign win_push_head = {win_push_window, win_push_shape, win_push_cut, blk_tag_r};
+  assign win_push_head = {
+    win_push_window,
+    win_push_shape,
+    win_push_cut,
+    win_push_blk_beats,
+    win_push_blk_copy,
+    blk_tag_r
+  };
 
   mi_fifo_sliced #(
       .DEPTH (WIN_DEPTH),
@@ -249,6 +294,22 @@ module mi_dep
       .i_pop_ready (win_pop),
       .o_pop_data  ({win_head, win_head_deep}),
       .o_used      (win_used)
+  );
+
+  mi_fifo_sliced #(
+      .DEPTH (BLK_DEPTH),
+      .WIDTH ($bits(dep_beat_t)),
+      .SLICES(BLK_SLICES)
+  ) u_blk_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(blk_push),
+      .o_push_ready(blk_push_ready),
+      .i_push_data (body_push_data),
+      .o_pop_valid (blk_valid),
+      .i_pop_ready (blk_pop),
+      .o_pop_data  (blk),
+      .o_used      (blk_used)
   );
 
   mi_fifo_sliced #(
@@ -439,6 +500,112 @@ module mi_dep
   );
 
   // ===========================================================================
+  // Block queue commands
+  // ===========================================================================
+  // Every frame with block queue entries leaves a command one cycle after its
+  // launch, when the header pipeline has decided whether it is stripped. The
+  // head command owns the head of the block queue. A stripped frame's entries
+  // go to the clone stream as they reach the head, whether or not the span
+  // edit has started the frame. Any other frame's block beats are read by the
+  // span edit, and its copy is dropped behind them.
+  typedef struct packed {
+    logic                   strip;
+    logic                   clone;
+    logic [BLK_BEATS_W-1:0] beats;
+    logic                   copy;
+  } blk_cmd_t;
+
+  logic                   launch_r;
+  logic [BLK_BEATS_W-1:0] launch_beats_r;
+  logic                   launch_copy_r;
+  logic                   cmd_push;
+  logic                   cmd_push_ready;
+  blk_cmd_t               cmd_push_data;
+  logic                   cmd_valid;
+  logic                   cmd_pop;
+  blk_cmd_t               cmd;
+  logic [ BLK_USED_W-1:0] cmd_used;
+  logic [BLK_COUNT_W-1:0] cmd_taken_r;
+  logic [BLK_COUNT_W-1:0] cmd_total;
+  logic                   blk_span_pop;
+  logic                   blk_own_pop;
+  logic                   span_blk_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      launch_r <= 1'b0;
+    end else begin
+      launch_r <= launch;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (launch) begin
+      launch_beats_r <= win.blk_beats;
+      launch_copy_r  <= win.blk_copy;
+    end
+  end
+
+  always_comb begin
+    cmd_push            = launch_r && (launch_beats_r != '0 || launch_copy_r);
+    cmd_push_data.strip = sink_strip;
+    cmd_push_data.clone = sink_strip && o_rpt_valid;
+    cmd_push_data.beats = launch_beats_r;
+    cmd_push_data.copy  = launch_copy_r;
+  end
+
+  mi_fifo_dw #(
+      .DEPTH(BLK_DEPTH),
+      .WIDTH($bits(blk_cmd_t))
+  ) u_cmd_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(cmd_push),
+      .o_push_ready(cmd_push_ready),
+      .i_push_data (cmd_push_data),
+      .o_pop_valid (cmd_valid),
+      .i_pop_ready (cmd_pop),
+      .o_pop_data  (cmd),
+      .o_used      (cmd_used)
+  );
+
+  assign cmd_total   = BLK_COUNT_W'(cmd.beats) + BLK_COUNT_W'(cmd.copy);
+  assign span_blk_ok = cmd_valid && !cmd.strip && cmd_taken_r < BLK_COUNT_W'(cmd.beats);
+  assign blk_own_pop = cmd_valid && blk_valid && (cmd.strip || cmd_taken_r >= BLK_COUNT_W'(cmd.beats));
+  assign blk_pop     = blk_span_pop || blk_own_pop;
+  assign cmd_pop     = blk_pop && cmd_taken_r == cmd_total - 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_taken_r <= '0;
+    end else if (cmd_pop) begin
+      cmd_taken_r <= '0;
+    end else if (blk_pop) begin
+      cmd_taken_r <= cmd_taken_r + 1'b1;
+    end
+  end
+
+  // Clone beats
+  // Beats 2 up to the one that holds the block end, as received
+  logic clone_send;
+
+  assign clone_send = blk_own_pop && cmd.clone;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rpt_beat_valid <= 1'b0;
+    end else begin
+      o_rpt_beat_valid <= clone_send;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (clone_send) begin
+      o_rpt_beat <= blk.data;
+    end
+  end
+
+  // ===========================================================================
   // Output sequencing
   // ===========================================================================
   out_phase_e                  phase_r;
@@ -456,8 +623,11 @@ module mi_dep
   logic       [    KEEP_W-1:0] built_keep;
 
   dep_shape_t                  res_shape;
+  logic       [BLK_BEATS_W-1:0] span_blk_left_r;
+  dep_beat_t                   stream;
 
   assign res_shape = res.info.shape;
+  assign stream    = span_blk_left_r != '0 ? blk : body;
 
   always_comb begin
     ins_valid = res_valid;
@@ -473,11 +643,11 @@ module mi_dep
         ins_err   = res.info.early_err || (res_shape.ends && res_shape.late_err);
       end
       OUT_BODY: begin
-        ins_valid = body_valid;
-        ins_data  = body.data;
-        ins_last  = body.last;
-        ins_bytes = body.bytes;
-        ins_err   = early_err_r || (body.last && body.late_err);
+        ins_valid = span_blk_left_r != '0 ? blk_valid && span_blk_ok : body_valid;
+        ins_data  = stream.data;
+        ins_last  = stream.last;
+        ins_bytes = stream.bytes;
+        ins_err   = early_err_r || (stream.last && stream.late_err);
       end
       default: ;
     endcase
@@ -485,7 +655,8 @@ module mi_dep
 
   assign ins_take = ins_valid && ins_ready;
   assign res_pop  = ins_take && (phase_r == OUT_SECOND || (phase_r == OUT_FIRST && !res_shape.two_beats));
-  assign body_pop = ins_take && phase_r == OUT_BODY;
+  assign body_pop = ins_take && phase_r == OUT_BODY && span_blk_left_r == '0;
+  assign blk_span_pop = ins_take && phase_r == OUT_BODY && span_blk_left_r != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -494,8 +665,19 @@ module mi_dep
       unique case (phase_r)
         OUT_FIRST:  phase_r <= res_shape.two_beats ? OUT_SECOND : OUT_FIRST;
         OUT_SECOND: phase_r <= res_shape.ends ? OUT_FIRST : OUT_BODY;
-        default:    phase_r <= body.last ? OUT_FIRST : OUT_BODY;
+        default:    phase_r <= stream.last ? OUT_FIRST : OUT_BODY;
       endcase
+    end
+  end
+
+  // A stripped frame's block beats never reach the span edit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      span_blk_left_r <= '0;
+    end else if (ins_take && phase_r == OUT_FIRST) begin
+      span_blk_left_r <= res.info.span_delete ? '0 : res.info.blk_beats;
+    end else if (blk_span_pop) begin
+      span_blk_left_r <= span_blk_left_r - 1'b1;
     end
   end
 
@@ -505,33 +687,12 @@ module mi_dep
     end
   end
 
-  // Clone beats
-  // The first clone_beats body beats of a frame go to mi_rpt as they are
-  // read, before any edit.
-  logic [RPT_BEATS_W-1:0] clone_left_r;
-  logic                   clone_send;
+  // The beats wholly inside a stripped frame's block are not in its stream,
+  // so its span is shorter by a beat for each of them.
+  logic [SHIM_LEN_W-1:0] span_words;
 
-  assign clone_send = body_pop && clone_left_r != '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      clone_left_r     <= '0;
-      o_rpt_beat_valid <= 1'b0;
-    end else begin
-      if (ins_take && phase_r == OUT_FIRST) begin
-        clone_left_r <= res.info.clone_beats;
-      end else if (clone_send) begin
-        clone_left_r <= clone_left_r - 1'b1;
-      end
-      o_rpt_beat_valid <= clone_send;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (clone_send) begin
-      o_rpt_beat <= body.data;
-    end
-  end
+  assign span_words = res.info.span_words - (res.info.span_delete ?
+      SHIM_LEN_W'(res.info.blk_beats) << $clog2(BEAT_BYTES / MD_WORD_BYTES) : '0);
 
   mi_dep_span #(
       .BEAT_BYTES(BEAT_BYTES),
@@ -551,7 +712,7 @@ module mi_dep
       .i_last  (ins_last),
       .i_delete(res.info.span_delete),
       .i_off   (res.info.span_off),
-      .i_words (res.info.span_words),
+      .i_words (span_words),
       .i_md    (res.info.md),
       .i_head  ({res.info.eg_port, res.info.qid}),
       .i_tail  (ins_err),
@@ -653,7 +814,7 @@ module mi_dep
 
   a_queue_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(win_used) <= WIN_DEPTH && 32'(body_used) <= BODY_DEPTH)
+      32'(win_used) <= WIN_DEPTH && 32'(body_used) <= BODY_DEPTH && 32'(blk_used) <= BLK_DEPTH)
   else $error("mi_dep: read-ahead queue count out of range");
 
   // Read-ahead and block sums
@@ -673,26 +834,73 @@ module mi_dep
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !summed || win_pending_r)
   else $error("mi_dep: block words summed after the window left");
 
-  // The window of a frame waits for at most the body beats of its block,
-  // and the body queue holds them. Every other beat in the queue belongs to
-  // an earlier frame, whose window is already in the window queue, so the
-  // queue drains without this frame and the read-ahead never deadlocks.
-  logic [BODY_USED_W-1:0] pending_body_r;
+  // The window of a frame waits for at most the block queue entries of its
+  // own block, and the block queue holds them. Every other entry belongs to
+  // an earlier frame, whose window is already in the window queue and whose
+  // entries leave without this frame, so the read-ahead never deadlocks. No
+  // body beat goes into the body queue while a window is held.
+  logic [BLK_USED_W-1:0] pending_blk_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_body_r <= '0;
+      pending_blk_r <= '0;
     end else if (win_push) begin
-      pending_body_r <= '0;
-    end else if (body_push && win_pending_r) begin
-      pending_body_r <= pending_body_r + 1'b1;
+      pending_blk_r <= '0;
+    end else if (blk_push && win_pending_r) begin
+      pending_blk_r <= pending_blk_r + 1'b1;
     end
   end
 
-  a_pending_body :
+  a_pending_blk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(pending_body_r) < BLOCK_BODY_BEATS && pending_body_r <= body_used)
-  else $error("mi_dep: %0d body beats ahead of a held window", pending_body_r);
+      32'(pending_blk_r) < BLK_DEPTH && pending_blk_r <= blk_used &&
+      !(body_push && win_pending_r && !win_push))
+  else $error("mi_dep: %0d block beats ahead of a held window", pending_blk_r);
+
+  // Block queue commands
+  // A command leaves with the last of its entries, so there are never more
+  // commands than entries
+  a_cmd_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!cmd_push || cmd_push_ready) && cmd_used <= blk_used)
+  else $error("mi_dep: %0d block commands for %0d entries", cmd_used, blk_used);
+
+  a_cmd_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !cmd_valid || (cmd_total != '0 && cmd_taken_r < cmd_total))
+  else $error("mi_dep: block command count out of range");
+
+  a_blk_span_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !blk_span_pop || (blk_valid && span_blk_ok))
+  else $error("mi_dep: span edit read a block beat that is not its own");
+
+  a_blk_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !blk_pop || blk_valid)
+  else $error("mi_dep: block FIFO read while empty");
+
+  // Every request with clone beats due holds an entry in the block queue
+  // until its last beat is sent, so no more than BLK_DEPTH are ever due.
+  logic [DUE_W-1:0] due_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      due_r <= '0;
+    end else begin
+      due_r <= due_r + DUE_W'(cmd_push && cmd_push_data.clone) - DUE_W'(cmd_pop && cmd.clone);
+    end
+  end
+
+  a_clone_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(due_r) <= CLONE_DUE_MAX)
+  else $error("mi_dep: %0d requests with clone beats due", due_r);
+
+  a_clone_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(ins_take && phase_r == OUT_FIRST && res.info.span_delete && res.info.clone_beats != '0) ||
+      32'(res.info.clone_beats) == 32'(res.info.blk_beats) + 32'(res.info.blk_copy))
+  else $error("mi_dep: %0d clone beats for %0d block queue entries", res.info.clone_beats,
+              res.info.blk_beats + res.info.blk_copy);
 
   a_res_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !res_push || res_push_ready)
@@ -726,7 +934,7 @@ module mi_dep
 
   a_body_pos :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(ins_take && phase_r == OUT_BODY) || body.bytes == KEEP_CNT_W'(BEAT_BYTES) || body.last)
+      !(ins_take && phase_r == OUT_BODY) || stream.bytes == KEEP_CNT_W'(BEAT_BYTES) || stream.last)
   else $error("mi_dep: short body beat before the last");
 
   a_beat_bytes :
@@ -739,8 +947,8 @@ module mi_dep
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_m_tvalid || o_m_tlast || !o_m_err)
   else $error("mi_dep: error flag before the last beat");
 
-  if (BODY_DEPTH < BLOCK_BODY_BEATS) begin : g_body_depth_check
-    $error("mi_dep: body queue below the beats past the window of the longest block");
+  if (BLK_DEPTH < BLOCK_BODY_BEATS || BLK_DEPTH > CLONE_DUE_MAX) begin : g_blk_depth_check
+    $error("mi_dep: block queue must hold the longest block and no more due requests than mi_rpt");
   end
 
   // The checksum stages need six cycles ahead of the result FIFO

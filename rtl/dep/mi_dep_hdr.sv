@@ -227,6 +227,8 @@ module mi_dep_hdr
     info.span_off    = {1'b0, shim_half, 1'b0} + INS_OFF_W'(TEL_BLOCK_BYTES);
     info.span_words  = SHIM_LEN_W'(ins_words);
     info.clone_beats = '0;
+    info.blk_beats   = i_win.blk_beats;
+    info.blk_copy    = i_win.blk_copy;
     if (strip) begin
       info.span_off   = {1'b0, shim_half, 1'b0};
       info.span_words = shim_len;

@@ -30,10 +30,19 @@ package mi_dep_pkg;
   localparam int WIN_DEPTH = 4;
   localparam int BODY_DEPTH = 16;
 
+  // Block beats past the window, at most seven wholly inside the longest
+  // block and the copy of the beat that holds its end
+  localparam int BLK_DEPTH = 8;
+  localparam int BLK_BEATS_W = $clog2(BLK_DEPTH);
+
+  // Requests with clone beats still due, as many as the tracker of mi_rpt holds
+  localparam int CLONE_DUE_MAX = 8;
+
   // Bit slices of the three FIFOs, each a block of under 60,000 cells in the
   // reduced layout
   localparam int WIN_SLICES = 4;
   localparam int BODY_SLICES = 2;
+  localparam int BLK_SLICES = 2;
   localparam int RES_SLICES = 4;
 
   // ===========================================================================
@@ -75,15 +84,19 @@ package mi_dep_pkg;
 
   // First one or two beats of a frame as received, with what the read-ahead
   // found up to the end of the telemetry block: the frame ended before the
-  // block did (cut), and the ones' complement sum of the block words in the
-  // beats past the window. The sum is the low field, because it reaches the
-  // window queue a few cycles after the rest.
+  // block did (cut), the beats past the window that went to the block queue
+  // (blk_beats wholly inside the block, and blk_copy for the copy of the beat
+  // that holds its end), and the ones' complement sum of the block words in
+  // the beats past the window. The sum is the low field, because it reaches
+  // the window queue a few cycles after the rest.
   typedef struct packed {
-    window_t           data;
-    dep_shape_t        shape;
-    logic              cut;
-    logic [TAG_W-1:0]  tag;
-    logic [HALF_W-1:0] body_sum;
+    window_t                data;
+    dep_shape_t             shape;
+    logic                   cut;
+    logic [BLK_BEATS_W-1:0] blk_beats;
+    logic                   blk_copy;
+    logic [TAG_W-1:0]       tag;
+    logic [HALF_W-1:0]      body_sum;
   } dep_win_t;
 
   localparam int WIN_HEAD_W = $bits(dep_win_t) - HALF_W;
@@ -98,8 +111,9 @@ package mi_dep_pkg;
   } dep_hdr_t;
 
   // What the span edit needs for the rest of the frame: span_words words
-  // inserted (the metadata) or deleted at byte span_off, and the number of
-  // beats past the window that follow a report request on the clone stream
+  // inserted (the metadata) or deleted at byte span_off, the number of beats
+  // past the window that follow a report request on the clone stream, and
+  // the block queue entries of the frame
   typedef struct packed {
     dep_shape_t              shape;
     logic                    early_err;
@@ -108,6 +122,8 @@ package mi_dep_pkg;
     logic [SHIM_LEN_W-1:0]   span_words;
     logic [MD_BYTES*8-1:0]   md;
     logic [RPT_BEATS_W-1:0]  clone_beats;
+    logic [BLK_BEATS_W-1:0]  blk_beats;
+    logic                    blk_copy;
     logic [PORT_W-1:0]     eg_port;
     logic [QID_W-1:0]      qid;
   } dep_info_t;
