@@ -654,7 +654,8 @@ module mi_dep
   end
 
   assign ins_take = ins_valid && ins_ready;
-  assign res_pop  = ins_take && (phase_r == OUT_SECOND || (phase_r == OUT_FIRST && !res_shape.two_beats));
+  assign res_pop  = ins_take && (phase_r == OUT_SECOND ||
+      (phase_r == OUT_FIRST && (!res_shape.two_beats || res.info.skip_second)));
   assign body_pop = ins_take && phase_r == OUT_BODY && span_blk_left_r == '0;
   assign blk_span_pop = ins_take && phase_r == OUT_BODY && span_blk_left_r != '0;
 
@@ -663,7 +664,12 @@ module mi_dep
       phase_r <= OUT_FIRST;
     end else if (ins_take) begin
       unique case (phase_r)
-        OUT_FIRST:  phase_r <= res_shape.two_beats ? OUT_SECOND : OUT_FIRST;
+        OUT_FIRST: begin
+          phase_r <= OUT_FIRST;
+          if (res_shape.two_beats) begin
+            phase_r <= res.info.skip_second ? OUT_BODY : OUT_SECOND;
+          end
+        end
         OUT_SECOND: phase_r <= res_shape.ends ? OUT_FIRST : OUT_BODY;
         default:    phase_r <= stream.last ? OUT_FIRST : OUT_BODY;
       endcase
@@ -687,12 +693,15 @@ module mi_dep
     end
   end
 
-  // The beats wholly inside a stripped frame's block are not in its stream,
-  // so its span is shorter by a beat for each of them.
+  // The beats wholly inside a stripped frame's block, the second window beat
+  // among them, are not in its stream, so its span is shorter by a beat for
+  // each of them.
   logic [SHIM_LEN_W-1:0] span_words;
+  logic [BLK_COUNT_W-1:0] span_skipped;
 
+  assign span_skipped = BLK_COUNT_W'(res.info.blk_beats) + BLK_COUNT_W'(res.info.skip_second);
   assign span_words = res.info.span_words - (res.info.span_delete ?
-      SHIM_LEN_W'(res.info.blk_beats) << $clog2(BEAT_BYTES / MD_WORD_BYTES) : '0);
+      SHIM_LEN_W'(span_skipped) << $clog2(BEAT_BYTES / MD_WORD_BYTES) : '0);
 
   mi_dep_span #(
       .BEAT_BYTES(BEAT_BYTES),

@@ -229,6 +229,8 @@ module mi_dep_hdr
     info.clone_beats = '0;
     info.blk_beats   = i_win.blk_beats;
     info.blk_copy    = i_win.blk_copy;
+    info.skip_second = strip && !i_win.shape.ends && 32'(i_entry.meta.shim_off) <= BEAT_BYTES &&
+        32'(block_end) >= WIN_BYTES;
     if (strip) begin
       info.span_off   = {1'b0, shim_half, 1'b0};
       info.span_words = shim_len;

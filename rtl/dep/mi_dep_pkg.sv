@@ -112,8 +112,9 @@ package mi_dep_pkg;
 
   // What the span edit needs for the rest of the frame: span_words words
   // inserted (the metadata) or deleted at byte span_off, the number of beats
-  // past the window that follow a report request on the clone stream, and
-  // the block queue entries of the frame
+  // past the window that follow a report request on the clone stream, the
+  // block queue entries of the frame, and whether the second window beat
+  // lies wholly inside a stripped block
   typedef struct packed {
     dep_shape_t              shape;
     logic                    early_err;
@@ -124,6 +125,7 @@ package mi_dep_pkg;
     logic [RPT_BEATS_W-1:0]  clone_beats;
     logic [BLK_BEATS_W-1:0]  blk_beats;
     logic                    blk_copy;
+    logic                    skip_second;
     logic [PORT_W-1:0]     eg_port;
     logic [QID_W-1:0]      qid;
   } dep_info_t;
