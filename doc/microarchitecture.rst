@@ -266,12 +266,16 @@ request carries the window as received and the clone length. A sink export
 clones more than the window, and its later bytes follow on the clone beat
 stream (``o_rpt_beat_valid``, ``o_rpt_beat``): beats 2 up to
 ceil(clone length / 128) - 1 of the frame as received, in order, one per
-cycle at most, each after its request. mi_dep sends them as it reads those
-beats for the output, so they can follow later requests, and every beat
-belongs to the oldest request that still lacks beats. mi_rpt discards the
-beats of a request that it dropped. mi_rpt tracks up to eight requests
-whose clone beats are still due, so mi_dep must not send a ninth such
-request before the last beat of the oldest.
+cycle at most, each after its request. mi_dep sends them from its block
+queue (section 6.5) as they reach its head, independent of the output, so
+they can follow later requests, and every beat belongs to the oldest
+request that still lacks beats. mi_rpt discards the beats of a request that
+it dropped. mi_rpt tracks up to eight requests whose clone beats are still
+due, so mi_dep must not send a ninth such request before the last beat of
+the oldest. Every such request holds at least one entry in the block queue
+of eight entries until its last beat is sent, and a frame's request leaves
+at least two cycles after its last entry was pushed, so at most eight are
+ever due.
 
 5.6 Telemetry blocks
 --------------------
@@ -281,7 +285,8 @@ into the block FIFO (``u_block``, mi_fifo_dw of HRF_DEPTH entries): the
 block flag, the shim offset, the shim length as received and the tag.
 mi_dep takes the head entry when it reads the first beat of a frame from
 the delay line, so it knows where the frame's block ends before it reads
-the frame's later beats. An entry is held from the parser output until that
+the frame's later beats, and routes the beats that lie wholly inside the
+block away from the span edit (section 6.5). An entry is held from the parser output until that
 read, while its frame is counted against the header-result credits, so the
 FIFO never overflows. The deparser's read of a frame waits for its entry,
 which arrives PRS_LAT cycles after its slot, long before the header result
@@ -403,7 +408,7 @@ mi_dep also has the block FIFO pop side (``i_blk_valid``, ``i_blk``,
 inserted or *D* words deleted at a byte offset, with one shifter across two
 beats. A transit frame inserts its hop words at ``meta.shim_off`` + 12, a
 stripped sink frame deletes its shim length in words at ``meta.shim_off``,
-and input beats that lie wholly inside a deleted span are read and dropped.
+and input beats that lie wholly inside a deleted span never reach it.
 The sink checksum update needs the sum of the removed words, which can
 reach the tenth beat, before the first beat leaves. The read-ahead
 therefore sums, for each beat past the window, its 16-bit words below the
@@ -425,15 +430,33 @@ for it. A window whose block ends in the window, or which has no block,
 carries a zero sum and does not wait, so frames without a deep block see
 the release timing.
 
-The longest block ends at byte 1,274 at most (shim offset 254), in the
-tenth beat, so a window waits for at most the eight beats past the window
-that its block spans. The body queue holds 16 beats. Every other beat in
-it belongs to an earlier frame, whose window is already in the window
-queue and whose beats leave without this frame, so the read-ahead cannot
-deadlock. An assertion bounds the body beats of a held window below eight.
-With a backlog, a deep window that follows short frames can leave the
-output idle for up to 13 cycles (eight beats, three sum stages and two
-queue stages), once for each such frame.
+The read-ahead sorts the beats past the window into two queues. A beat
+that lies wholly inside the block (128(*j* + 1) <= *E* for beat *j*, *E*
+the block end) and is not the frame's last goes to the block queue (eight
+entries). Every other beat goes to the body queue (16 beats), and the
+first of them that still holds block bytes is also copied into the block
+queue, because a sink export clones it. The window entry carries the
+number of block beats and the copy flag. The longest block ends at byte
+1,274 at most (shim offset 254), in the tenth beat, so a frame has at most
+seven block beats and one copy, and its window waits for nothing else.
+Every other entry in the block queue belongs to an earlier frame, whose
+window is already in the window queue and whose entries leave without this
+frame, so the read-ahead cannot deadlock. An assertion bounds the block
+entries of a held window below eight and checks that no body beat enters
+while a window is held. With a backlog, a deep window that follows short
+frames can leave the output idle for up to 13 cycles (eight beats, three
+sum stages and two queue stages), once for each such frame.
+
+One cycle after launch, when the header pipeline has registered whether
+the frame is stripped and whether it sends a report, a frame with block
+queue entries pushes a command into the command FIFO (eight entries). The
+head command owns the head of the block queue. A stripped frame's entries
+leave at one per cycle as soon as they reach the head, to the clone beat
+stream when the frame sends a report and otherwise dropped, so they never
+delay its output. Any other frame's block beats are read by the span edit
+after the window and before the body queue, and its copy is dropped behind
+them. A command leaves with the last of its entries, so the command FIFO
+never holds more commands than the block queue holds entries.
 
 The span edit (``mi_dep_span``) takes the frame as a stream of beats with
 the span, the metadata and the first-beat fields on the first beat. A span
@@ -447,7 +470,11 @@ takes the unshifted byte ahead of the span, an inserted byte or the shifted
 byte, by the lane masks of the span offset, and the output keep is applied
 before the output register. A frame with no words passes unshifted.
 
-A deleting frame reads input beats 0 to *q* without an output beat. Its
+The span edit sees a stripped frame without its block beats, and without
+its second window beat when the shim starts in the first beat and the
+block reaches past the window. mi_dep shortens the span by 32 words for
+each beat left out, so *q* is 0 or 1 for every stripped frame. A deleting
+frame reads input beats 0 to *q* without an output beat. Its
 first two output beats leave after the beats that carried the bytes ahead
 of the span, so the first two input beats of such a frame are held in two
 registers. At the last input beat the output holds ``i_bytes`` + 4\ *I*
@@ -472,10 +499,10 @@ Insertion of *I*      Same cycle              *M* + 1, or *M* + 2 with the flush
 Deletion of *D*       *q* + 1 cycles later    *M* + 1 - *q*, or *M* - *q* with no flush beat
 ====================  ======================  ============================================
 
-A sink frame's first output beat therefore leaves *q* + 1 cycles later than
-that of a transit frame, because the body queue gives one beat per cycle.
-Blocks of up to 124 bytes (*q* = 0) add one cycle and blocks of up to 252
-bytes add two.
+A stripped frame's first output beat therefore leaves one or two cycles
+later than that of a transit frame, one when the bytes from the block end
+up to the end of the first output beat lie in a single beat of its stream
+and two otherwise, whatever the block length.
 
 The granule select comes from a register on every beat but the first beat
 of an inserting frame, where it is -\ *I* modulo 32 from the result at the
@@ -489,9 +516,10 @@ count of the last beat is one 9-bit add of ``i_bytes`` and a per-frame
 constant. The span edit keeps the one registered output of the inserter it
 replaces, so DEP_LAT is unchanged.
 
-mi_dep sends the first ``clone_beats`` body beats of a frame to mi_rpt on
-the clone beat stream in the cycle after it reads each from the body
-queue, registered and as received, before any edit.
+mi_dep sends a stripped frame's block queue entries to mi_rpt on the clone
+beat stream in the cycle after it takes each from the block queue,
+registered and as received, before any edit. An assertion checks that
+their number equals the frame's ``clone_beats``.
 
 6.6 mi_rpt
 ----------
