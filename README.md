@@ -125,6 +125,7 @@ stages.
 | --- | --- | --- | --- |
 | Latency, first beat in to first beat out, isolated frames | at most 96 cycles | 93 to 94 cycles | make test (top_latency) |
 | Latency spread across three programs | at most 2 cycles | 0 cycles | make test (top_latency_programs) |
+| Latency of isolated stripped sink frames | at most 96 cycles, within 2 cycles of transit frames | 94 to 96 cycles, 2 cycles above transit at most | make test (top_sink_latency) |
 | Throughput with 12-word insertion, 60 to 300 bytes | at least 200 Gb/s | 311.3 Gb/s | make test (top_sweep) |
 | Throughput with 12-word insertion, 60 to 300 bytes sent 30 times, scrub at its reset interval and a table write every 1,000 frames | at least 200 Gb/s | 311.3 Gb/s, 7,230 frames, none lost | make test (top_sweep_maint) |
 | Throughput with 12-word insertion, 2,000 frames of random length from 60 to 9,216 bytes | at least 200 Gb/s | 365.2 Gb/s, no frame lost | make test (top_throughput_random) |
