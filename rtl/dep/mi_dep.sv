@@ -43,7 +43,6 @@ module mi_dep
   localparam int BODY_USED_W = $clog2(BODY_DEPTH + 1);
   localparam int RES_USED_W = $clog2(RES_DEPTH + 1);
   localparam int BLK_USED_W = $clog2(BLK_DEPTH + 1);
-  localparam int BLK_COUNT_W = $clog2(BLK_DEPTH + 1);
   localparam int DUE_W = $clog2(CLONE_DUE_MAX + 1);
 
   // Beats past the window up to the end of the longest block
@@ -165,9 +164,9 @@ module mi_dep
         POS_FIRST:  fetch_move = !close || win_push_ready;
         POS_SECOND: fetch_move = !close || win_push_ready;
         default: begin
-        fetch_move = (to_blk ? blk_push_ready : body_push_ready && (!blk_copy || blk_push_ready)) &&
+          fetch_move = (to_blk ? blk_push_ready : body_push_ready && (!blk_copy || blk_push_ready)) &&
             (!close || win_push_ready);
-      end
+        end
       endcase
     end
   end
@@ -249,9 +248,9 @@ module mi_dep
       default:    win_push_window = {second_beat_r, first_beat_r};
     endcase
 
-    blk_push                = fetch_move && fetch_pos_r == POS_BODY && (to_blk || blk_copy);
-    win_push_blk_beats      = '0;
-    win_push_blk_copy       = 1'b0;
+    blk_push           = fetch_move && fetch_pos_r == POS_BODY && (to_blk || blk_copy);
+    win_push_blk_beats = '0;
+    win_push_blk_copy  = 1'b0;
     if (fetch_pos_r == POS_BODY) begin
       win_push_blk_beats = blk_count_r + BLK_BEATS_W'(to_blk);
       win_push_blk_copy  = blk_copy;
@@ -264,20 +263,15 @@ module mi_dep
     body_push_data.late_err = fetch_beat_r.last && fetch_beat_r.late_err;
   end
 
-  assign to_blk   = 32'(fetch_remain_r) >= BEAT_BYTES && !fetch_beat_r.last;
+  assign to_blk = 32'(fetch_remain_r) >= BEAT_BYTES && !fetch_beat_r.last;
   assign blk_copy = !to_blk && fetch_remain_r != '0;
 
   // Window fields other than the block sum, in the field order of
-  // dep_win_t. A window that waited for body beats (deep) takes its sum from
-  // its own queue, and every other window has none, so only deep windows
-  // wait for the sum pipeline.
+  // dep_win_t. A window that waited for beats past the window (deep) takes
+  // its sum from its own queue, and every other window has none, so only
+  // deep windows wait for the sum pipeline.
   assign win_push_head = {
-    win_push_window,
-    win_push_shape,
-    win_push_cut,
-    win_push_blk_beats,
-    win_push_blk_copy,
-    blk_tag_r
+    win_push_window, win_push_shape, win_push_cut, win_push_blk_beats, win_push_blk_copy, blk_tag_r
   };
 
   mi_fifo_sliced #(
@@ -508,28 +502,21 @@ module mi_dep
   // go to the clone stream as they reach the head, whether or not the span
   // edit has started the frame. Any other frame's block beats are read by the
   // span edit, and its copy is dropped behind them.
-  typedef struct packed {
-    logic                   strip;
-    logic                   clone;
-    logic [BLK_BEATS_W-1:0] beats;
-    logic                   copy;
-  } blk_cmd_t;
-
-  logic                   launch_r;
-  logic [BLK_BEATS_W-1:0] launch_beats_r;
-  logic                   launch_copy_r;
-  logic                   cmd_push;
-  logic                   cmd_push_ready;
-  blk_cmd_t               cmd_push_data;
-  logic                   cmd_valid;
-  logic                   cmd_pop;
-  blk_cmd_t               cmd;
-  logic [ BLK_USED_W-1:0] cmd_used;
-  logic [BLK_COUNT_W-1:0] cmd_taken_r;
-  logic [BLK_COUNT_W-1:0] cmd_total;
-  logic                   blk_span_pop;
-  logic                   blk_own_pop;
-  logic                   span_blk_ok;
+  logic                       launch_r;
+  logic     [BLK_BEATS_W-1:0] launch_beats_r;
+  logic                       launch_copy_r;
+  logic                       cmd_push;
+  logic                       cmd_push_ready;
+  blk_cmd_t                   cmd_push_data;
+  logic                       cmd_valid;
+  logic                       cmd_pop;
+  blk_cmd_t                   cmd;
+  logic     [ BLK_USED_W-1:0] cmd_used;
+  logic     [ BLK_USED_W-1:0] cmd_taken_r;
+  logic     [ BLK_USED_W-1:0] cmd_total;
+  logic                       blk_span_pop;
+  logic                       blk_own_pop;
+  logic                       span_blk_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -569,11 +556,11 @@ module mi_dep
       .o_used      (cmd_used)
   );
 
-  assign cmd_total   = BLK_COUNT_W'(cmd.beats) + BLK_COUNT_W'(cmd.copy);
-  assign span_blk_ok = cmd_valid && !cmd.strip && cmd_taken_r < BLK_COUNT_W'(cmd.beats);
-  assign blk_own_pop = cmd_valid && blk_valid && (cmd.strip || cmd_taken_r >= BLK_COUNT_W'(cmd.beats));
-  assign blk_pop     = blk_span_pop || blk_own_pop;
-  assign cmd_pop     = blk_pop && cmd_taken_r == cmd_total - 1'b1;
+  assign cmd_total = BLK_USED_W'(cmd.beats) + BLK_USED_W'(cmd.copy);
+  assign span_blk_ok = cmd_valid && !cmd.strip && cmd_taken_r < BLK_USED_W'(cmd.beats);
+  assign blk_own_pop = cmd_valid && blk_valid && (cmd.strip || cmd_taken_r >= BLK_USED_W'(cmd.beats));
+  assign blk_pop = blk_span_pop || blk_own_pop;
+  assign cmd_pop = blk_pop && cmd_taken_r == cmd_total - 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -608,23 +595,23 @@ module mi_dep
   // ===========================================================================
   // Output sequencing
   // ===========================================================================
-  out_phase_e                  phase_r;
-  logic                        early_err_r;
-  logic                        ins_valid;
-  logic                        ins_ready;
-  logic                        ins_take;
-  logic       [    DATA_W-1:0] ins_data;
-  logic       [KEEP_CNT_W-1:0] ins_bytes;
-  logic                        ins_last;
-  logic                        ins_err;
-  logic                        built_valid;
-  logic                        built_ready;
-  dep_out_t                    built;
-  logic       [    KEEP_W-1:0] built_keep;
+  out_phase_e                   phase_r;
+  logic                         early_err_r;
+  logic                         ins_valid;
+  logic                         ins_ready;
+  logic                         ins_take;
+  logic       [     DATA_W-1:0] ins_data;
+  logic       [ KEEP_CNT_W-1:0] ins_bytes;
+  logic                         ins_last;
+  logic                         ins_err;
+  logic                         built_valid;
+  logic                         built_ready;
+  dep_out_t                     built;
+  logic       [     KEEP_W-1:0] built_keep;
 
-  dep_shape_t                  res_shape;
+  dep_shape_t                   res_shape;
   logic       [BLK_BEATS_W-1:0] span_blk_left_r;
-  dep_beat_t                   stream;
+  dep_beat_t                    stream;
 
   assign res_shape = res.info.shape;
   assign stream    = span_blk_left_r != '0 ? blk : body;
@@ -697,11 +684,13 @@ module mi_dep
   // among them, are not in its stream, so its span is shorter by a beat for
   // each of them.
   logic [SHIM_LEN_W-1:0] span_words;
-  logic [BLK_COUNT_W-1:0] span_skipped;
+  logic [BLK_USED_W-1:0] span_skipped;
 
-  assign span_skipped = BLK_COUNT_W'(res.info.blk_beats) + BLK_COUNT_W'(res.info.skip_second);
+  assign span_skipped = BLK_USED_W'(res.info.blk_beats) + BLK_USED_W'(res.info.skip_second);
   assign span_words = res.info.span_words - (res.info.span_delete ?
-      SHIM_LEN_W'(span_skipped) << $clog2(BEAT_BYTES / MD_WORD_BYTES) : '0);
+      SHIM_LEN_W'(span_skipped) << $clog2(
+      BEAT_BYTES / MD_WORD_BYTES
+  ) : '0);
 
   mi_dep_span #(
       .BEAT_BYTES(BEAT_BYTES),
@@ -908,8 +897,12 @@ module mi_dep
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(ins_take && phase_r == OUT_FIRST && res.info.span_delete && res.info.clone_beats != '0) ||
       32'(res.info.clone_beats) == 32'(res.info.blk_beats) + 32'(res.info.blk_copy))
-  else $error("mi_dep: %0d clone beats for %0d block queue entries", res.info.clone_beats,
-              res.info.blk_beats + res.info.blk_copy);
+  else
+    $error(
+        "mi_dep: %0d clone beats for %0d block queue entries",
+        res.info.clone_beats,
+        res.info.blk_beats + res.info.blk_copy
+    );
 
   a_res_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !res_push || res_push_ready)

@@ -221,14 +221,14 @@ module mi_dep_hdr
   end
 
   always_comb begin
-    info.shape       = i_win.shape;
-    info.early_err   = i_entry.meta.rx != '0;
+    info.shape = i_win.shape;
+    info.early_err = i_entry.meta.rx != '0;
     info.span_delete = strip;
-    info.span_off    = {1'b0, shim_half, 1'b0} + INS_OFF_W'(TEL_BLOCK_BYTES);
-    info.span_words  = SHIM_LEN_W'(ins_words);
+    info.span_off = {1'b0, shim_half, 1'b0} + INS_OFF_W'(TEL_BLOCK_BYTES);
+    info.span_words = SHIM_LEN_W'(ins_words);
     info.clone_beats = '0;
-    info.blk_beats   = i_win.blk_beats;
-    info.blk_copy    = i_win.blk_copy;
+    info.blk_beats = i_win.blk_beats;
+    info.blk_copy = i_win.blk_copy;
     info.skip_second = strip && !i_win.shape.ends && 32'(i_entry.meta.shim_off) <= BEAT_BYTES &&
         32'(block_end) >= WIN_BYTES;
     if (strip) begin

@@ -116,19 +116,28 @@ package mi_dep_pkg;
   // block queue entries of the frame, and whether the second window beat
   // lies wholly inside a stripped block
   typedef struct packed {
-    dep_shape_t              shape;
-    logic                    early_err;
-    logic                    span_delete;
-    logic [INS_OFF_W-1:0]    span_off;
-    logic [SHIM_LEN_W-1:0]   span_words;
-    logic [MD_BYTES*8-1:0]   md;
-    logic [RPT_BEATS_W-1:0]  clone_beats;
-    logic [BLK_BEATS_W-1:0]  blk_beats;
-    logic                    blk_copy;
-    logic                    skip_second;
-    logic [PORT_W-1:0]     eg_port;
-    logic [QID_W-1:0]      qid;
+    dep_shape_t             shape;
+    logic                   early_err;
+    logic                   span_delete;
+    logic [INS_OFF_W-1:0]   span_off;
+    logic [SHIM_LEN_W-1:0]  span_words;
+    logic [MD_BYTES*8-1:0]  md;
+    logic [RPT_BEATS_W-1:0] clone_beats;
+    logic [BLK_BEATS_W-1:0] blk_beats;
+    logic                   blk_copy;
+    logic                   skip_second;
+    logic [PORT_W-1:0]      eg_port;
+    logic [QID_W-1:0]       qid;
   } dep_info_t;
+
+  // Block queue command of a frame: stripped, sends a report, block beats
+  // and copy
+  typedef struct packed {
+    logic                   strip;
+    logic                   clone;
+    logic [BLK_BEATS_W-1:0] beats;
+    logic                   copy;
+  } blk_cmd_t;
 
   // Edited window
   typedef struct packed {
