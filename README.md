@@ -5,7 +5,9 @@ network telemetry transit node, written in SystemVerilog. It takes one frame
 per cycle on a 1,024-bit AXI4-Stream bus at 360 MHz, parses it, runs six
 match-action stages with stateful register arrays, inserts up to 48 bytes of
 per-hop metadata, updates lengths and checksums, and raises change-triggered
-reports for 65,536 flows on a second stream.
+reports for 65,536 flows on a second stream. At the last hop of a telemetry
+domain it can instead strip the whole telemetry block, restore the carrier
+and export the stack to the collector in reports of up to eleven beats.
 
 ```
  s_axis ──► mi_rx ──┬─► delay line (mi_fifo_dw) ─────────────────────────────┐
@@ -75,36 +77,41 @@ The following features are in the RTL and run at the top level.
 | Unit | Feature |
 | --- | --- |
 | mi_rx | Sideband capture, runt, giant, keep and abort errors, early and late errors, delay line, header-result credits, maintenance slots |
-| mi_prs | 64-entry ternary parse graph in two banks, twelve steps, container extraction, header-path length |
+| mi_prs | 64-entry ternary parse graph in two banks, twelve steps, container extraction, header-path length, sink bit of the control word from SINK_PORTS |
 | mi_stage | Exact match of 4,096 keys in two cuckoo banks, 64-entry ternary match, 32 action programs of 16 operations, stateful ALU with forwarding |
-| mi_tmd | Hop latency across the 2^48 wrap, queue and port averages, 1 to 12 metadata words, hop count and MTU decisions |
-| mi_fw | 65,536 flow records, bucket, new, eviction, refresh and hysteresis reasons |
-| mi_dep | Container write-back, word-granular insertion and deletion across beats, lengths and incremental checksums, output register slice |
-| mi_rpt | Report frames from four collector templates, sequence numbers, token buckets, report FIFO, output register slice |
-| mi_csr | AXI4-Lite slave, indirect table access, reset sweep, scrubber, counters, ECC log, interrupt |
+| mi_tmd | Hop latency across the 2^48 wrap, queue and port averages, 1 to 12 metadata words, hop count and MTU decisions, sink decision and sink errors |
+| mi_fw | 65,536 flow records, bucket, new, eviction, refresh and hysteresis reasons, sink export reason joined to them |
+| mi_dep | Container write-back, word-granular insertion and deletion across beats, lengths and incremental checksums, sink strip of blocks up to 1,020 bytes ending up to the tenth beat (carrier restore, block sums taken in the read-ahead, block queue), export clone stream, output register slice |
+| mi_rpt | Report frames of one to eleven beats from four collector templates, report header version 2, sequence numbers, token buckets counted in beats, report FIFO of beats, output register slice |
+| mi_csr | AXI4-Lite slave, indirect table access, reset sweep, scrubber, counters (sink frames stripped and sink errors among them), ECC log, interrupt |
 
 ## Results
 
-This tree is release 1.0. Every feature of the specification is in the RTL
-and runs at the top level, every target measured by simulation is met, and
-no test of `dv/tests.txt` is a known failure. The RTL is that of the
-release (last changed in commit d64c237), with the fixes of a reading of
-the release RTL (Design Review, section 4). On it, `make synth` found no
-negative setup slack at the slow corner, including every reset path, and no
-unit boundary past the rule. mi_csr and mi_tmd passed `make pnr`. Every
-control output is known after reset from X with the whole reduced top as
-one netlist and with each of the eight units as its netlist, seven of those
-units passed their lists of top-level tests as netlists, the full-size walk
-tests passed, and `.ci/run` held to two cores passed in 47.7 minutes.
+Release 1.0, the transit node, is tagged v1.0. Its RTL was last changed
+in commit d64c237. Since then sink mode (Datasheet, section 6.5) and
+beat-granular reports (Datasheet, section 9) have been added, and the RTL
+duplication that release 1.0 listed has been removed. Every unit has
+changed since release 1.0, as the following table gives.
 
-The release misses the following evidence, each listed with its reason and
-best figures in Known issues: the layout of mi_fw, whose detailed routing
-stopped out of memory at the 18 GB cap in all three attempts; the layouts
-of mi_rx and of the hierarchical mi_stage and mi_rpt, which were not run on
-this RTL; top_smoke_reduced on the whole reduced top's netlist, whose
-Verilator build does not fit in 18 GB; and the test list of mi_dep as a
-netlist, whose Verilator build was stopped unfinished twice. mi_prs and
-mi_dep are not laid out.
+| Unit | Changed since release 1.0 |
+| --- | --- |
+| mi_rx | Keep helpers taken from mi_pkg, register file on the shared register slave |
+| mi_prs | Sink bit of the control word, parse bank registers on the shared register slave |
+| mi_stage | CTRL operation over 13 control bits, stateful ALU write port shared with mi_fw_rec, register file on the shared register slave |
+| mi_tmd | Sink decision, SINK_PORTS register |
+| mi_fw | Sink export reason, flow-record write port shared with mi_sal |
+| mi_dep | Span edit in place of the inserter, sink strip, block sums, block queue, clone stream |
+| mi_rpt | Beat-granular report path, report header version 2, shared carry-save checksum adder |
+| mi_csr | Sink counters, global and table registers on the shared register slave |
+| mi_top | Block FIFO, one register-bus request register per unit |
+
+The simulation figures below are of this tree. The synthesis figures of
+release 1.0, its layouts and its gate-level checks are of the release RTL
+and are kept as the release's record. They do not describe this tree. On
+this tree `make synth` has been run for mi_rx, mi_prs, mi_tmd, mi_fw,
+mi_rpt and mi_csr (section Synthesis), and not yet for mi_dep, mi_stage and
+the top (Known issues). Layouts and gate-level checks wait for the release
+after the later work.
 
 The layouts and the gate-level checks are of the reduced configuration
 (`MI_REDUCED`, Datasheet, section 1): one match-action stage in place of
