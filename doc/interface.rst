@@ -318,13 +318,15 @@ beats. While the input is held off between frames, it holds DL_BEATS.
 
 The deparser takes beats and header results ahead of the output, and goes
 on taking them while the output is held not ready until its own buffers
-are full. They hold at most 45 beats (the first one or two beats of up to
-12 frames, 16 later beats, two beats on their way in and three output
-beats) and the header results of at most 11 frames. When the output is
-held not ready from a time when the block holds no frame, and no
-maintenance slot is pending, ``o_s_tready`` stays high until DL_BEATS
-beats or HRF_DEPTH frames have been accepted, and the input takes no more
-than DL_BEATS + 45 stored beats and HRF_DEPTH + 11 frames in all.
+are full. They hold at most 54 beats (the first one or two beats of up to
+12 frames, 16 later beats, 8 beats that lie wholly inside a telemetry
+block, the second beat of a frame whose window waits for the end of its
+block, two beats on their way in and three output beats) and the header
+results of at most 11 frames. When the output is held not ready from a time
+when the block holds no frame, and no maintenance slot is pending,
+``o_s_tready`` stays high until DL_BEATS beats or HRF_DEPTH frames have
+been accepted, and the input takes no more than DL_BEATS + 54 stored beats
+and HRF_DEPTH + 11 frames in all.
 
 4. Header Processing
 ====================

@@ -339,6 +339,34 @@ sink_latency        Isolated frames of 64 to 1,500 bytes whose blocks end in the
                     within 2 cycles of the same frame as a transit frame.
 ==================  ========================================================================
 
+The edit, error and reset tests of sink mode are listed in the following
+table, with the same checks.
+
+==================  ========================================================================
+Test                Stimulus and checks
+==================  ========================================================================
+sink_round_trip     Frames as a source receives them (IPv4 and IPv6, UDP and TCP
+                    carriers, plain and inside VXLAN and GENEVE, UDP checksum zero and
+                    nonzero), instrumented as a source sends them, passed through one to
+                    six transit hops of the model with varied bitmaps (as many as the MTU
+                    allows on port 3), then sent into the block as sink frames. Every
+                    output must equal the frame the source received, byte for byte.
+sink_blocks         Blocks ending in the first beat, before, at and past byte 256, in the
+                    tenth beat and at the frame's last byte, behind IPv4 and IPv6, UDP
+                    and TCP carriers and VXLAN and GENEVE tunnels.
+sink_errors         Shim lengths 0 to 2, blocks past the header-path length and past a
+                    received frame shorter than its IP length, shim type or telemetry
+                    version other than 1. SINK_ERR and SINK_STRIP must match the model.
+sink_mixed          Transit and sink frames interleaved on one port, the sink bit set and
+                    cleared by CTRL operations, SINK_PORTS on some ports only, and a table
+                    write racing the frames.
+sink_late           Sink frames with a giant or late keep error: stripped, ``o_m_err`` on
+                    the last beat, and the export sent.
+sink_reset          A reset in mid sink frame on s_axis, on m_axis and on r_axis, each
+                    followed by a frame and a register access in the first cycle that the
+                    port accepts.
+==================  ========================================================================
+
 5. Ports and Reset
 ==================
 
@@ -721,7 +749,7 @@ frames of one kind arrive back to back with no maintenance pending:
 nine-beat frames (1,025 to 1,100 bytes), then two-beat frames, then
 one-beat frames. ``o_s_tready`` must stay high until DL_BEATS beats or
 HRF_DEPTH frames have been taken, no output beat may leave, and the input
-must then hold the frames off with no more than DL_BEATS + 45 beats and
+must then hold the frames off with no more than DL_BEATS + 54 beats and
 HRF_DEPTH + 11 frames taken (datasheet, section 3.5). Once the input is
 held off, the delay line must hold DL_BEATS - 1 beats when a frame is open
 at the input, because its newest beat waits in the receive unit, and

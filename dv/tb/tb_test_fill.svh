@@ -11,7 +11,7 @@
 
   // Storage behind the report FIFO, in beats, and the delay line
   localparam int FILL_REPORT_PATH = 2;
-  localparam int FILL_DEPARSER_BEATS = 45;
+  localparam int FILL_DEPARSER_BEATS = 54;
   localparam int FILL_DEPARSER_RESULTS = 11;
 
   // ==========================================================================
@@ -126,7 +126,7 @@
   // beat taken and every frame started still has its header result. With no
   // maintenance, o_s_tready must stay high until DL_BEATS beats or
   // HRF_DEPTH frames have been taken, and the input must then hold the
-  // frames off with no more than DL_BEATS + 45 beats and HRF_DEPTH + 11
+  // frames off with no more than DL_BEATS + 54 beats and HRF_DEPTH + 11
   // frames taken. Once the input is held off, the beats that count against
   // the delay line, which are the ones in it and the newest beat of a frame
   // held off in its middle, must number DL_BEATS, or else the header-result

@@ -87,7 +87,7 @@ The following features are in the RTL and run at the top level.
 
 ## Results
 
-Release 1.0, the transit node, is tagged v1.0. Its RTL was last changed
+Release 1.0, the transit node, ends at commit 876ff35. Its RTL was last changed
 in commit d64c237. Since then sink mode (Datasheet, section 6.5) and
 beat-granular reports (Datasheet, section 9) have been added, and the RTL
 duplication that release 1.0 listed has been removed. Every unit has
@@ -412,6 +412,12 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
+| mi_dep, mi_stage and the top not synthesized on this tree (make synth) | mi_dep changed last, and its synthesis takes about 80 minutes (20:51 of Yosys over five runs and 58:58 of timing on the release RTL), which did not fit in the time left after the change. A run on an earlier sink tree stopped in elaboration, because a search of the header instances passed the unroll limit of slang; the search was rewritten and the new code reads in Yosys, but has not been timed. mi_stage was still running when this tree was submitted. The new logic of mi_dep (block sums, block queue, span edit, carrier search) therefore has no timing figure, and the README's mi_dep row is that of release 1.0. |
+| Stripped sink frames one or two cycles slower than DEP_LAT in mi_dep (dep_sink, dep_sink_reduced) | The span edit takes one beat a cycle, and output beat 0 of a stripped frame needs the bytes from the block end on, which can lie in two body beats, so a stripped frame's first beat leaves one or two cycles after a transit frame's. At the top level isolated sink frames measure 94 to 96 cycles against 93 to 94 for transit frames, within the 96-cycle target and the 2-cycle spread with no cycle to spare. The unit tests require exactly DEP_LAT and stay in the known failures. Taking the two beats in one cycle needs a prefetch register in front of the body queue and a wider first take of the span edit. |
+| Report requests waiting for clone beats | mi_rpt holds at most eight admitted reports ahead of its builder. While m_axis is held, the clone beats of an export come late, and further requests that find eight waiting are dropped as RPT_DROP_FULL even when tokens and FIFO beats are free (Datasheet, section 9.2). |
+| Report path area | The clone queue and the request queue make mi_rpt 280,690 cells and 38 RAM macros (release 1.0: 134,149 cells and 12 macros, make synth). |
+| Source instrumentation in the round-trip test | The model's source helper instruments the first UDP or TCP header behind Ethernet, so top_sink_round_trip instruments its VXLAN and GENEVE frames with scapy instead and checks only the plain frames against the helper. A TCP or IPv4 checksum of 0xFFFF comes back as 0x0000 after a round trip, as RFC 1624 equation 3 gives, so the test avoids that value. |
+| Sink frames in a stream | top_sink_sweep sends frames back to back, so its latency (up to 99 cycles) includes queueing and is not held to the 96-cycle target, which top_sink_latency measures on isolated frames. |
 | Release evidence not complete on the RTL of release 1.0 (make pnr, make gate) | make synth, the layouts of mi_csr and mi_tmd, the gate-level reset checks of the whole reduced top and of each unit as its netlist, the one-unit test lists of seven units and the full-size walk tests have been made on this RTL. The layout of mi_fw missed, and the layouts of mi_rx, mi_stage and mi_rpt, the test list of mi_dep as a netlist and top_smoke_reduced on the whole reduced top have not been made, each in a row below with its reason. Each of these runs needs 13 GB to 17 GB of the 18 GB that runs may take here, or more, for one to several hours, so they ran one at a time and not all fitted in the time given to the release runs. |
 | Reset gate of the handshake outputs (make synth) | `i_rst_n` closes every handshake output within its first low cycle, without a register, so the integration must drive it from a register and within 278 ps of the clock edge (Datasheet, section 2.2), the input delay both SDC files give it. The top run of make synth times these paths with that delay, with +113.6 ps to o_axil_arready at the slow corner. |
 | AXI4-Lite master rules checked at the port only | mi_csr takes the reset two cycles after the master, whose valids can fall in the first reset cycle, so the rules that a master holds its valid and address until ready are asserted in mi_top against `i_rst_n`. The mi_csr unit testbench no longer checks them for its own master. |
@@ -434,7 +440,7 @@ Each line gives an open item and its reason.
 | Scrub walk over two bad exact-match ways at full size not tested | At full size the walk comes back to a row only after 2,335,744 cycles at the shortest interval, so only top_ecc_em_scrub_reduced meets two bad ways with the walk, and the way order is checked for bank 1 of the reduced build only. top_ecc_em_row flips two ways of a bank 0 row at full size and meets them with lookups (Test Plan, section 6). |
 | Reduced build coverage | Only the VLAN-tag program of top_smoke_reduced reaches the sixth parse step and the step limit, because the reduced parse program takes five of the six steps. The model does not hold the report FIFO, the delay line or the header-result FIFO, so top_fill_reduced checks them through counters, ready, report order and used counts (Test Plan, sections 5 and 7). |
 | Report FIFO fill of one report length at the top level | The reports of top_fill_reduced all have two beats, so the top level checks the fill rule of the report FIFO (Datasheet, section 9.2) for two-beat reports in the reduced build only. The mi_rpt unit test rpt_drops runs reports of one, two, three, five and eleven beats at full size (Test Plan, section 4). |
-| Input hold-off cycle not predicted from the ports | The specification gives only upper bounds (45 beats, 11 header results) for what the deparser takes ahead of a held output (Datasheet, section 3.5). top_fill_reduced checks the bounds and, once the input is held off, the used counts (Test Plan, section 7). |
+| Input hold-off cycle not predicted from the ports | The specification gives only upper bounds (54 beats, 11 header results) for what the deparser takes ahead of a held output (Datasheet, section 3.5). top_fill_reduced checks the bounds and, once the input is held off, the used counts (Test Plan, section 7). |
 | Reset test stimulus | The last reset of top_reset_mid_report waits, for up to 96 cycles, for an open table command when no earlier reset met one, because register writes now take longer and two random resets no longer always met one. The check that every kind of activity met a reset is unchanged. |
 | Window FIFO at full size built from flops | The bit slices of the window FIFO of mi_dep fall below the 4,096-bit macro threshold at both sizes, so its RAM is built from flops. The behaviour is the same, and the area and flop counts of the full-size design have not been measured since. |
 | Sweep with maintenance tests throughput, not ordering | top_sweep_maint sends its table writes to stages that no frame uses. The output is the bottleneck, so the input cycles that maintenance takes do not show in its figure. |
