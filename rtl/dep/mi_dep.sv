@@ -135,13 +135,31 @@ module mi_dep
   assign fetch_bytes = fetch_beat_r.last ? keep_count(fetch_beat_r.keep) : KEEP_CNT_W'(BEAT_BYTES);
   assign fetch_data  = fetch_beat_r.data & bytes_of(lanes_below(fetch_bytes));
 
+  // The block FIFO is read through a register slice, so that its valid
+  // reaches o_dl_ready from a register and its ready is a register.
+  logic        blk_head_valid;
+  block_info_t blk_head;
+
+  mi_skid #(
+      .WIDTH($bits(block_info_t))
+  ) u_blk_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_blk_valid),
+      .o_ready(o_blk_ready),
+      .i_data (i_blk),
+      .o_valid(blk_head_valid),
+      .i_ready(first_pop),
+      .o_data (blk_head)
+  );
+
   // The frame's block end comes with its first beat
   always_comb begin
     pop_remain = remain_next_r;
     if (next_pos_r == POS_FIRST) begin
       pop_remain = '0;
-      if (i_blk.found) begin
-        pop_remain = BLOCK_END_W'(i_blk.shim_off) + BLOCK_END_W'({i_blk.shim_len, 2'b00});
+      if (blk_head.found) begin
+        pop_remain = BLOCK_END_W'(blk_head.shim_off) + BLOCK_END_W'({blk_head.shim_len, 2'b00});
       end
     end
   end
@@ -171,10 +189,9 @@ module mi_dep
     end
   end
 
-  assign o_dl_ready  = (!fetch_valid_r || fetch_move) && (next_pos_r != POS_FIRST || i_blk_valid);
+  assign o_dl_ready  = (!fetch_valid_r || fetch_move) && (next_pos_r != POS_FIRST || blk_head_valid);
   assign dl_pop      = i_dl_valid && o_dl_ready;
   assign first_pop   = dl_pop && next_pos_r == POS_FIRST;
-  assign o_blk_ready = first_pop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -211,7 +228,7 @@ module mi_dep
       remain_next_r  <= (32'(pop_remain) > BEAT_BYTES) ? pop_remain - BLOCK_END_W'(BEAT_BYTES) : '0;
     end
     if (first_pop) begin
-      blk_tag_r <= i_blk.tag;
+      blk_tag_r <= blk_head.tag;
     end
     if (fetch_move && fetch_pos_r == POS_FIRST) begin
       first_beat_r <= fetch_data;
@@ -817,7 +834,7 @@ module mi_dep
 
   // Read-ahead and block sums
   a_block_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !first_pop || i_blk_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !first_pop || blk_head_valid)
   else $error("mi_dep: first beat read without its block entry");
 
   a_sum_room :
