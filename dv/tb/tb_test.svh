@@ -928,9 +928,9 @@ class tb_test;
     elapsed  = real'(last.egress_time - first.egress_time);
     expected = real'(BURST) + elapsed * real'(RATE) / 4294967296.0;
     deviation = 100.0 * (real'(beats) - expected) / expected;
-    $display({"MEASURE report_rate frames=%0d offered=%0d reports=%0d dropped=%0d beats=%0d ",
-              "expected_beats=%0.1f deviation_pct=%0.3f"}, repeats, reports + dropped, reports,
-             dropped, beats, expected, deviation);
+    $display(
+        "MEASURE report_rate frames=%0d offered=%0d reports=%0d dropped=%0d beats=%0d expected_beats=%0.1f deviation_pct=%0.3f",
+        repeats, reports + dropped, reports, dropped, beats, expected, deviation);
     if (dropped <= reports) begin
       tb_error($sformatf(
                "%0d reports offered, not well above the %0d the rate allows", reports + dropped,

@@ -170,9 +170,9 @@
     elapsed   = real'(last.egress_time - first.egress_time);
     expected  = real'(BURST) + elapsed * real'(RATE) / 4294967296.0;
     deviation = 100.0 * (real'(beats) - expected) / expected;
-    $display({"MEASURE sink_report_rate frames=%0d offered_beats=%0d reports=%0d dropped=%0d ",
-              "beats=%0d expected_beats=%0.1f deviation_pct=%0.3f"}, repeats, offered, reports,
-             dropped, beats, expected, deviation);
+    $display(
+        "MEASURE sink_report_rate frames=%0d offered_beats=%0d reports=%0d dropped=%0d beats=%0d expected_beats=%0.1f deviation_pct=%0.3f",
+        repeats, offered, reports, dropped, beats, expected, deviation);
     if (offered < 2 * beats) begin
       tb_error($sformatf("%0d beats offered, not well above the %0d the rate allows", offered,
                          beats));
