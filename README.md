@@ -126,12 +126,15 @@ metadata words and the latency of each unit are those of the full size.
 The following table gives each target of the specification, the figure
 measured and the make target that measured it. Simulation figures are from
 the top-level tests named in parentheses, on the full-size design with six
-stages.
+stages, in the `.ci/run` of commit a6cba43 on a clean clone, whose RTL is
+that of this tree.
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | Latency, first beat in to first beat out, isolated frames | at most 96 cycles | 93 to 94 cycles | make test (top_latency) |
 | Latency spread across three programs | at most 2 cycles | 0 cycles | make test (top_latency_programs) |
+| Latency of isolated sink frames, blocks ending in the first beat, around byte 256 and in the tenth beat | at most 96 cycles, within 2 cycles of the same frames as transit frames | 94 to 96 cycles against 93 to 94, spread 2 | make test (top_sink_latency) |
+| Throughput, 60 to 300 bytes, every frame a sink frame with the deepest block that fits | at least 200 Gb/s, counted on received bytes (Datasheet, section 13.2) | 303.1 Gb/s received, 110.6 Gb/s sent, 241 frames, latency 94 to 98 cycles | make test (top_sink_sweep) |
 | Latency of isolated stripped sink frames | at most 96 cycles, within 2 cycles of transit frames | 94 to 96 cycles, 2 cycles above transit at most | make test (top_sink_latency) |
 | Throughput with 12-word insertion, 60 to 300 bytes | at least 200 Gb/s | 311.3 Gb/s | make test (top_sweep) |
 | Throughput with 12-word insertion, 60 to 300 bytes sent 30 times, scrub at its reset interval and a table write every 1,000 frames | at least 200 Gb/s | 311.3 Gb/s, 7,230 frames, none lost | make test (top_sweep_maint) |
@@ -139,15 +142,20 @@ stages.
 | Throughput, stream paced to the output rate | at least 200 Gb/s | 241.9 Gb/s, latency 93 cycles | make test (top_latency) |
 | Overdriven stream (measured apart) | none | latency up to 132 cycles | make test (top_latency) |
 | Reset sweep | 16,384 cycles | 16,387 cycles from the release of `i_rst_n` to ready, two of them in the reset tree | make test (top_reset_mid) |
-| Report rate above the limit, 100,000 frames each raising a report | within 1% | 15,007 reports against 15,007.9 earned at the setting, -0.006% | make test (top_report_rate) |
+| Report rate above the limit, 100,000 frames each raising a report | within 1%, in beats | 7,503 reports of two beats, within 1% of the beats earned at the setting (the test checks the bound; its figure was not printed in that run) | make test (top_report_rate) |
+| Report rate above the limit, 100,000 sink frames with exports of 1, 2, 3 and 6 beats | within 1%, in beats | 33,598 exports, within 1% of the beats earned at the setting (checked by the test; its figure was not printed in that run) | make test (top_sink_report_rate) |
 | Report rate above the limit, mi_rpt alone, one collector with RPT_BURST 1 offered a report in every cycle, 100,000 requests | within 1% | 2,778 reports against 2,779.0 earned at the setting, -0.04% | make test (rpt_rate_single) |
-| Report port held not ready, against the same frames with it ready | main path unchanged | identical throughput (331.7 Gb/s) and per-frame latency, 2,512 reports dropped and counted as FIFO full | make test (top_report_stall) |
+| Report port held not ready, against the same frames with it ready | main path unchanged | identical throughput (331.7 Gb/s) and per-frame latency, 2,524 reports dropped and counted as FIFO full | make test (top_report_stall) |
+| Report port held not ready, sink frames of two to five beats | main path unchanged | identical throughput (272.8 Gb/s) and per-frame latency (95 to 96 cycles), 2,488 exports dropped and counted as FIFO full | make test (top_sink_report_stall) |
+| Sink exports below the limit | match the model, none missed or duplicated | 55 exports of one to eleven beats (five of each) and 14 exports carrying flow watch reasons, byte for byte and in sequence | make test (top_sink_exports) |
+| Round trip through a source, 1 to 6 transit hops and the sink | every frame leaves as the source received it | 36 frames (IPv4 and IPv6, UDP and TCP, plain and in VXLAN and GENEVE) over 215 hops, byte for byte | make test (top_sink_round_trip) |
 | Reports below the limit | match the model, none missed or duplicated | every reason and edge, 84 reports byte for byte and in sequence | make test (top_fw_reasons, top_reports) |
-| Line and branch coverage under rtl/ | at least 90% each | 94.25% of lines (1,279 of 1,357), 94.82% of branches (2,985 of 3,148), no exclusion for a false loop, over the data of 170 tests merged in a `.ci/run` of commit 1666ed6 | make test, then make coverage-report (check_coverage.py on the merged data) |
-| Test plan cover points | every point hit | 296 of 296 hit, in the same run | make coverage-report |
-| Mutants | 30 rows, at most two waived | 29 killed, row 15 waived as equivalent | make mutants |
+| Line and branch coverage under rtl/ | at least 90% each | 94.49% of lines (1,441 of 1,525), 94.65% of branches (3,772 of 3,985), over the data of the 188 tests of that run | make test, then make coverage-report (check_coverage.py on the merged data) |
+| Test plan cover points | every point hit | 315 of 315 hit, in the same run | make coverage-report |
+| Mutants | 30 rows, at most two waived, and rows drawn on the lines changed since release 1.0 | Release rows: 29 killed, row 15 waived as equivalent. Rows 34 to 40, drawn on the changed lines of mi_rpt, mi_prs, mi_tmd, mi_fw and mi_dep: each killed in a run of its row alone, row 39 by top_sink_blocks after it survived its unit tests | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
-| Timing at 360 MHz, slow corner, full size | no negative slack | +25.9 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, with every reset path timed (+113.6 ps from `i_rst_n` at 278 ps) and every unit boundary within the 556 ps rule, on the RTL of this tree (section Synthesis); after placement the full-size mi_fw of RTL commit 2364e76, with the record index register of this tree, has +250.9 ps (access decode to a hysteresis entry) and its flow-record read +480.8 ps | make synth, make pnr-place-full-mi_fw |
+| Timing at 360 MHz, slow corner, full size, this tree | no negative slack | mi_rx, mi_prs, mi_tmd, mi_fw, mi_rpt and mi_csr: no negative slack, worst +176.2 ps (mi_csr, scrub table register to o_maint), before placement (section Synthesis). mi_dep, mi_stage and the top not run (Known issues) | make synth |
+| Timing at 360 MHz, slow corner, full size, release 1.0 | no negative slack | +25.9 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, with every reset path timed (+113.6 ps from `i_rst_n` at 278 ps) and every unit boundary within the 556 ps rule, on the RTL of this tree (section Synthesis); after placement the full-size mi_fw of RTL commit 2364e76, with the record index register of this tree, has +250.9 ps (access decode to a hysteresis entry) and its flow-record read +480.8 ps | make synth, make pnr-place-full-mi_fw |
 | Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +95.3 ps, hold +32.2 ps) and mi_tmd (setup +397.7 ps, hold +19.2 ps) pass on the RTL of this tree with no DRC and every net routed. mi_fw missed: its detailed routing stopped out of memory at the 18 GB cap, after global routing had +396.9 ps setup and +20.3 ps hold at WC. mi_rx and the hierarchical mi_stage and mi_rpt have not been laid out on it, and mi_prs and mi_dep are not laid out (Known issues) | make pnr (pnr-mi_csr, pnr-mi_tmd, pnr-mi_fw) |
 | Gate-level netlist | one top-level test passes, known outputs after reset from X | On the RTL of this tree, with one unit as its netlist of `make synth-reduced` and the others as RTL, every control output is known after reset from X and every test of the unit's list passes (top_smoke_reduced and two to four reduced tests of tables, actions, flow records, reports, FIFO fill and the shim, section Gate-level checks), for each of mi_csr, mi_rx, mi_prs, mi_tmd, mi_fw, mi_stage and mi_rpt. With mi_dep as its netlist and with the whole reduced top (1,601,942 cells) as one netlist, every control output is known after reset from X. top_smoke_reduced has not run with mi_dep or the whole top as netlist, because their Verilator builds did not finish or did not fit (Known issues) | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`, gate-reset-mi_top) |
 
@@ -174,6 +182,29 @@ each check in the two runs, as `.ci/run` prints them.
 | Whole run, with the installs | .ci/run | 24.3 (184.9 CPU minutes) | 47.7 | 95.2 |
 
 ### Synthesis
+
+The following table gives the units synthesized on this tree, each run
+alone with `make build/synth/<unit>/timing.txt` (the targets of `make
+synth`) from an empty build folder on the tree of commit 63ddf08, whose RTL
+of these units is that of this tree, beside the test runs of this tree.
+Every figure is read from the reports by `syn/synth/report.py`. The columns
+are those of the release table below.
+
+| Unit | Cells | Flops | RAM macros | Area (um2) | Worst setup slack (ps) | Before buffering (ps) | Worst path | Yosys time | Yosys peak (MB) | Timing run | Timing peak (MB) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| mi_rx | 23,981 | 7,072 | none | 4,172.1 | +453.8 | +453.8 | o_slot register to o_slot, 2 cells | 0:13 | 170 | 0:25 | 331 |
+| mi_prs, by parts | 937,694 | 89,929 | none | 117,012.4 | +453.7 | +444.5 | active bank register to o_active_bank, 2 cells | 7:34 over 3 runs | 3,724 | 13:49 | 4,613 |
+| mi_tmd | 45,488 | 17,436 | none | 9,098.1 | +453.9 | +453.9 | o_node_id register to o_node_id, 2 cells | 0:22 | 224 | 1:01 | 420 |
+| mi_fw | 162,716 | 12,874 | 640 fakeregfile_128x64 | 194,976.4 | +456.6 | +456.6 | o_collector register to o_collector, 2 cells | 1:58 | 651 | 5:18 | 1,170 |
+| mi_rpt | 280,690 | 49,516 | 38 fakeram7_64x256 | 97,630.6 | +455.2 | +449.5 | o_r_tkeep register to o_r_tkeep, 2 cells | 3:01 | 1,040 | 4:00 | 1,514 |
+| mi_csr | 34,875 | 6,826 | none | 5,263.9 | +176.2 | +236.4 | scrub table register to o_maint, 10 cells | 0:33 | 285 | 0:30 | 364 |
+
+The worst input of each of these units reaches its first register with
+more than 1,000 ps of slack (mi_prs +1,088.0 ps, i_slot to the step 0 port
+flag, the least). The boundary report of the top run, which needs every
+unit, was not made on this tree.
+
+The release 1.0 figures follow.
 
 The following table gives the results of one `make -j2 synth` invocation on
 the tree of commit e7d9e93, whose RTL is that of release 1.0 (last RTL
