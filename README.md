@@ -150,7 +150,7 @@ that of this tree.
 | Sink exports below the limit | match the model, none missed or duplicated | 55 exports of one to eleven beats (five of each) and 14 exports carrying flow watch reasons, byte for byte and in sequence | make test (top_sink_exports) |
 | Round trip through a source, 1 to 6 transit hops and the sink | every frame leaves as the source received it | 36 frames (IPv4 and IPv6, UDP and TCP, plain and in VXLAN and GENEVE) over 215 hops, byte for byte | make test (top_sink_round_trip) |
 | Reports below the limit | match the model, none missed or duplicated | every reason and edge, 84 reports byte for byte and in sequence | make test (top_fw_reasons, top_reports) |
-| Line and branch coverage under rtl/ | at least 90% each | 94.49% of lines (1,441 of 1,525), 94.65% of branches (3,772 of 3,985), over the data of the 188 tests of that run | make test, then make coverage-report (check_coverage.py on the merged data) |
+| Line and branch coverage under rtl/ | at least 90% each | 94.49% of lines (1,441 of 1,525), 94.65% of branches (3,772 of 3,985), over the data of the 187 tests of that run that write it | make test, then make coverage-report (check_coverage.py on the merged data) |
 | Test plan cover points | every point hit | 315 of 315 hit, in the same run | make coverage-report |
 | Mutants | 30 rows, at most two waived, and rows drawn on the lines changed since release 1.0 | Release rows: 29 killed, row 15 waived as equivalent. Rows 34 to 40, drawn on the changed lines of mi_rpt, mi_prs, mi_tmd, mi_fw and mi_dep: each killed in a run of its row alone, row 39 by top_sink_blocks after it survived its unit tests | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
