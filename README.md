@@ -161,6 +161,17 @@ that of this tree.
 
 ### CI
 
+A `.ci/run` of commit a6cba43 on a clean clone, on this 8-core machine
+beside mutant runs of single rows, took 22.4 minutes and 132.2 CPU minutes
+(lint 2.2, test 15.2, coverage 0.1, elab 5.8, formal 12.8 and mutants 7.2
+minutes). Lint, test (186 passed, the 2 known failures dep_sink and
+dep_sink_reduced), coverage, elab and formal passed. The mutant check
+failed on rows 16, 39 and 40, whose lines the last change of mi_dep had
+moved, and killed the other rows but row 15, which is waived. The three
+rows were then given their new line numbers and run alone: rows 16 and 40
+were killed by their unit tests and row 39 by top_sink_blocks. The
+figures of release 1.0 follow.
+
 A `.ci/run` of commit 1666ed6 on a clean clone, on this 8-core machine
 with nothing else running, ended `176 passed, 0 failed` (171 tests and the
 five other checks) in 24.3 minutes and 184.9 CPU minutes. A `.ci/run` of
