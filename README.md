@@ -108,8 +108,8 @@ changed since release 1.0, as the following table gives.
 The simulation figures below are of this tree. The synthesis figures of
 release 1.0, its layouts and its gate-level checks are of the release RTL
 and are kept as the release's record. They do not describe this tree. On
-this tree `make synth` has been run for mi_rx, mi_prs, mi_tmd, mi_fw,
-mi_rpt and mi_csr (section Synthesis), and not yet for mi_dep, mi_stage and
+this tree `make synth` has been run for mi_rx, mi_prs, mi_stage, mi_tmd,
+mi_fw, mi_rpt and mi_csr (section Synthesis), and not yet for mi_dep and
 the top (Known issues). Layouts and gate-level checks wait for the release
 after the later work.
 
@@ -154,7 +154,7 @@ that of this tree.
 | Test plan cover points | every point hit | 315 of 315 hit, in the same run | make coverage-report |
 | Mutants | 30 rows, at most two waived, and rows drawn on the lines changed since release 1.0 | Release rows: 29 killed, row 15 waived as equivalent. Rows 34 to 40, drawn on the changed lines of mi_rpt, mi_prs, mi_tmd, mi_fw and mi_dep: each killed in a run of its row alone, row 39 by top_sink_blocks after it survived its unit tests | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
-| Timing at 360 MHz, slow corner, full size, this tree | no negative slack | mi_rx, mi_prs, mi_tmd, mi_fw, mi_rpt and mi_csr: no negative slack, worst +176.2 ps (mi_csr, scrub table register to o_maint), before placement (section Synthesis). mi_dep, mi_stage and the top not run (Known issues) | make synth |
+| Timing at 360 MHz, slow corner, full size, this tree | no negative slack | mi_rx, mi_prs, mi_stage, mi_tmd, mi_fw, mi_rpt and mi_csr: no negative slack, worst +176.2 ps (mi_csr, scrub table register to o_maint), before placement (section Synthesis). mi_dep and the top not run (Known issues) | make synth |
 | Timing at 360 MHz, slow corner, full size, release 1.0 | no negative slack | +25.9 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, with every reset path timed (+113.6 ps from `i_rst_n` at 278 ps) and every unit boundary within the 556 ps rule, on the RTL of this tree (section Synthesis); after placement the full-size mi_fw of RTL commit 2364e76, with the record index register of this tree, has +250.9 ps (access decode to a hysteresis entry) and its flow-record read +480.8 ps | make synth, make pnr-place-full-mi_fw |
 | Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +95.3 ps, hold +32.2 ps) and mi_tmd (setup +397.7 ps, hold +19.2 ps) pass on the RTL of this tree with no DRC and every net routed. mi_fw missed: its detailed routing stopped out of memory at the 18 GB cap, after global routing had +396.9 ps setup and +20.3 ps hold at WC. mi_rx and the hierarchical mi_stage and mi_rpt have not been laid out on it, and mi_prs and mi_dep are not laid out (Known issues) | make pnr (pnr-mi_csr, pnr-mi_tmd, pnr-mi_fw) |
 | Gate-level netlist | one top-level test passes, known outputs after reset from X | On the RTL of this tree, with one unit as its netlist of `make synth-reduced` and the others as RTL, every control output is known after reset from X and every test of the unit's list passes (top_smoke_reduced and two to four reduced tests of tables, actions, flow records, reports, FIFO fill and the shim, section Gate-level checks), for each of mi_csr, mi_rx, mi_prs, mi_tmd, mi_fw, mi_stage and mi_rpt. With mi_dep as its netlist and with the whole reduced top (1,601,942 cells) as one netlist, every control output is known after reset from X. top_smoke_reduced has not run with mi_dep or the whole top as netlist, because their Verilator builds did not finish or did not fit (Known issues) | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`, gate-reset-mi_top) |
@@ -205,14 +205,15 @@ are those of the release table below.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | mi_rx | 23,981 | 7,072 | none | 4,172.1 | +453.8 | +453.8 | o_slot register to o_slot, 2 cells | 0:13 | 170 | 0:25 | 331 |
 | mi_prs, by parts | 937,694 | 89,929 | none | 117,012.4 | +453.7 | +444.5 | active bank register to o_active_bank, 2 cells | 7:34 over 3 runs | 3,724 | 13:49 | 4,613 |
+| mi_stage | 421,176 | 55,891 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 194,492.0 | +262.8 | +296.9 | route register to o_ecc, 8 cells | 8:44 | 1,774 | 11:44 | 2,380 |
 | mi_tmd | 45,488 | 17,436 | none | 9,098.1 | +453.9 | +453.9 | o_node_id register to o_node_id, 2 cells | 0:22 | 224 | 1:01 | 420 |
 | mi_fw | 162,716 | 12,874 | 640 fakeregfile_128x64 | 194,976.4 | +456.6 | +456.6 | o_collector register to o_collector, 2 cells | 1:58 | 651 | 5:18 | 1,170 |
 | mi_rpt | 280,690 | 49,516 | 38 fakeram7_64x256 | 97,630.6 | +455.2 | +449.5 | o_r_tkeep register to o_r_tkeep, 2 cells | 3:01 | 1,040 | 4:00 | 1,514 |
 | mi_csr | 34,875 | 6,826 | none | 5,263.9 | +176.2 | +236.4 | scrub table register to o_maint, 10 cells | 0:33 | 285 | 0:30 | 364 |
 
 The worst input of each of these units reaches its first register with
-more than 1,000 ps of slack (mi_prs +1,088.0 ps, i_slot to the step 0 port
-flag, the least). The boundary report of the top run, which needs every
+more than 900 ps of slack (mi_stage +937.9 ps, `i_sweep_active` to a
+ternary-result macro, the least). The boundary report of the top run, which needs every
 unit, was not made on this tree.
 
 The release 1.0 figures follow.
@@ -454,7 +455,7 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| mi_dep, mi_stage and the top not synthesized on this tree (make synth) | mi_dep changed last, and its synthesis takes about 80 minutes (20:51 of Yosys over five runs and 58:58 of timing on the release RTL), which did not fit in the time left after the change. A run on an earlier sink tree stopped in elaboration, because a search of the header instances passed the unroll limit of slang; the search was rewritten and the new code reads in Yosys, but has not been timed. mi_stage was still running when this tree was submitted. The new logic of mi_dep (block sums, block queue, span edit, carrier search) therefore has no timing figure, and the README's mi_dep row is that of release 1.0. |
+| mi_dep and the top not synthesized on this tree (make synth) | mi_dep changed last, and its synthesis takes about 80 minutes (20:51 of Yosys over five runs and 58:58 of timing on the release RTL), which did not fit in the time left after the change. A run on an earlier sink tree stopped in elaboration, because a search of the header instances passed the unroll limit of slang; the search was rewritten and the new code reads in Yosys, but has not been timed. The top run needs the model of every unit, mi_dep among them. The new logic of mi_dep (block sums, block queue, span edit, carrier search) therefore has no timing figure, and the README's mi_dep row is that of release 1.0. |
 | Stripped sink frames one or two cycles slower than DEP_LAT in mi_dep (dep_sink, dep_sink_reduced) | The span edit takes one beat a cycle, and output beat 0 of a stripped frame needs the bytes from the block end on, which can lie in two body beats, so a stripped frame's first beat leaves one or two cycles after a transit frame's. At the top level isolated sink frames measure 94 to 96 cycles against 93 to 94 for transit frames, within the 96-cycle target and the 2-cycle spread with no cycle to spare. The unit tests require exactly DEP_LAT and stay in the known failures. Taking the two beats in one cycle needs a prefetch register in front of the body queue and a wider first take of the span edit. |
 | Report requests waiting for clone beats | mi_rpt holds at most eight admitted reports ahead of its builder. While m_axis is held, the clone beats of an export come late, and further requests that find eight waiting are dropped as RPT_DROP_FULL even when tokens and FIFO beats are free (Datasheet, section 9.2). |
 | Report path area | The clone queue and the request queue make mi_rpt 280,690 cells and 38 RAM macros (release 1.0: 134,149 cells and 12 macros, make synth). |
