@@ -143,7 +143,7 @@ that of this tree.
 | Overdriven stream (measured apart) | none | latency up to 132 cycles | make test (top_latency) |
 | Reset sweep | 16,384 cycles | 16,387 cycles from the release of `i_rst_n` to ready, two of them in the reset tree | make test (top_reset_mid) |
 | Report rate above the limit, 100,000 frames each raising a report | within 1%, in beats | 7,503 reports, 15,006 beats against 15,007.9 earned at the setting, -0.012% (a later run of this tree; the run of a6cba43 checked the bound without printing the figure) | make test (top_report_rate) |
-| Report rate above the limit, 100,000 sink frames with exports of 1, 2, 3 and 6 beats | within 1%, in beats | 33,598 exports, within 1% of the beats earned at the setting (checked by the test; its figure was not printed in that run) | make test (top_sink_report_rate) |
+| Report rate above the limit, 100,000 sink frames with exports of 1, 2, 3 and 6 beats | within 1%, in beats | 33,598 exports, 42,202 beats against 42,202.8 earned at the setting, -0.002% (a later run of this tree; the run of a6cba43 checked the bound without printing the figure) | make test (top_sink_report_rate) |
 | Report rate above the limit, mi_rpt alone, one collector with RPT_BURST 1 offered a report in every cycle, 100,000 requests | within 1% | 2,778 reports against 2,779.0 earned at the setting, -0.04% | make test (rpt_rate_single) |
 | Report port held not ready, against the same frames with it ready | main path unchanged | identical throughput (331.7 Gb/s) and per-frame latency, 2,524 reports dropped and counted as FIFO full | make test (top_report_stall) |
 | Report port held not ready, sink frames of two to five beats | main path unchanged | identical throughput (272.8 Gb/s) and per-frame latency (95 to 96 cycles), 2,488 exports dropped and counted as FIFO full | make test (top_sink_report_stall) |
