@@ -455,7 +455,7 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| mi_dep and the top not synthesized on this tree (make synth) | mi_dep changed last, and its synthesis takes about 80 minutes (20:51 of Yosys over five runs and 58:58 of timing on the release RTL), which did not fit in the time left after the change. A run on an earlier sink tree stopped in elaboration, because a search of the header instances passed the unroll limit of slang; the search was rewritten and the new code reads in Yosys, but has not been timed. The top run needs the model of every unit, mi_dep among them. The new logic of mi_dep (block sums, block queue, span edit, carrier search) therefore has no timing figure, and the README's mi_dep row is that of release 1.0. |
+| mi_dep and the top not synthesized on this tree (make synth) | mi_dep changed last, and its synthesis takes about 80 minutes (20:51 of Yosys over five runs and 58:58 of timing on the release RTL), which did not fit in the time left after the change. A run on an earlier sink tree stopped in elaboration, because a search of the header instances passed the unroll limit of slang; the search was rewritten and the new code reads in Yosys, but has not been timed. The top run needs the model of every unit, mi_dep among them. The new logic of mi_dep (block sums, block queue, span edit, carrier search) therefore has no timing figure, and the README's mi_dep row is that of release 1.0. In particular `o_dl_ready`, a boundary exception with 530.1 ps of the 556 ps allowed on the release RTL (Microarchitecture, section 8.2), now also depends on the block queue and the close of a held window, so its arrival is not known. The block FIFO's valid reaches it from a register slice, not from an input. |
 | Stripped sink frames one or two cycles slower than DEP_LAT in mi_dep (dep_sink, dep_sink_reduced) | The span edit takes one beat a cycle, and output beat 0 of a stripped frame needs the bytes from the block end on, which can lie in two body beats, so a stripped frame's first beat leaves one or two cycles after a transit frame's. At the top level isolated sink frames measure 94 to 96 cycles against 93 to 94 for transit frames, within the 96-cycle target and the 2-cycle spread with no cycle to spare. The unit tests require exactly DEP_LAT and stay in the known failures. Taking the two beats in one cycle needs a prefetch register in front of the body queue and a wider first take of the span edit. |
 | Report requests waiting for clone beats | mi_rpt holds at most eight admitted reports ahead of its builder. While m_axis is held, the clone beats of an export come late, and further requests that find eight waiting are dropped as RPT_DROP_FULL even when tokens and FIFO beats are free (Datasheet, section 9.2). |
 | Report path area | The clone queue and the request queue make mi_rpt 280,690 cells and 38 RAM macros (release 1.0: 134,149 cells and 12 macros, make synth). |
