@@ -238,8 +238,6 @@ module mi_dep
     end
     if (fetch_move && fetch_pos_r != POS_BODY) begin
       win_shape_r <= fetch_shape;
-    end
-    if (fetch_move && fetch_pos_r != POS_BODY) begin
       blk_count_r <= '0;
     end else if (fetch_move && to_blk) begin
       blk_count_r <= blk_count_r + 1'b1;

@@ -136,17 +136,24 @@ module mi_dep_hdr
     end
   end
 
-  // The carrier is the last L4 header in front of the shim, and the DSCP
-  // sits in the nearest IP header in front of the carrier. Each is the
-  // candidate that no later candidate follows.
-  always_comb begin
+  // The candidate that no later candidate follows
+  function automatic logic [NUM_INST-1:0] last_of(
+      input logic [NUM_INST-1:0] cand, input logic [NUM_INST-1:0][NUM_INST-1:0] order);
+    logic [NUM_INST-1:0] result;
     for (int k = 0; k < NUM_INST; k++) begin
       logic [NUM_INST-1:0] higher;
       for (int p = 0; p < NUM_INST; p++) begin
-        higher[p] = lower[p][k];
+        higher[p] = order[p][k];
       end
-      carrier[k] = l4_below[k] && !(|(l4_below & higher));
+      result[k] = cand[k] && !(|(cand & higher));
     end
+    return result;
+  endfunction
+
+  // The carrier is the last L4 header in front of the shim, and the DSCP
+  // sits in the nearest IP header in front of the carrier
+  always_comb begin
+    carrier = last_of(l4_below, lower);
     for (int p = 0; p < NUM_INST; p++) begin
       ip_cand[p] = 1'b0;
       for (int k = 0; k < NUM_INST; k++) begin
@@ -154,13 +161,7 @@ module mi_dep_hdr
       end
       ip_cand[p] &= ip_inst[p];
     end
-    for (int p = 0; p < NUM_INST; p++) begin
-      logic [NUM_INST-1:0] higher;
-      for (int q = 0; q < NUM_INST; q++) begin
-        higher[q] = lower[q][p];
-      end
-      dscp_ip[p] = ip_cand[p] && !(|(ip_cand & higher));
-    end
+    dscp_ip = last_of(ip_cand, lower);
   end
 
   always_comb begin
