@@ -977,7 +977,12 @@ FIFO has fewer than *b* free beats, or CTRL.rpt_enable is low, the report is
 dropped and counted by cause. The main path never waits for the report
 path. Each bucket gains RPT_RATE x 2^-32 tokens per nanosecond of
 ``i_time_ns`` and holds at most RPT_BURST tokens, so RPT_BURST must be at
-least the beats of the longest report a collector is to receive. The
+least the beats of the longest report a collector is to receive. The cap
+is applied once a cycle, after the take of that cycle's report and before
+the next cycle's gain is added. A report is decided on the bucket with the
+gain of its own cycle added and can use at most RPT_BURST tokens of it, so
+a bucket that fills in the cycle in which a report is offered loses none
+of that cycle's gain. The
 report port carries one beat per cycle, so the four RPT_RATE settings
 together must not exceed 1,546,188,226 (one beat per 2.778 ns); within that
 cap a report that holds its tokens finds the FIFO drained in the long run.

@@ -567,11 +567,17 @@ in it belongs to an admitted report whose beats are reserved in the FIFO.
 The token buckets are filled through a pipeline. A request in cycle *c*
 finds in its collector's bucket the gain up to the ``i_time_ns`` of cycle
 *c* - 4, less the tokens taken by the requests before it, so a request
-right behind another sees its take. A write of RPT_RATE or RPT_BURST on the
+right behind another sees its take. The level register of a bucket holds
+the bucket capped at its size up to the ``i_time_ns`` of cycle *c* - 5,
+plus the gain from there to cycle *c* - 4, which is not capped. The
+request compares the whole tokens of that level, limited to the size,
+with its beats. The take is subtracted before the cap, and the next gain
+is added after it, so neither the report that fills a bucket nor the one
+that empties a full bucket loses gain. The admission path holds only the
+whole-token compares, and the 41-bit add of the gain follows the cap, in
+the loop of the level register. A write of RPT_RATE or RPT_BURST on the
 register bus in cycle *w* sets the rate and the size for the gain from the
-``i_time_ns`` of cycle *w* - 2 on. A bucket that reaches its size drops the
-gain past it, and a report taken from a full bucket keeps the gain that
-follows the take.
+``i_time_ns`` of cycle *w* - 2 on.
 
 6.7 mi_csr
 ----------

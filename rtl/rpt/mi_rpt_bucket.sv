@@ -46,49 +46,64 @@ module mi_rpt_bucket
   // ===========================================================================
   // Bucket
   // ===========================================================================
-  // Tokens carry 32 fraction bits. The tokens of a report leave with it, and
-  // the level is capped at the burst size after the take, so a report taken
-  // from a full bucket loses none of the gain of its cycle. The level with
-  // and without the take are summed side by side to keep the loop to one
-  // adder, and the take is subtracted from the whole tokens first, off the
-  // carry path of the fraction.
-  logic               gain_over;
-  logic [TOKEN_W-1:0] tokens_less;
-  logic [TOKEN_W-1:0] tokens_r;
-  logic [  TOKEN_W:0] sum;
-  logic [  TOKEN_W:0] sum_less;
-  logic               full;
-  logic               full_less;
-  logic [TOKEN_W-1:0] cap;
-  logic [TOKEN_W-1:0] tokens_nxt;
+  // Tokens carry 32 fraction bits. The level register holds the bucket with
+  // the gain of the last cycle added on top of the cap, so a report decided
+  // on it can use the gain of the cycle in which the bucket fills. A report
+  // uses at most the burst size. The tokens of a report leave with it, and
+  // the rest is capped at the burst size before the next gain is added. The
+  // level with and without the take are formed side by side, and the take
+  // only selects between them.
+  localparam int LEVEL_W = TOKEN_W + 1;
+
+  logic                 gain_over;
+  logic [  LEVEL_W-1:0] level_r;
+  logic [  LEVEL_W-1:0] level_nxt;
+  logic [TOKEN_INT_W:0] whole;
+  logic [TOKEN_INT_W:0] whole_less;
+  logic                 whole_full;
+  logic                 whole_less_full;
+  logic [  TOKEN_W-1:0] cap;
+  logic [  TOKEN_W-1:0] kept;
+  logic [  TOKEN_W-1:0] kept_less;
+  logic [  LEVEL_W-1:0] sum;
+  logic [  LEVEL_W-1:0] sum_less;
 
   assign gain_over = (gain_r[GAIN_W-1:TOKEN_W] != '0);
-  assign tokens_less = {
-    tokens_r[TOKEN_W-1:TOKEN_FRAC_W] - TOKEN_INT_W'(i_take_tokens), tokens_r[TOKEN_FRAC_W-1:0]
-  };
-  assign sum = {1'b0, tokens_r} + (TOKEN_W + 1)'(gain_r[TOKEN_W-1:0]);
-  assign sum_less = {1'b0, tokens_less} + (TOKEN_W + 1)'(gain_r[TOKEN_W-1:0]);
-  assign full = gain_over || (sum[TOKEN_W:TOKEN_FRAC_W] >= (TOKEN_INT_W + 1)'(i_burst));
-  assign full_less = gain_over || (sum_less[TOKEN_W:TOKEN_FRAC_W] >= (TOKEN_INT_W + 1)'(i_burst));
   assign cap = {i_burst, NO_FRACTION};
 
+  assign whole = level_r[LEVEL_W-1:TOKEN_FRAC_W];
+  assign whole_less = whole - (TOKEN_INT_W + 1)'(i_take_tokens);
+  assign whole_full = whole >= (TOKEN_INT_W + 1)'(i_burst);
+  assign whole_less_full = whole_less >= (TOKEN_INT_W + 1)'(i_burst);
+
+  // Below the burst size the whole part fits its TOKEN_INT_W bits
+  assign kept = whole_full ? cap : level_r[TOKEN_W-1:0];
+  assign kept_less = whole_less_full ? cap :
+      {whole_less[TOKEN_INT_W-1:0], level_r[TOKEN_FRAC_W-1:0]};
+
+  assign sum = {1'b0, kept} + LEVEL_W'(gain_r[TOKEN_W-1:0]);
+  assign sum_less = {1'b0, kept_less} + LEVEL_W'(gain_r[TOKEN_W-1:0]);
+
+  // A gain past the whole range of the level fills the bucket for any take
   always_comb begin
-    if (i_take) begin
-      tokens_nxt = full_less ? cap : sum_less[TOKEN_W-1:0];
+    if (gain_over) begin
+      level_nxt = '1;
+    end else if (i_take) begin
+      level_nxt = sum_less;
     end else begin
-      tokens_nxt = full ? cap : sum[TOKEN_W-1:0];
+      level_nxt = sum;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tokens_r <= '0;
+      level_r <= '0;
     end else begin
-      tokens_r <= tokens_nxt;
+      level_r <= level_nxt;
     end
   end
 
-  assign o_tokens = tokens_r[TOKEN_W-1:TOKEN_FRAC_W];
+  assign o_tokens = whole_full ? i_burst : whole[TOKEN_INT_W-1:0];
 
   // ===========================================================================
   // Assertions
@@ -98,10 +113,16 @@ module mi_rpt_bucket
       i_take |-> i_take_tokens != '0 && o_tokens >= TOKEN_INT_W'(i_take_tokens))
   else $error("mi_rpt_bucket: tokens taken from a bucket without them");
 
-  a_capped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
-      i_burst
-  ) |-> tokens_r <= {i_burst, NO_FRACTION})
-  else $error("mi_rpt_bucket: level above the burst size");
+  logic [LEVEL_W-1:0] bound;
+
+  assign bound = LEVEL_W'(cap) + LEVEL_W'(gain_r[TOKEN_W-1:0]);
+
+  a_one_gain_over :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      gain_over
+  ) |-> level_r <= $past(
+      bound
+  ))
+  else $error("mi_rpt_bucket: level above the burst size and one gain");
 
 endmodule
