@@ -67,6 +67,12 @@ hash word (FW_HASH_SEL) or the User container (TMD_USER_CONT) they read as
 zero, and an operation or a stateful ALU output that names one writes
 nothing.
 
+An action program of the reduced configuration holds operations 0 to 3.
+Words 4 to 15 of an action program write are not stored and read as zero.
+An action number of 8 or more selects its program modulo 8. The
+exact-match row is bits 3:0 of the CRC (section 5.2), and the stateful ALU
+index is bits 5:0 of its source word (section 5.6).
+
 SIDE_DEPTH is the number of frames whose header locations, found by the
 parser for the deparser, can wait while their slots pass the stages, the
 telemetry unit and the flow watch. One slot enters that part of the header
@@ -249,10 +255,10 @@ valid on the first beat, ``o_m_err`` on the last beat. The output keep is
 always well formed: every beat but the last is full, and the last beat
 carries the frame's remaining bytes from byte 0 up. Output data follow the
 received-length rule of section 3.1, before its saturation, even for a
-malformed input keep. Data
-bytes outside ``o_m_tkeep`` are zero, ``o_m_eg_port`` and ``o_m_qid`` are
-zero except on the first beat, and ``o_m_err`` is zero except on the last
-beat.
+malformed input keep. Bytes whose input keep bit was low leave as they were
+driven. Data bytes outside ``o_m_tkeep`` are zero, ``o_m_eg_port`` and
+``o_m_qid`` are zero except on the first beat, and ``o_m_err`` is zero
+except on the last beat.
 
 The output beats of a frame are the input beats with the edits of section 7
 and, when insertion takes place, 4*n* bytes inserted at the stack offset,
@@ -367,7 +373,8 @@ MD_STATUS     71     0 sideband error, 1 runt, 2 malformed keep, 3 truncated,
                      7 len_unknown, 15:8 final parser state, 16 parse bank,
                      17 giant
 MD_HDR_VALID  72     15:0 header instance valid bits
-MD_HDR_OFF0   73     Offsets of instances 0 to 3, instance 0 in bits 7:0
+MD_HDR_OFF0   73     Offsets of instances 0 to 3, instance 0 in bits 7:0,
+                     zero for an instance that is not valid
 MD_HDR_OFF1   74     Offsets of instances 4 to 7
 MD_HDR_OFF2   75     Offsets of instances 8 to 11
 MD_HDR_OFF3   76     Offsets of instances 12 to 15
@@ -561,8 +568,8 @@ Bits     Field    Meaning
 9:4      dst      Destination container
 18:10    a        Operand A: bits 8:7 kind, bits 6:0 index
 27:19    b        Operand B: bits 8:7 kind, bits 6:0 index
-31:28    pred     0 always, 1 hit, 2 miss, 8 + *n* predicate bit *n*,
-                  other values never
+31:28    pred     0 always, 1 exact-match or ternary hit, 2 neither,
+                  8 + *n* predicate bit *n*, other values never
 =======  =======  ===================================================
 
 An operand of kind 0 is source word *index*, kind 1 is action data word
@@ -695,7 +702,9 @@ slot and the sample are one cycle later. Each match-action stage accounts
 for 8 of the 77 cycles, so the reduced configuration of one stage samples
 at *A* + 37. The hop latency is the egress time minus the ingress timestamp
 modulo 2^48, saturated to 2^32 - 1. It is correct across the wrap of the
-48-bit timestamp.
+48-bit timestamp. ``i_time_ns`` may step forward by any amount from one
+cycle to the next, and section 9.2 gives what the token buckets gain from
+such a step.
 
 Every frame that is not bypassed, truncated or parse-errored updates the
 average dequeue depth of its queue, in arrival order::
@@ -831,8 +840,11 @@ exact. A frame that a source instrumented and that passed transit hops and
 then a sink with no other edit leaves the sink byte for byte as the source
 received it.
 
-A checksum covers its own header for IPv4, and for UDP and TCP the
-pseudo-header, the header and everything behind it. A checksum field that
+An IPv4 checksum covers IHL x 4 bytes from its header's offset, with IHL
+as received. A UDP or TCP checksum covers the pseudo-header, the header
+and everything behind it up to the end of the frame. A TCP header with no
+IPv4 or IPv6 header in front has no pseudo-header in its update, and a UDP
+header with none has a pseudo-header of its own length field alone. A checksum field that
 a container overwrote in step 1 is the starting value of its own update
 and is not counted as a changed word of its own checksum. When no other
 word that the checksum covers changed and no words are inserted into its
@@ -842,6 +854,17 @@ span, the sum of changes is zero and the field leaves in the form written:
 sent as 0xFFFF. The inserted words
 follow the metadata layout of section 6.2 in wire order. Bypass,
 truncated and parse-error frames leave byte for byte as received.
+
+A header of class IPv4, IPv6, UDP or TCP parsed with fewer than 20, 40, 8
+or 20 bytes is malformed, as is an IPv4 header whose IHL is below 5 or
+whose IHL x 4 bytes run past the end of the frame. The checksum edits of a
+frame with a malformed header are free. The checksum outcome of a
+container written back behind the end of the IP datagram (into Ethernet
+padding) or, for UDP, behind the end of the datagram that its length field
+gives is also free. In a frame that keeps its telemetry block and is
+not given new shim and telemetry header words in step 2, the outcome of a
+container written back over the shim word or telemetry header word 0 is
+free.
 
 8. Flow Watch
 =============
@@ -974,10 +997,14 @@ placed in the FIFO with the collector's next sequence number, which then
 increments. A report is placed only when all of its beats fit, and is
 otherwise dropped whole. When the bucket has fewer than *b* tokens, the
 FIFO has fewer than *b* free beats, or CTRL.rpt_enable is low, the report is
-dropped and counted by cause. The main path never waits for the report
+dropped and counted by cause. A report dropped for several causes is
+counted once, in the first of RPT_DROP_OFF, RPT_DROP_TOKEN and
+RPT_DROP_FULL. The main path never waits for the report
 path. Each bucket gains RPT_RATE x 2^-32 tokens per nanosecond of
 ``i_time_ns`` and holds at most RPT_BURST tokens, so RPT_BURST must be at
-least the beats of the longest report a collector is to receive. The cap
+least the beats of the longest report a collector is to receive. A step
+of ``i_time_ns`` above 65,535 ns in one cycle gains as 65,535 ns, and a
+step back gains nothing. The cap
 is applied once a cycle, after the take of that cycle's report and before
 the next cycle's gain is added. A report is decided on the bucket with the
 gain of its own cycle added and can use at most RPT_BURST tokens of it, so
@@ -1045,12 +1072,14 @@ Code    Table         Index                  Data words
                                              2 metric (1 depth), 3 enable, 4 state
 ======  ============  =====================  =========================================
 
-Codes 0 to 4 need the stage number in TBL_CMD, and codes 5 and 6 ignore
-it. A command with an operation other than read or write, another code, a
-stage beyond the last or an index beyond the table (for exact match, index
-bits 6:3 set, a way above 4 or a row beyond the bank) completes at once with
+Bits outside these fields are not stored and read as zero. Codes 0 to 4
+need the stage number in TBL_CMD, and codes 5 and 6 ignore it. A command
+with an operation other than read or write, another code, a stage beyond
+the last or an index beyond the table (for exact match, index bits 6:3
+set, a way above 4 or a row beyond the bank) completes at once with
 TBL_STATUS.error set and no access. A new command clears the done, ECC and
-error bits. TBL_RDATA changes only on a read command.
+error bits. TBL_RDATA changes only on a read command. A read sets the
+TBL_RDATA words that its table does not fill to zero.
 
 10.2 Ordering against frames
 ----------------------------
@@ -1105,7 +1134,8 @@ this mix. Parse banks are switched as in section 4.5.
 Every table RAM carries SECDED check bits. A single-bit error is corrected
 on the way to the data path, and a double-bit error is reported as section
 5 describes. The ternary entries, the parse banks and the hysteresis
-entries are held in registers and carry no check bits. Both are logged per RAM in ECC_LOG with counts, the last
+entries are held in registers and carry no check bits. Corrected and
+uncorrected errors are logged per RAM in ECC_LOG with counts, the last
 address and the last syndrome, and raise IRQ_STATUS bits.
 
 When CTRL.scrub_enable is high, the scrubber issues one scrub slot every
@@ -1321,7 +1351,8 @@ address and data may arrive in any order. Only full-word writes
 (``wstrb`` = 0xF) take effect, and others are refused with SLVERR. Reads and
 writes of an address outside the map or not a multiple of 4 return SLVERR,
 with read data zero. Writes to read-only registers are ignored with OKAY,
-and write-only registers read as zero. Accesses are performed in the order
+and write-only registers read as zero. Bits of a register outside its
+fields are not stored and read as zero. Accesses are performed in the order
 in which they are complete at the slave (a write when its address and data
 have both been accepted). A write is performed no earlier than seven cycles
 after the write before it, because its response is sent six or more cycles
@@ -1342,10 +1373,10 @@ An event in cycle *c* is seen by a register read issued two or more cycles
 later. When an event and a write of one to its IRQ_STATUS bit meet in one
 cycle, the bit stays set, and an event in the cycle of a COUNTER_CLEAR
 write is lost. IRQ_STATUS bit 5 is set by a sideband error, runt, giant,
-malformed keep or abort, and not by discarded beats. A write of one to
-BANK_SWITCH while a switch is pending is refused with SLVERR, and a write
-of zero has no effect. When a read and a
-write are both ready in one cycle, the write is performed first. 
+malformed keep, abort or empty frame, and not by discarded beats. A write
+of one to BANK_SWITCH while a switch is pending is refused with SLVERR, and
+a write of zero has no effect. When a read and a
+write are both ready in one cycle, the write is performed first.
 
 14.2 Global registers
 ---------------------
@@ -1364,7 +1395,7 @@ Offset   Name            Type  Reset        Fields
                                             2 parse error, 3 truncated,
                                             4 report dropped, 5 receive error
 0x0014   IRQ_ENABLE      RW    0x0          As IRQ_STATUS
-0x0018   SCRUB_INTERVAL  RW    0x1000       15:0 cycles between scrub slots (minimum 16)
+0x0018   SCRUB_INTERVAL  RW    0x1000       15:0 cycles between scrub slots (below 16 acts as 16)
 0x001C   COUNTER_CLEAR   WO    -            0 clear every counter
 0x0020   BANK_SWITCH     WO    -            0 request a parse bank switch
 0x0024   ECC_UNCORR      W1C   0x0          One bit per RAM with an uncorrected error
@@ -1402,7 +1433,7 @@ Offset           Name            Type  Reset       Fields
 0x0400           NODE_ID         RW    0x0         Node identifier
 0x0404           QAVG_K          RW    0x0         3:0 queue average weight exponent
 0x0408           UTIL_K          RW    0x0         3:0 utilization weight exponent
-0x040C           UTIL_INTERVAL   RW    0x10000     23:0 interval in cycles (0 is read as 1)
+0x040C           UTIL_INTERVAL   RW    0x10000     23:0 interval in cycles (0 acts as 1)
 0x0410           TMD_USER_CONT   RW    0x3F        5:0 container of the User word
 0x0414           REPORT_BITMAP   RW    0x0         15:0 bitmap for frames without a block
 0x0418           SINK_PORTS      RW    0x0         7:0 sink bit of the control word, one bit per
@@ -1563,4 +1594,4 @@ Offset             Name            Type  Reset   Fields
 
 Entry *e* runs from 0 to 63 and container *c* from 0 to 63 (both from 0 to
 15 in the reduced configuration). Offsets 0x018
-and 0x01C of an entry read as zero.
+and 0x01C of an entry read as zero and ignore writes.
