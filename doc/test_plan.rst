@@ -232,7 +232,8 @@ The report generator also has a unit testbench (``tb_rpt``), which samples
 none of these points. It checks every request's outcome (sent, or dropped
 for a token, a full FIFO or reports off), every report frame with its keep,
 collector and order, and every register read against the C reference
-model, which takes one request at a time at the ``i_time_ns`` of its cycle.
+model, which takes one request at a time at the ``i_time_ns`` of its cycle,
+with the bucket capped up to the cycle before.
 The model holds the token bucket of each collector and takes a full FIFO
 from the unit only where the datasheet leaves it open: past RPT_FIFO_BEATS
 beats held, or with eight reports held, and up to RPT_FIFO_BEATS + 2 beats
@@ -262,9 +263,22 @@ rpt_rate          A request in every cycle over four collectors for 100,000 requ
 rpt_rate_single   A request in every cycle to one collector for 100,000 requests of one
                   beat with a bucket of one token, then 100,000 of one to eleven beats
                   with a bucket of eleven, its beats within 1% of the setting
+rpt_rate_burst    A request in every cycle to one collector at 0.07 tokens per ns for
+                  100,000 one-beat requests with a bucket of one token, then 100,000
+                  two-beat requests with a bucket of two, its beats within 1% of the
+                  setting, then requests of one to three beats to a bucket of one token
 rpt_reset         A reset in the middle of a report, and a request and register reads in
                   the first cycles after it
 ================  ========================================================================
+
+The top-level tests ``report_rate_burst1`` and ``report_rate_burst2`` send
+100,000 frames, one a cycle, each raising a report of one beat (60-byte
+frames, REPORT_BITMAP 0) or of two beats (128-byte frames, REPORT_BITMAP
+0xFFC0) to buckets of exactly that many tokens at 0.07 tokens per ns. Every
+frame must raise a report of that length, and the report beats that leave
+must be within 1% of the burst plus the beats earned between the first and
+last egress time. ``report_rate`` does the same for reports of two beats to
+a bucket of eight tokens at 0.05 tokens per ns.
 
 At full size rpt_drops meets the first drop after 21 reports of 118 bytes
 (one beat), and after 20 reports of 129 and of 234 bytes (two beats). The

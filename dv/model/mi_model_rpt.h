@@ -38,7 +38,7 @@ typedef struct {
  * buckets live outside mi_model_t, so save and restore leave them alone. */
 void mi_model_rpt_reset(void);
 void mi_model_rpt_advance(uint64_t now_ns);
-int  mi_model_rpt_write(uint32_t addr, uint32_t data, uint64_t now_ns);
+int  mi_model_rpt_write(uint32_t addr, uint32_t data, uint64_t now_ns, uint64_t cap_ns);
 
 /* Beats behind the report FIFO that have left it and not yet been
  * accepted at the port: the output slice of two beats */
@@ -51,18 +51,21 @@ int  mi_model_rpt_write(uint32_t addr, uint32_t data, uint64_t now_ns);
 /* Beats of a report of the given metadata words and clone bytes */
 int mi_model_rpt_beats(int md_words, int clone_bytes);
 
-/* Returns the outcome the specification gives. A report of b beats needs
- * b tokens and b free beats in the FIFO. The model counts the beats held,
- * placed and not yet accepted at the port, and takes the caller's full
- * only where the specification leaves it open: the report fits for sure
- * while held + b is at most RPT_FIFO_BEATS and fewer than MI_RPT_QUEUE
- * reports are held, and can never fit past RPT_FIFO_BEATS +
- * MI_RPT_PATH_BEATS. With follow set to an outcome, the
- * model state goes on from that outcome in place of its own, and out holds
- * the report if it is MI_RPT_SENT. A follow of -1 takes the model's own
- * outcome. */
-int  mi_model_rpt_request(const mi_rpt_req_t *req, uint64_t now_ns, int full, int follow,
-                          mi_frame_out_t *out);
+/* Returns the outcome the specification gives. The bucket is capped at its
+ * size up to cap_ns, the time of the cycle before the request's, and the
+ * gain from there to now_ns is added uncapped. A report of b beats needs b
+ * tokens of that level, at most RPT_BURST of which can be used, and b free
+ * beats in the FIFO. The take is subtracted and the result capped at now_ns.
+ * A cap_ns equal to now_ns caps the whole gain. The model counts
+ * the beats held, placed and not yet accepted at the port, and takes the
+ * caller's full only where the specification leaves it open: the report
+ * fits for sure while held + b is at most RPT_FIFO_BEATS and fewer than
+ * MI_RPT_QUEUE reports are held, and can never fit past RPT_FIFO_BEATS +
+ * MI_RPT_PATH_BEATS. With follow set to an outcome, the model state goes on
+ * from that outcome in place of its own, and out holds the report if it is
+ * MI_RPT_SENT. A follow of -1 takes the model's own outcome. */
+int  mi_model_rpt_request(const mi_rpt_req_t *req, uint64_t now_ns, uint64_t cap_ns,
+                          int full, int follow, mi_frame_out_t *out);
 
 /* A beat of the oldest held report accepted at the port: rpt_beat_left for
  * every beat but its last, rpt_left for its last. held counts reports and

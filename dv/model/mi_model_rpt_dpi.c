@@ -20,9 +20,10 @@ void mi_dpi_rpt_reset(void)
   mi_model_rpt_reset();
 }
 
-int mi_dpi_rpt_write(unsigned int addr, unsigned int data, unsigned long long now_ns)
+int mi_dpi_rpt_write(unsigned int addr, unsigned int data, unsigned long long now_ns,
+                     unsigned long long cap_ns)
 {
-  return mi_model_rpt_write(addr, data, now_ns);
+  return mi_model_rpt_write(addr, data, now_ns, cap_ns);
 }
 
 /* Clone bytes 128 x beat to 128 x beat + 127 of the next request, byte 0 in
@@ -38,7 +39,8 @@ void mi_dpi_rpt_clone_beat(int beat, const unsigned int *data)
 
 int mi_dpi_rpt_request(int collector, unsigned int reasons, int md_words, const unsigned int *md,
                        int clone_bytes, const unsigned int *clone, unsigned int qid,
-                       unsigned int hdr_len, unsigned long long now_ns, int full, int follow)
+                       unsigned int hdr_len, unsigned long long now_ns, unsigned long long cap_ns,
+                       int full, int follow)
 {
   mi_rpt_req_t req;
   int          i;
@@ -58,7 +60,7 @@ int mi_dpi_rpt_request(int collector, unsigned int reasons, int md_words, const 
   for (i = 0; i < 128; i++) {
     req.clone[i] = (uint8_t)(clone[i / 4] >> (8 * (i % 4)));
   }
-  return mi_model_rpt_request(&req, now_ns, full, follow, &rpt_out);
+  return mi_model_rpt_request(&req, now_ns, cap_ns, full, follow, &rpt_out);
 }
 
 int mi_dpi_rpt_req_len(void)

@@ -424,11 +424,33 @@ def report_rate(f):
     after one time unit makes nearly every frame report, and the Egress word
     makes every report differ."""
     report_templates(f)
-    f.settings.update(fw_refresh=1, repeat=100000)
+    f.settings.update(fw_refresh=1, repeat=100000, rate=214748365, burst=8)
     for index in range(16):
         packet = (f.ether() / IP(src="10.0.0.1", dst="10.8.0.%d" % index) /
                   UDP(sport=SOURCE_PORT, dport=SHIM_PORT) / Raw(f.tel(0x0400, rhc=255)))
         f.add(Frames.fill(packet, f.rng.randint(64, 120), f.rng), qid=2 * (index % 2))
+
+
+def report_rate_burst(f, length, report_bitmap, beats):
+    """The flows of report_rate as frames of one length without a telemetry
+    block, so every report carries the REPORT_BITMAP words and has the given
+    beats. The bucket holds exactly one report, and at 0.07 tokens per ns it
+    fills in the cycle of nearly every report."""
+    report_templates(f)
+    f.settings.update(fw_refresh=1, repeat=100000, rate=300000000, burst=beats,
+                      report_beats=beats, report_bitmap=report_bitmap)
+    for index in range(16):
+        packet = (f.ether() / IP(src="10.0.0.1", dst="10.8.0.%d" % index) /
+                  UDP(sport=SOURCE_PORT, dport=OTHER_PORT))
+        f.add(Frames.fill(packet, length, f.rng), qid=2 * (index % 2))
+
+
+def report_rate_burst1(f):
+    report_rate_burst(f, 60, 0x0000, 1)
+
+
+def report_rate_burst2(f):
+    report_rate_burst(f, 128, 0xFFC0, 2)
 
 
 # -----------------------------------------------------------------------------
@@ -1135,6 +1157,7 @@ TESTS = {"smoke": smoke, "sweep": sweep, "jumbo": jumbo, "latency": latency,
          "insert_128_129": insert_128_129, "reset_mid": reset_mid, "axil": axil,
          "util_qavg": util_qavg, "stages": stages, "reports": reports,
          "reset_mid_report": reset_mid_report, "report_rate": report_rate,
+         "report_rate_burst1": report_rate_burst1, "report_rate_burst2": report_rate_burst2,
          "race": race, "csum_form": csum_form,
          "fw_reasons": fw_reasons, "report_stall": report_stall, "fw_ageing": fw_ageing,
          "fw_scrub": fw_scrub, "fill": fill, "fw_spacing": fw_spacing}

@@ -62,6 +62,8 @@ class tb_test;
       "reset_mid_report": test_reset_mid_report();
       "reset_first":      test_reset_first();
       "report_rate":      test_report_rate();
+      "report_rate_burst1": test_report_rate();
+      "report_rate_burst2": test_report_rate();
       "race_cuckoo":      test_race_cuckoo();
       "race_tables":      test_race_tables();
       "race_flow":        test_race_flow();
@@ -887,26 +889,36 @@ class tb_test;
   // Reports offered far above the token rate of their collector. Every frame
   // reports to collector 1, whose bucket is full at the start, so the report
   // beats that leave are the burst plus the tokens earned between the first
-  // and the last frame's egress time.
+  // and the last frame's egress time. The generator gives the rate and the
+  // bucket size. The report_rate_burst tests make every report one length
+  // and the bucket exactly that long, so nearly every report is offered in
+  // the cycle in which its bucket fills.
   task test_report_rate();
-    localparam int unsigned RATE = 32'd214748365;
-    localparam int unsigned BURST = 8;
-    int                     repeats;
-    tb_frame                first;
-    tb_frame                last;
-    real                    elapsed;
-    real                    expected;
-    real                    deviation;
-    int unsigned            dropped;
-    int unsigned            reports;
-    longint                 beats;
-    standard_setup("report_rate");
+    int unsigned rate;
+    int unsigned burst;
+    int          report_beats;
+    int          repeats;
+    tb_frame     first;
+    tb_frame     last;
+    real         elapsed;
+    real         expected;
+    real         deviation;
+    int unsigned dropped;
+    int unsigned reports;
+    longint      beats;
+    standard_setup(name);
     load_stage_tables();
     configure_reports();
+    rate         = 32'(tb_meta(-1, "rate", 0));
+    burst        = 32'(tb_meta(-1, "burst", 0));
+    report_beats = int'(tb_meta(-1, "report_beats", 0));
+    if (rate == 0 || burst == 0) begin
+      tb_error("the frame generator gives no rate or bucket size");
+    end
     for (int collector = 0; collector < 4; collector++) begin
       bit [15:0] base_addr = REG_RPT_BASE + 16'(collector) * REG_RPT_STRIDE;
-      reg_write(base_addr + REG_RPT_RATE, RATE);
-      reg_write(base_addr + REG_RPT_BURST, BURST);
+      reg_write(base_addr + REG_RPT_RATE, rate);
+      reg_write(base_addr + REG_RPT_BURST, burst);
     end
     idle_cycles(200);
     begin_report_subset();
@@ -926,15 +938,25 @@ class tb_test;
     beats   = env.col.beats - beats;
 
     elapsed  = real'(last.egress_time - first.egress_time);
-    expected = real'(BURST) + elapsed * real'(RATE) / 4294967296.0;
+    expected = real'(burst) + elapsed * real'(rate) / 4294967296.0;
     deviation = 100.0 * (real'(beats) - expected) / expected;
     $display(
-        "MEASURE report_rate frames=%0d offered=%0d reports=%0d dropped=%0d beats=%0d expected_beats=%0.1f deviation_pct=%0.3f",
-        repeats, reports + dropped, reports, dropped, beats, expected, deviation);
+        "MEASURE %s frames=%0d offered=%0d reports=%0d dropped=%0d beats=%0d expected_beats=%0.1f deviation_pct=%0.3f",
+        name, repeats, reports + dropped, reports, dropped, beats, expected, deviation);
     if (dropped <= reports) begin
       tb_error($sformatf(
                "%0d reports offered, not well above the %0d the rate allows", reports + dropped,
                reports));
+    end
+    if (report_beats > 0 && (reports + dropped != repeats || beats != reports * report_beats)) begin
+      tb_error($sformatf(
+               "%0d reports offered for %0d frames, %0d beats in %0d reports of %0d beats",
+               reports + dropped,
+               repeats,
+               beats,
+               reports,
+               report_beats
+               ));
     end
     if (deviation > 1.0 || deviation < -1.0) begin
       tb_error($sformatf("%0d report beats, %0.1f expected at the set rate", beats, expected));

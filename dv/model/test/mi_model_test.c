@@ -2070,10 +2070,11 @@ static void test_rpt_request(void)
   req.hdr_len     = 0x123;
 
   /* 0.01 tokens per ns into a bucket of two, empty after reset */
-  mi_model_rpt_write(base + MI_RPT_RATE, 42949673u, 1000);
-  mi_model_rpt_write(base + MI_RPT_BURST, 2u, 1000);
-  check("empty bucket", (uint64_t)mi_model_rpt_request(&req, 1000, 0, -1, &out), MI_RPT_DROP_TOKEN);
-  check("full bucket", (uint64_t)mi_model_rpt_request(&req, 1300, 0, -1, &out), MI_RPT_SENT);
+  mi_model_rpt_write(base + MI_RPT_RATE, 42949673u, 1000, 1000);
+  mi_model_rpt_write(base + MI_RPT_BURST, 2u, 1000, 1000);
+  check("empty bucket",
+        (uint64_t)mi_model_rpt_request(&req, 1000, 1000, 0, -1, &out), MI_RPT_DROP_TOKEN);
+  check("full bucket", (uint64_t)mi_model_rpt_request(&req, 1300, 1300, 0, -1, &out), MI_RPT_SENT);
   check("report length", (uint64_t)out.rpt_len, 65);
   check("report collector", (uint64_t)out.rpt_collector, 2);
   check("report word 0", mi_be32(&out.rpt[42]), 0x20841003u);
@@ -2085,38 +2086,41 @@ static void test_rpt_request(void)
   check("IPv4 length", mi_be16(&out.rpt[16]), 51);
   check("UDP length", mi_be16(&out.rpt[38]), 31);
   check("IPv4 checksum", mi_cksum_bytes(&out.rpt[14], 20), 0);
-  check("second token", (uint64_t)mi_model_rpt_request(&req, 1300, 0, -1, &out), MI_RPT_SENT);
+  check("second token", (uint64_t)mi_model_rpt_request(&req, 1300, 1300, 0, -1, &out), MI_RPT_SENT);
   check("second sequence", mi_be32(&out.rpt[46]), 1);
-  check("0.99 tokens", (uint64_t)mi_model_rpt_request(&req, 1399, 0, -1, &out), MI_RPT_DROP_TOKEN);
-  check("one token", (uint64_t)mi_model_rpt_request(&req, 1400, 0, -1, &out), MI_RPT_SENT);
+  check("0.99 tokens",
+        (uint64_t)mi_model_rpt_request(&req, 1399, 1399, 0, -1, &out), MI_RPT_DROP_TOKEN);
+  check("one token", (uint64_t)mi_model_rpt_request(&req, 1400, 1400, 0, -1, &out), MI_RPT_SENT);
 
   /* A full FIFO is taken from the caller past RPT_FIFO_BEATS beats held
    * and forced past the beats the path behind it can hold */
-  mi_model_rpt_write(base + MI_RPT_RATE, 0xFFFFFFFFu, 2000);
-  mi_model_rpt_write(base + MI_RPT_BURST, 255u, 2000);
-  check("full below the FIFO beats", (uint64_t)mi_model_rpt_request(&req, 3000, 1, -1, &out),
+  mi_model_rpt_write(base + MI_RPT_RATE, 0xFFFFFFFFu, 2000, 2000);
+  mi_model_rpt_write(base + MI_RPT_BURST, 255u, 2000, 2000);
+  check("full below the FIFO beats", (uint64_t)mi_model_rpt_request(&req, 3000, 3000, 1, -1, &out),
         MI_RPT_SENT);
   while (mi_model_rpt_held_beats() < MI_RPT_FIFO) {
-    mi_model_rpt_request(&req, 3000, 0, -1, &out);
+    mi_model_rpt_request(&req, 3000, 3000, 0, -1, &out);
   }
-  check("full at the FIFO beats", (uint64_t)mi_model_rpt_request(&req, 3000, 1, -1, &out),
+  check("full at the FIFO beats", (uint64_t)mi_model_rpt_request(&req, 3000, 3000, 1, -1, &out),
         MI_RPT_DROP_FULL);
   while (mi_model_rpt_held_beats() < MI_RPT_FIFO + MI_RPT_PATH_BEATS) {
-    mi_model_rpt_request(&req, 3000, 0, -1, &out);
+    mi_model_rpt_request(&req, 3000, 3000, 0, -1, &out);
   }
-  check("FIFO and path full", (uint64_t)mi_model_rpt_request(&req, 3000, 0, -1, &out),
+  check("FIFO and path full", (uint64_t)mi_model_rpt_request(&req, 3000, 3000, 0, -1, &out),
         MI_RPT_DROP_FULL);
   while (mi_model_rpt_held() > 0) {
     mi_model_rpt_left();
   }
 
   /* The caller's outcome is applied in place of the model's own */
-  check("followed outcome", (uint64_t)mi_model_rpt_request(&req, 3000, 0, MI_RPT_DROP_TOKEN, &out),
+  check("followed outcome",
+        (uint64_t)mi_model_rpt_request(&req, 3000, 3000, 0, MI_RPT_DROP_TOKEN, &out),
         MI_RPT_SENT);
   check("no report when followed", (uint64_t)out.has_report, 0);
   check("RPT_SEQ", reg(base + MI_RPT_SEQ), (uint64_t)(MI_RPT_FIFO + MI_RPT_PATH_BEATS));
   set(MI_REG_CTRL, 0);
-  check("reports off", (uint64_t)mi_model_rpt_request(&req, 3000, 0, -1, &out), MI_RPT_DROP_OFF);
+  check("reports off",
+        (uint64_t)mi_model_rpt_request(&req, 3000, 3000, 0, -1, &out), MI_RPT_DROP_OFF);
   check("RPT_SENT", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_SENT),
         (uint64_t)(MI_RPT_FIFO + MI_RPT_PATH_BEATS));
   check("RPT_DROP_TOKEN", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_DROP_TOKEN), 3);
@@ -2157,42 +2161,44 @@ static void test_rpt_beats(void)
   small.clone_bytes = 10;
 
   /* half a token per ns: 10.5 tokens do not pay for 11 beats */
-  mi_model_rpt_write(base + MI_RPT_RATE, 0x80000000u, 0);
-  mi_model_rpt_write(base + MI_RPT_BURST, 11u, 0);
-  check("10.5 tokens for 11 beats", (uint64_t)mi_model_rpt_request(&big, 21, 0, -1, &out),
+  mi_model_rpt_write(base + MI_RPT_RATE, 0x80000000u, 0, 0);
+  mi_model_rpt_write(base + MI_RPT_BURST, 11u, 0, 0);
+  check("10.5 tokens for 11 beats", (uint64_t)mi_model_rpt_request(&big, 21, 21, 0, -1, &out),
         MI_RPT_DROP_TOKEN);
-  check("11 tokens for 11 beats", (uint64_t)mi_model_rpt_request(&big, 22, 0, -1, &out),
+  check("11 tokens for 11 beats", (uint64_t)mi_model_rpt_request(&big, 22, 22, 0, -1, &out),
         MI_RPT_SENT);
   check("longest report length", (uint64_t)out.rpt_len, 58 + 48 + MI_RPT_CLONE_MAX);
   check("longest report header", mi_be32(&out.rpt[42]), 0x2080C000u | MI_RPT_CLONE_MAX);
   check("longest report clone", (uint64_t)memcmp(&out.rpt[106], big.clone, MI_RPT_CLONE_MAX), 0);
   check("longest report UDP length", mi_be16(&out.rpt[38]), 58 + 48 + MI_RPT_CLONE_MAX - 34);
   check("held beats", (uint64_t)mi_model_rpt_held_beats(), 11);
-  check("bucket emptied", (uint64_t)mi_model_rpt_request(&small, 22, 0, -1, &out),
+  check("bucket emptied", (uint64_t)mi_model_rpt_request(&small, 22, 22, 0, -1, &out),
         MI_RPT_DROP_TOKEN);
-  check("one token for one beat", (uint64_t)mi_model_rpt_request(&small, 24, 0, -1, &out),
+  check("one token for one beat", (uint64_t)mi_model_rpt_request(&small, 24, 24, 0, -1, &out),
         MI_RPT_SENT);
 
   /* FIFO beats: sure to fit up to RPT_FIFO_BEATS, the caller's full past
    * it, and never past the path beats behind the FIFO */
-  mi_model_rpt_write(base + MI_RPT_RATE, 0xFFFFFFFFu, 24);
-  mi_model_rpt_write(base + MI_RPT_BURST, 255u, 24);
+  mi_model_rpt_write(base + MI_RPT_RATE, 0xFFFFFFFFu, 24, 24);
+  mi_model_rpt_write(base + MI_RPT_BURST, 255u, 24, 24);
   while (mi_model_rpt_held_beats() + 11 <= MI_RPT_FIFO) {
-    check("fits below the FIFO beats", (uint64_t)mi_model_rpt_request(&big, 1000, 1, -1, &out),
+    check("fits below the FIFO beats",
+          (uint64_t)mi_model_rpt_request(&big, 1000, 1000, 1, -1, &out),
           MI_RPT_SENT);
   }
   while (mi_model_rpt_held_beats() < MI_RPT_FIFO) {
-    mi_model_rpt_request(&small, 1000, 0, -1, &out);
+    mi_model_rpt_request(&small, 1000, 1000, 0, -1, &out);
   }
-  check("one beat past the FIFO, full", (uint64_t)mi_model_rpt_request(&small, 1000, 1, -1, &out),
+  check("one beat past the FIFO, full",
+        (uint64_t)mi_model_rpt_request(&small, 1000, 1000, 1, -1, &out),
         MI_RPT_DROP_FULL);
-  check("eleven beats past the path", (uint64_t)mi_model_rpt_request(&big, 1000, 0, -1, &out),
+  check("eleven beats past the path", (uint64_t)mi_model_rpt_request(&big, 1000, 1000, 0, -1, &out),
         MI_RPT_DROP_FULL);
   for (i = 0; i < MI_RPT_PATH_BEATS; i++) {
     check("one beat past the FIFO, not full",
-          (uint64_t)mi_model_rpt_request(&small, 1000, 0, -1, &out), MI_RPT_SENT);
+          (uint64_t)mi_model_rpt_request(&small, 1000, 1000, 0, -1, &out), MI_RPT_SENT);
   }
-  check("one beat past the path", (uint64_t)mi_model_rpt_request(&small, 1000, 0, -1, &out),
+  check("one beat past the path", (uint64_t)mi_model_rpt_request(&small, 1000, 1000, 0, -1, &out),
         MI_RPT_DROP_FULL);
 
   /* the oldest report leaves beat by beat */
@@ -2211,6 +2217,62 @@ static void test_rpt_beats(void)
   check("RPT_DROP_FULL in beats", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_DROP_FULL), 3);
   check("RPT_DROP_TOKEN in beats", reg(MI_REG_COUNTERS + 4u * MI_CNT_RPT_DROP_TOKEN), 2);
   check("report beat model errors", (uint64_t)mi_model_errors(), 0);
+}
+
+/* The cap once a cycle: a request adds the gain since the cycle before its
+ * own uncapped, uses at most RPT_BURST tokens of it, and the cap follows
+ * the take. A rate write leaves the gain of its own cycle uncapped. */
+static void test_rpt_cap(void)
+{
+  static mi_frame_out_t out;
+  static mi_rpt_req_t   one;
+  static mi_rpt_req_t   two;
+  uint32_t              base = MI_REG_RPT_BASE + 1u * MI_REG_RPT_STRIDE;
+
+  mi_model_reset();
+  mi_model_rpt_reset();
+  set(MI_REG_CTRL, MI_CTRL_RPT);
+  memset(&one, 0, sizeof(one));
+  one.collector   = 1;
+  one.clone_bytes = 10;
+  memset(&two, 0, sizeof(two));
+  two.collector   = 1;
+  two.md_words    = 12;
+  two.clone_bytes = 128;
+  check("two-beat report", (uint64_t)mi_model_rpt_beats(two.md_words, two.clone_bytes), 2);
+
+  /* 0.25 tokens per ns into a bucket of one token */
+  mi_model_rpt_write(base + MI_RPT_RATE, 0x40000000u, 1000, 1000);
+  mi_model_rpt_write(base + MI_RPT_BURST, 1u, 1000, 1000);
+  check("0.75 tokens", (uint64_t)mi_model_rpt_request(&one, 1003, 1000, 0, -1, &out),
+        MI_RPT_DROP_TOKEN);
+  check("1.5 tokens, half kept",
+        (uint64_t)mi_model_rpt_request(&one, 1006, 1003, 0, -1, &out), MI_RPT_SENT);
+  check("kept half and its cycle",
+        (uint64_t)mi_model_rpt_request(&one, 1008, 1006, 0, -1, &out), MI_RPT_SENT);
+  check("3.25 tokens used up to the size",
+        (uint64_t)mi_model_rpt_request(&two, 1021, 1012, 0, -1, &out), MI_RPT_DROP_TOKEN);
+
+  /* a bucket of two tokens for two-beat reports */
+  mi_model_rpt_write(base + MI_RPT_BURST, 2u, 1021, 1021);
+  check("1.75 tokens for two beats",
+        (uint64_t)mi_model_rpt_request(&two, 1024, 1021, 0, -1, &out), MI_RPT_DROP_TOKEN);
+  check("2.5 tokens for two beats",
+        (uint64_t)mi_model_rpt_request(&two, 1027, 1024, 0, -1, &out), MI_RPT_SENT);
+  check("kept half to two tokens",
+        (uint64_t)mi_model_rpt_request(&two, 1033, 1030, 0, -1, &out), MI_RPT_SENT);
+
+  /* A full bucket with the gain of the write's own cycle, then 0.375 tokens
+   * per ns from the write on */
+  mi_model_rpt_write(base + MI_RPT_RATE, 0x60000000u, 1042, 1041);
+  check("2.25 tokens at the write",
+        (uint64_t)mi_model_rpt_request(&two, 1042, 1041, 0, -1, &out), MI_RPT_SENT);
+  check("quarter kept past the write",
+        (uint64_t)mi_model_rpt_request(&one, 1044, 1043, 0, -1, &out), MI_RPT_SENT);
+  check("bucket cap model errors", (uint64_t)mi_model_errors(), 0);
+  while (mi_model_rpt_held() > 0) {
+    mi_model_rpt_left();
+  }
 }
 
 /* The flow of test_report holds the one valid record. Its frame reads and
@@ -2448,6 +2510,7 @@ int main(void)
   test_ecc_log();
   test_rpt_request();
   test_rpt_beats();
+  test_rpt_cap();
   test_strip_edit();
   test_sink_round_trip();
   test_sink_errors();

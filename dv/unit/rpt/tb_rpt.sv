@@ -102,6 +102,7 @@ module tb_rpt;
     bit              enable;
     logic [31:0]     node_id;
     longint unsigned now_ns;
+    longint unsigned cap_ns;
   } pending_t;
 
   mi_tb_random            rng;
@@ -156,6 +157,7 @@ module tb_rpt;
   bit                           model_write_due;
   rb_req_t                      model_write;
   longint unsigned              model_write_ns;
+  longint unsigned              model_write_cap_ns;
 
   // Stream protocol memory
   bit                           stalled;
@@ -336,6 +338,7 @@ module tb_rpt;
         32'(p.req.sb.qid),
         32'(p.req.frame_len),
         p.now_ns,
+        p.cap_ns,
         int'(full),
         follow
     );
@@ -520,7 +523,9 @@ module tb_rpt;
     // Results of the cycle that just ended
     take_outcome();
     if (model_write_due) begin
-      void'(mi_dpi_rpt_write(32'(model_write.addr), model_write.wdata, model_write_ns));
+      void'(mi_dpi_rpt_write(
+          32'(model_write.addr), model_write.wdata, model_write_ns, model_write_cap_ns
+      ));
       model_write_due = 1'b0;
     end
     if (rb_pending) begin
@@ -535,6 +540,7 @@ module tb_rpt;
       model_write = rb_current.req;
       // The write was on the bus in the cycle before this one
       model_write_ns = time_back_ns(WRITE_LAG + 1);
+      model_write_cap_ns = time_back_ns(WRITE_LAG + 2);
     end
     r_tready   = rng.chance(ready_pct);
 
@@ -556,7 +562,8 @@ module tb_rpt;
       req_valid = 1'b1;
       req = random_request(c);
       pending.push_back('{req: req, clone: clone_of(req), enable: rpt_enable, node_id: node_id,
-                        now_ns: time_back_ns(REQUEST_LAG)});
+                        now_ns: time_back_ns(REQUEST_LAG), cap_ns: time_back_ns(REQUEST_LAG + 1)
+                        });
       total_requests++;
     end
     rb_pending = 1'b0;
@@ -925,42 +932,80 @@ module tb_rpt;
     end
   endtask
 
-  // One collector with a request in every cycle for 100,000 requests: first
-  // one-beat reports and a bucket of one token, so that every token is taken
-  // from a full bucket, then reports of one to eleven beats and a bucket of
-  // eleven. The rate is in beats.
-  task automatic single_rate_phase();
-    localparam logic [31:0] RATE = 32'd42949673;  // 0.01 tokens per ns
+  // One collector offered a request in every cycle for 100,000 requests,
+  // from a full bucket. The beats sent are the size plus the rate over the
+  // time of the requests.
+  task automatic one_collector_rate(input int unsigned c, input logic [31:0] rate,
+                                    input int unsigned burst, input int unsigned beats_max);
     longint unsigned start_ns;
     longint unsigned span_ns;
     real expected;
     real ratio;
-    for (int part = 0; part < 2; part++) begin
-      program_collector(1, RATE, part == 0 ? 8'd1 : 8'(RPT_MAX_BEATS));
-      settle();
-      run(2000, 1'b0);
-      clear_counts();
-      shape(100, 100, 4'b0010, 1'b0);
-      max_beats = part == 0 ? 1 : RPT_MAX_BEATS;
-      start_ns  = time_ns;
-      run(100_000, 1'b1);
-      span_ns = time_ns - start_ns;
-      shape(0, 100, 4'hF, 1'b0);
-      settle();
-      expected = real'(RATE) * real'(span_ns) / 4294967296.0 +
-          (part == 0 ? 1.0 : real'(RPT_MAX_BEATS));
-      ratio = real'(sent_beats[1]) / expected;
-      $display(
-          "tb_rpt: collector 1 sent %0d beats in %0d of %0d reports, expected %0.1f (ratio %0.5f)",
-          sent_beats[1], sent[1], sent[1] + dropped_token[1], expected, ratio);
-      if (ratio < 0.99 || ratio > 1.01) begin
-        $display("ERROR: collector 1 rate off by more than 1%%");
-        errors++;
-      end
-      if (dropped_full != 0) begin
-        $display("ERROR: %0d reports dropped for a full FIFO in the rate run", dropped_full);
-        errors++;
-      end
+    program_collector(c, rate, 8'(burst));
+    settle();
+    run(2000, 1'b0);
+    clear_counts();
+    shape(100, 100, 4'(1 << c), 1'b0);
+    max_beats = beats_max;
+    start_ns  = time_ns;
+    run(100_000, 1'b1);
+    span_ns = time_ns - start_ns;
+    shape(0, 100, 4'hF, 1'b0);
+    settle();
+    expected = real'(rate) * real'(span_ns) / 4294967296.0 + real'(burst);
+    ratio = real'(sent_beats[c]) / expected;
+    $display(
+        "tb_rpt: collector %0d sent %0d beats in %0d of %0d reports, expected %0.1f (ratio %0.5f)",
+        c, sent_beats[c], sent[c], sent[c] + dropped_token[c], expected, ratio);
+    if (ratio < 0.99 || ratio > 1.01) begin
+      $display("ERROR: collector %0d rate off by more than 1%%", c);
+      errors++;
+    end
+    if (dropped_full != 0) begin
+      $display("ERROR: %0d reports dropped for a full FIFO in the rate run", dropped_full);
+      errors++;
+    end
+  endtask
+
+  // First one-beat reports and a bucket of one token, so that every token is
+  // taken from a full bucket, then reports of one to eleven beats and a
+  // bucket of eleven, at 0.01 tokens per ns
+  task automatic single_rate_phase();
+    one_collector_rate(1, 32'd42949673, 1, 1);
+    one_collector_rate(1, 32'd42949673, RPT_MAX_BEATS, RPT_MAX_BEATS);
+  endtask
+
+  // Reports of one length with a bucket of that many tokens at 0.07 tokens
+  // per ns: one-beat reports with a bucket of one, then two-beat reports with
+  // a bucket of two. The bucket fills in the cycle of nearly every report.
+  // Last, reports of one to three beats into a bucket of one token that
+  // gains 2.8 tokens a cycle, where only the one-beat reports can be paid.
+  task automatic burst_rate_phase();
+    localparam logic [31:0] RATE = 32'd300_000_000;
+    force_length = 1'b1;
+    forced_words = 0;
+    forced_clone = 60;
+    one_collector_rate(2, RATE, 1, 1);
+    forced_words = 12;
+    forced_clone = 128;
+    one_collector_rate(2, RATE, 2, 2);
+    force_length = 1'b0;
+
+    program_collector(2, 32'hFFFF_FFFF, 8'd1);
+    settle();
+    run(200, 1'b0);
+    clear_counts();
+    shape(100, 100, 4'b0100, 1'b0);
+    max_beats = 3;
+    run(5000, 1'b1);
+    shape(0, 100, 4'hF, 1'b0);
+    settle();
+    $display("tb_rpt: bucket of one token sent %0d beats in %0d reports, %0d dropped",
+             sent_beats[2], sent[2], dropped_token[2]);
+    if (sent_beats[2] != sent[2] || sent[2] == 0 || dropped_token[2] == 0) begin
+      $display("ERROR: a bucket of one token sent %0d beats in %0d reports", sent_beats[2],
+               sent[2]);
+      errors++;
     end
   endtask
 
@@ -1094,6 +1139,7 @@ module tb_rpt;
       "drops": drop_phase();
       "rate": rate_phase();
       "rate_single": single_rate_phase();
+      "rate_burst": burst_rate_phase();
       "reset": begin
         reset_phase();
         reset_phase();
