@@ -101,7 +101,7 @@ changed since release 1.0, as the following table gives.
 | mi_tmd | Sink decision, SINK_PORTS register |
 | mi_fw | Sink export reason, flow-record write port shared with mi_sal |
 | mi_dep | Span edit in place of the inserter, sink strip, block sums, block queue, clone stream |
-| mi_rpt | Beat-granular report path, report header version 2, shared carry-save checksum adder |
+| mi_rpt | Beat-granular report path, report header version 2, shared carry-save checksum adder, reports decided on the token bucket with the gain of their own cycle |
 | mi_csr | Sink counters, global and table registers on the shared register slave |
 | mi_top | Block FIFO, one register-bus request register per unit |
 
@@ -109,8 +109,9 @@ The simulation figures below are of this tree. The synthesis figures of
 release 1.0, its layouts and its gate-level checks are of the release RTL
 and are kept as the release's record. They do not describe this tree. On
 this tree `make synth` has been run for mi_rx, mi_prs, mi_stage, mi_tmd,
-mi_fw, mi_rpt and mi_csr (section Synthesis), and not yet for mi_dep and
-the top (Known issues). Layouts and gate-level checks wait for the release
+mi_fw, mi_rpt and mi_csr, and for mi_dep up to its repaired timing, which
+misses on `o_dl_ready` (section Synthesis). The top has not been
+synthesized on this tree (Known issues). Layouts and gate-level checks wait for the release
 after the later work.
 
 The layouts and the gate-level checks are of the reduced configuration
@@ -126,7 +127,7 @@ metadata words and the latency of each unit are those of the full size.
 The following table gives each target of the specification, the figure
 measured and the make target that measured it. Simulation figures are from
 the top-level tests named in parentheses, on the full-size design with six
-stages, in the `.ci/run` of commit a6cba43 on a clean clone, whose RTL is
+stages, in the `.ci/run` of commit 885e423 on a clean clone, whose RTL is
 that of this tree.
 
 | Target | Requirement | Measured | Make target |
@@ -142,35 +143,33 @@ that of this tree.
 | Throughput, stream paced to the output rate | at least 200 Gb/s | 241.9 Gb/s, latency 93 cycles | make test (top_latency) |
 | Overdriven stream (measured apart) | none | latency up to 132 cycles | make test (top_latency) |
 | Reset sweep | 16,384 cycles | 16,387 cycles from the release of `i_rst_n` to ready, two of them in the reset tree | make test (top_reset_mid) |
-| Report rate above the limit, 100,000 frames each raising a report | within 1%, in beats | 7,503 reports, 15,006 beats against 15,007.9 earned at the setting, -0.012% (a later run of this tree; the run of a6cba43 checked the bound without printing the figure) | make test (top_report_rate) |
-| Report rate above the limit, 100,000 sink frames with exports of 1, 2, 3 and 6 beats | within 1%, in beats | 33,598 exports, 42,202 beats against 42,202.8 earned at the setting, -0.002% (a later run of this tree; the run of a6cba43 checked the bound without printing the figure) | make test (top_sink_report_rate) |
-| Report rate above the limit, mi_rpt alone, one collector with RPT_BURST 1 offered a report in every cycle, 100,000 requests | within 1% | 2,778 reports against 2,779.0 earned at the setting, -0.04% | make test (rpt_rate_single) |
+| Report rate above the limit, 100,000 frames each raising a two-beat report, RPT_BURST 8 at 0.05 tokens per ns | within 1%, in beats | 7,504 reports, 15,008 beats against 15,007.9 earned at the setting, +0.001% | make test (top_report_rate) |
+| Report rate above the limit, RPT_BURST equal to the report length, a frame raising a report in every cycle at 0.07 tokens per ns, 100,000 frames for each length | within 1%, in beats | One-beat reports, RPT_BURST 1: 20,955 beats against 20,955.5 earned, -0.003%. Two-beat reports, RPT_BURST 2: 10,478 reports, 20,956 beats against 20,956.5, -0.003% | make test (top_report_rate_burst1, top_report_rate_burst2) |
+| Report rate above the limit, 100,000 sink frames with exports of 1, 2, 3 and 6 beats, RPT_BURST 16 at 0.05 tokens per ns | within 1%, in beats | 33,598 exports, 42,202 beats against 42,202.8 earned at the setting, -0.002% | make test (top_sink_report_rate) |
+| Report rate above the limit, mi_rpt alone, one collector offered a report in every cycle, 100,000 requests for each setting | within 1%, in beats | At 0.01 tokens per ns: one-beat reports with RPT_BURST 1, 2,779 beats against 2,779.0 earned, 0.00%, and one to eleven beats with RPT_BURST 11, 2,788 against 2,789.0, -0.04%. At 0.07 tokens per ns: one-beat reports with RPT_BURST 1, 19,405 against 19,405.1, and two-beat reports with RPT_BURST 2, 19,406 against 19,406.1, each -0.001% | make test (rpt_rate_single, rpt_rate_burst) |
 | Report port held not ready, against the same frames with it ready | main path unchanged | identical throughput (331.7 Gb/s) and per-frame latency, 2,524 reports dropped and counted as FIFO full | make test (top_report_stall) |
 | Report port held not ready, sink frames of two to five beats | main path unchanged | identical throughput (272.8 Gb/s) and per-frame latency (95 to 96 cycles), 2,488 exports dropped and counted as FIFO full | make test (top_sink_report_stall) |
 | Sink exports below the limit | match the model, none missed or duplicated | 55 exports of one to eleven beats (five of each) and 14 exports carrying flow watch reasons, byte for byte and in sequence | make test (top_sink_exports) |
 | Round trip through a source, 1 to 6 transit hops and the sink | every frame leaves as the source received it | 36 frames (IPv4 and IPv6, UDP and TCP, plain and in VXLAN and GENEVE) over 215 hops, byte for byte | make test (top_sink_round_trip) |
 | Reports below the limit | match the model, none missed or duplicated | every reason and edge, 84 reports byte for byte and in sequence | make test (top_fw_reasons, top_reports) |
-| Line and branch coverage under rtl/ | at least 90% each | 94.49% of lines (1,441 of 1,525), 94.65% of branches (3,772 of 3,985), over the data of the 187 tests of that run that write it | make test, then make coverage-report (check_coverage.py on the merged data) |
+| Line and branch coverage under rtl/ | at least 90% each | 94.49% of lines (1,440 of 1,524), 94.66% of branches (3,773 of 3,986), over the data of the 190 tests of that run that write it | make test, then make coverage-report (check_coverage.py on the merged data) |
 | Test plan cover points | every point hit | 315 of 315 hit, in the same run | make coverage-report |
-| Mutants | 30 rows, at most two waived, and rows drawn on the lines changed since release 1.0 | Release rows: 29 killed, row 15 waived as equivalent. Rows 34 to 40, drawn on the changed lines of mi_rpt, mi_prs, mi_tmd, mi_fw and mi_dep: each killed in a run of its row alone, row 39 by top_sink_blocks after it survived its unit tests | make mutants |
+| Mutants | 30 rows, at most two waived, and rows drawn on the lines changed since release 1.0 | Release rows: 29 killed, row 15 waived as equivalent. Rows 34 to 40, drawn on the changed lines of mi_rpt, mi_prs, mi_tmd, mi_fw and mi_dep: each killed in a run of its row alone, row 39 by top_sink_blocks after it survived its unit tests. Row 41, drawn on the changed lines of the token bucket: killed by rpt_rate_burst in a run of its row alone | make mutants |
 | Proofs | forwarding, byte conservation, ordering, nothing lost | seven proofs pass, section Formal | make formal |
-| Timing at 360 MHz, slow corner, full size, this tree | no negative slack | mi_rx, mi_prs, mi_stage, mi_tmd, mi_fw, mi_rpt and mi_csr: no negative slack, worst +176.2 ps (mi_csr, scrub table register to o_maint), before placement (section Synthesis). mi_dep and the top not run (Known issues) | make synth |
-| Timing at 360 MHz, slow corner, full size, release 1.0 | no negative slack | +25.9 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, with every reset path timed (+113.6 ps from `i_rst_n` at 278 ps) and every unit boundary within the 556 ps rule, on the RTL of this tree (section Synthesis); after placement the full-size mi_fw of RTL commit 2364e76, with the record index register of this tree, has +250.9 ps (access decode to a hysteresis entry) and its flow-record read +480.8 ps | make synth, make pnr-place-full-mi_fw |
-| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +95.3 ps, hold +32.2 ps) and mi_tmd (setup +397.7 ps, hold +19.2 ps) pass on the RTL of this tree with no DRC and every net routed. mi_fw missed: its detailed routing stopped out of memory at the 18 GB cap, after global routing had +396.9 ps setup and +20.3 ps hold at WC. mi_rx and the hierarchical mi_stage and mi_rpt have not been laid out on it, and mi_prs and mi_dep are not laid out (Known issues) | make pnr (pnr-mi_csr, pnr-mi_tmd, pnr-mi_fw) |
-| Gate-level netlist | one top-level test passes, known outputs after reset from X | On the RTL of this tree, with one unit as its netlist of `make synth-reduced` and the others as RTL, every control output is known after reset from X and every test of the unit's list passes (top_smoke_reduced and two to four reduced tests of tables, actions, flow records, reports, FIFO fill and the shim, section Gate-level checks), for each of mi_csr, mi_rx, mi_prs, mi_tmd, mi_fw, mi_stage and mi_rpt. With mi_dep as its netlist and with the whole reduced top (1,601,942 cells) as one netlist, every control output is known after reset from X. top_smoke_reduced has not run with mi_dep or the whole top as netlist, because their Verilator builds did not finish or did not fit (Known issues) | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`, gate-reset-mi_top) |
+| Timing at 360 MHz, slow corner, full size, this tree | no negative slack | mi_rx, mi_prs, mi_stage, mi_tmd, mi_fw, mi_rpt and mi_csr: no negative slack, worst +176.2 ps (mi_csr, scrub table register to o_maint), before placement (section Synthesis). mi_dep missed: -244.8 ps, read-ahead count register to `o_dl_ready`, its only failing endpoint. The top not run (Known issues) | make synth |
+| Timing at 360 MHz, slow corner, full size, release 1.0 | no negative slack | +25.9 ps worst over every unit and the whole top timed with the unit models (mi_dep o_dl_ready), before placement, with every reset path timed (+113.6 ps from `i_rst_n` at 278 ps) and every unit boundary within the 556 ps rule, on RTL commit d64c237 (section Synthesis); after placement the full-size mi_fw of RTL commit 2364e76, whose rtl/fw is that of d64c237, has +250.9 ps (access decode to a hysteresis entry) and its flow-record read +480.8 ps | make synth, make pnr-place-full-mi_fw |
+| Layout, reduced configuration | every net routed, no DRC, no negative slack at WC and BC | mi_csr (setup +95.3 ps, hold +32.2 ps) and mi_tmd (setup +397.7 ps, hold +19.2 ps) pass on RTL commit d64c237 with no DRC and every net routed. mi_fw missed: its detailed routing stopped out of memory at the 18 GB cap, after global routing had +396.9 ps setup and +20.3 ps hold at WC. mi_rx and the hierarchical mi_stage and mi_rpt have not been laid out on it, and mi_prs and mi_dep are not laid out (Known issues) | make pnr (pnr-mi_csr, pnr-mi_tmd, pnr-mi_fw) |
+| Gate-level netlist | one top-level test passes, known outputs after reset from X | On RTL commit d64c237, with one unit as its netlist of `make synth-reduced` and the others as RTL, every control output is known after reset from X and every test of the unit's list passes (top_smoke_reduced and two to four reduced tests of tables, actions, flow records, reports, FIFO fill and the shim, section Gate-level checks), for each of mi_csr, mi_rx, mi_prs, mi_tmd, mi_fw, mi_stage and mi_rpt. With mi_dep as its netlist and with the whole reduced top (1,601,942 cells) as one netlist, every control output is known after reset from X. top_smoke_reduced has not run with mi_dep or the whole top as netlist, because their Verilator builds did not finish or did not fit (Known issues) | make gate (`gate-unit-<unit>`, `gate-unit-reset-<unit>`, gate-reset-mi_top) |
 
 ### CI
 
-A `.ci/run` of commit a6cba43 on a clean clone, on this 8-core machine
-beside mutant runs of single rows, took 22.4 minutes and 132.2 CPU minutes
-(lint 2.2, test 15.2, coverage 0.1, elab 5.8, formal 12.8 and mutants 7.2
-minutes). Lint, test (186 passed, the 2 known failures dep_sink and
-dep_sink_reduced), coverage, elab and formal passed. The mutant check
-failed on rows 16, 39 and 40, whose lines the last change of mi_dep had
-moved, and killed the other rows but row 15, which is waived. The three
-rows were then given their new line numbers and run alone: rows 16 and 40
-were killed by their unit tests and row 39 by top_sink_blocks. The
-figures of release 1.0 follow.
+A `.ci/run` of commit 885e423 on a clean clone, on this 8-core machine
+with nothing else running, ended `194 passed, 0 failed` in 38.4 minutes
+and 236.1 CPU minutes (lint 5.3, test 26.6, coverage 0.1, elab 16.8,
+formal 29.0 and mutants 21.7 minutes, the checks running side by side).
+The tests gave 189 passed and the 2 known failures dep_sink and
+dep_sink_reduced, and the mutant check killed every row but row 15, which
+is waived. The figures of release 1.0 follow.
 
 A `.ci/run` of commit 1666ed6 on a clean clone, on this 8-core machine
 with nothing else running, ended `176 passed, 0 failed` (171 tests and the
@@ -196,8 +195,13 @@ each check in the two runs, as `.ci/run` prints them.
 
 The following table gives the units synthesized on this tree, each run
 alone with `make build/synth/<unit>/timing.txt` (the targets of `make
-synth`) from an empty build folder on the tree of commit 63ddf08, whose RTL
-of these units is that of this tree, beside the test runs of this tree.
+synth`) from an empty build folder beside test runs, mi_rpt on the tree of
+commit 2a627ea, mi_dep on the tree of commit ee95ed1 and the others on the
+tree of commit 63ddf08. The RTL of each unit in those trees is that of this
+tree. The mi_dep timing run was stopped after 69 minutes at about 7.9 GB,
+once its reports after repair were written and before its boundary model
+was, so its row is read from those reports by hand and its timing time and
+peak are not measured.
 Every figure is read from the reports by `syn/synth/report.py`. The columns
 are those of the release table below.
 
@@ -208,12 +212,15 @@ are those of the release table below.
 | mi_stage | 421,176 | 55,891 | 12 fakeram7_128x64, 180 fakeram7_256x32, 256 fakeregfile_128x64 | 194,492.0 | +262.8 | +296.9 | route register to o_ecc, 8 cells | 8:44 | 1,774 | 11:44 | 2,380 |
 | mi_tmd | 45,488 | 17,436 | none | 9,098.1 | +453.9 | +453.9 | o_node_id register to o_node_id, 2 cells | 0:22 | 224 | 1:01 | 420 |
 | mi_fw | 162,716 | 12,874 | 640 fakeregfile_128x64 | 194,976.4 | +456.6 | +456.6 | o_collector register to o_collector, 2 cells | 1:58 | 651 | 5:18 | 1,170 |
-| mi_rpt | 280,690 | 49,516 | 38 fakeram7_64x256 | 97,630.6 | +455.2 | +449.5 | o_r_tkeep register to o_r_tkeep, 2 cells | 3:01 | 1,040 | 4:00 | 1,514 |
+| mi_dep, by parts | 1,590,993 | 109,816 | 68 fakeram7_128x64, 20 fakeram7_64x256 | 237,532.5 | -244.8 | -110.3 | read-ahead count register (fetch_remain_r) to o_dl_ready, 22 cells, arrival 800.8 ps | 1:11:54 for the link run | 9,150 | stopped at 69 min | about 7,900 |
+| mi_rpt | 279,368 | 49,520 | 38 fakeram7_64x256 | 97,527.7 | +455.2 | +455.2 | o_r_tkeep register to o_r_tkeep, 2 cells | 4:25 | 1,011 | 8:00 | 1,507 |
 | mi_csr | 34,875 | 6,826 | none | 5,263.9 | +176.2 | +236.4 | scrub table register to o_maint, 10 cells | 0:33 | 285 | 0:30 | 364 |
 
-The worst input of each of these units reaches its first register with
-more than 900 ps of slack (mi_stage +937.9 ps, `i_sweep_active` to a
-ternary-result macro, the least). The boundary report of the top run, which needs every
+The worst input of each of these units but mi_dep reaches its first
+register with more than 900 ps of slack (mi_stage +937.9 ps,
+`i_sweep_active` to a ternary-result macro, the least). mi_dep's worst
+input path, `i_hrf` to the write-back select, has +209.0 ps (61 cells,
+arrival 2,549.7 ps), against +134.5 ps on the release RTL. The boundary report of the top run, which needs every
 unit, was not made on this tree.
 
 The release 1.0 figures follow.
@@ -334,7 +341,7 @@ full-size mi_fw and mi_sal through the flow's floorplan and placement only,
 with their register-file tiles on a grid, so that the array reads are timed
 with wire delay (Implementation, section 4). Each mi_fw run before 2364e76
 went end to end from an empty folder. The run of 2364e76, whose rtl/fw is
-that of this tree and whose RAM wrappers and SECDED decoder predate their
+that of release 1.0 and whose RAM wrappers and SECDED decoder predate their
 last changes here (the reset gates at the macro pins), was stopped by the system after its
 global placement and resumed from that result, and ran under the SDC
 before the reset fixes, whose port delays for mi_fw are the same but for
@@ -455,10 +462,14 @@ Each line gives an open item and its reason.
 
 | Item | Reason |
 | --- | --- |
-| mi_dep and the top not synthesized on this tree (make synth) | mi_dep changed last, and its synthesis takes about 80 minutes (20:51 of Yosys over five runs and 58:58 of timing on the release RTL), which did not fit in the time left after the change. A run on an earlier sink tree stopped in elaboration, because a search of the header instances passed the unroll limit of slang; the search was rewritten and the new code reads in Yosys, but has not been timed. The top run needs the model of every unit, mi_dep among them. The new logic of mi_dep (block sums, block queue, span edit, carrier search) therefore has no timing figure, and the README's mi_dep row is that of release 1.0. In particular `o_dl_ready`, a boundary exception with 530.1 ps of the 556 ps allowed on the release RTL (Microarchitecture, section 8.2), now also depends on the block queue and the close of a held window, so its arrival is not known. The block FIFO's valid reaches it from a register slice, not from an input. |
+| Drop reports not built | Reports of the frames that the traffic manager drops, taken from a third input stream, have no RTL, model or test. The later features are built one at a time, and this one follows sink mode, whose open items are below. |
+| Ingress-pipe source with flow sampling not built | The source, which inserts the shim and telemetry header into sampled flows at the first switch, has no RTL, model or test. It follows drop reports. |
+| Per-hop postcard mode not built | Postcard reports, raised at each hop for sampled flows that leave unmodified, have no RTL, model or test. They follow the source. |
+| Bloom-filter flow watchlist not built | The watchlist that gates flow watch tracking, postcards and source sampling has no RTL, model or test. It follows postcard mode. |
+| mi_dep misses timing on `o_dl_ready`, and the top is not synthesized on this tree (make synth) | On the sink RTL, `o_dl_ready` arrives at 800.8 ps after repair against the 556 ps that the boundary rule allows it as an exception (Microarchitecture, section 8.2), -244.8 ps, from the read-ahead count register (fetch_remain_r) through 21 gates (-110.3 ps before buffering). On the release RTL it had +25.9 ps. Every other path of mi_dep meets timing with +209.0 ps or more. The ready now also depends on the read-ahead, the block queue and the close of a held window, and the fix, a ready decided from registers a cycle ahead, is RTL work that has not been done. The top run needs the boundary model of every unit, which the stopped mi_dep timing run did not write, so the top has not been synthesized on this tree. |
 | Stripped sink frames one or two cycles slower than DEP_LAT in mi_dep (dep_sink, dep_sink_reduced) | The span edit takes one beat a cycle, and output beat 0 of a stripped frame needs the bytes from the block end on, which can lie in two body beats, so a stripped frame's first beat leaves one or two cycles after a transit frame's. At the top level isolated sink frames measure 94 to 96 cycles against 93 to 94 for transit frames, within the 96-cycle target and the 2-cycle spread with no cycle to spare. The unit tests require exactly DEP_LAT and stay in the known failures. Taking the two beats in one cycle needs a prefetch register in front of the body queue and a wider first take of the span edit. |
 | Report requests waiting for clone beats | mi_rpt holds at most eight admitted reports ahead of its builder. While m_axis is held, the clone beats of an export come late, and further requests that find eight waiting are dropped as RPT_DROP_FULL even when tokens and FIFO beats are free (Datasheet, section 9.2). |
-| Report path area | The clone queue and the request queue make mi_rpt 280,690 cells and 38 RAM macros (release 1.0: 134,149 cells and 12 macros, make synth). |
+| Report path area | The clone queue and the request queue make mi_rpt 279,368 cells and 38 RAM macros (release 1.0: 134,149 cells and 12 macros, make synth). |
 | Source instrumentation in the round-trip test | The model's source helper instruments the first UDP or TCP header behind Ethernet, so top_sink_round_trip instruments its VXLAN and GENEVE frames with scapy instead and checks only the plain frames against the helper. A TCP or IPv4 checksum of 0xFFFF comes back as 0x0000 after a round trip, as RFC 1624 equation 3 gives, so the test avoids that value. |
 | Sink frames in a stream | top_sink_sweep sends frames back to back, so its latency (up to 99 cycles) includes queueing and is not held to the 96-cycle target, which top_sink_latency measures on isolated frames. |
 | Release evidence not complete on the RTL of release 1.0 (make pnr, make gate) | make synth, the layouts of mi_csr and mi_tmd, the gate-level reset checks of the whole reduced top and of each unit as its netlist, the one-unit test lists of seven units and the full-size walk tests have been made on this RTL. The layout of mi_fw missed, and the layouts of mi_rx, mi_stage and mi_rpt, the test list of mi_dep as a netlist and top_smoke_reduced on the whole reduced top have not been made, each in a row below with its reason. Each of these runs needs 13 GB to 17 GB of the 18 GB that runs may take here, or more, for one to several hours, so they ran one at a time and not all fitted in the time given to the release runs. |
@@ -492,6 +503,9 @@ Each line gives an open item and its reason.
 | Long scrub slots | A three-cycle scrub slot holds the input ready low for two to four cycles. |
 | Waived mutant (make mutants) | Row 15 of the mutant table survives its tests and is waived as equivalent, with the bounded proof named in the table. |
 | Model frame size | The reference model takes frames of at most 144 beats (18,432 bytes). |
+| Token buckets of the model on a large step of `i_time_ns` | A bucket gains at most the tokens of 65,535 ns in one cycle (Datasheet, section 9.2). The model sees the times of requests, not cycles, so it gains the whole step between two requests and can hold more tokens than the block after a step of more than 65,535 ns. The mi_rpt unit tests, the only ones that compare bucket outcomes with the model, step the time by one cycle. |
+| Bucket size in the cycle of a RPT_BURST write | The Datasheet does not give which RPT_BURST caps a bucket in the cycle of its write. The model takes the old size up to the cycle before the write's time and the new size after it. No test writes RPT_RATE or RPT_BURST while requests are offered, so this and the rate change under traffic have run only in the model's self-test. |
+| IPv4 header running past byte 256 | mi_dep sums an IPv4 header for its checksum only up to byte 256, and the model up to IHL x 4 bytes. The two differ only for an IPv4 header whose IHL x 4 bytes run past byte 256, which the Datasheet neither declares free nor rules on, and no test sends one. |
 | Receive slot width | mi_rx still carries the maintenance request beside the header window in its own slot. |
 | Elaboration time (make elab-rtl) | Yosys's `check` pass still takes 148 of the 236 CPU seconds of the behavioural read. `mi_prs_bank` accounts for 4 seconds of it when read alone, and the modules that take the rest have not been found (Implementation, section 6.4). |
 | Hysteresis placement check | top_race_hyst finds where each table write fell among the frames from the reports, with a margin of eight frames on the output timing, so the placement it finds is not exact. |
