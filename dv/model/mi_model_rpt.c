@@ -95,15 +95,6 @@ static void bucket_fill(int c, uint64_t cap_ns, uint64_t now_ns)
   }
 }
 
-void mi_model_rpt_advance(uint64_t now_ns)
-{
-  int c;
-
-  for (c = 0; c < MI_COLLECTORS; c++) {
-    bucket_fill(c, now_ns, now_ns);
-  }
-}
-
 /* A rate or burst write sets the setting for the gain from now_ns on, so
  * the buckets fill at the old setting up to then, with the gain since
  * cap_ns left uncapped */

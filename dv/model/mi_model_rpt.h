@@ -37,7 +37,6 @@ typedef struct {
 /* Token buckets and the beats of reports placed and not yet sent. The
  * buckets live outside mi_model_t, so save and restore leave them alone. */
 void mi_model_rpt_reset(void);
-void mi_model_rpt_advance(uint64_t now_ns);
 int  mi_model_rpt_write(uint32_t addr, uint32_t data, uint64_t now_ns, uint64_t cap_ns);
 
 /* Beats behind the report FIFO that have left it and not yet been

@@ -888,6 +888,23 @@ module tb_rpt;
     settle();
   endtask
 
+  // A collector's beats against its bucket size plus the rate over span_ns,
+  // within 1%
+  task automatic check_rate(input int unsigned c, input logic [31:0] rate, input int unsigned burst,
+                            input longint unsigned span_ns);
+    real expected;
+    real ratio;
+    expected = real'(rate) * real'(span_ns) / 4294967296.0 + real'(burst);
+    ratio = real'(sent_beats[c]) / expected;
+    $display(
+        "tb_rpt: collector %0d sent %0d beats in %0d of %0d reports, expected %0.1f (ratio %0.5f)",
+        c, sent_beats[c], sent[c], sent[c] + dropped_token[c], expected, ratio);
+    if (ratio < 0.99 || ratio > 1.01) begin
+      $display("ERROR: collector %0d rate off by more than 1%%", c);
+      errors++;
+    end
+  endtask
+
   // Reports of one to six beats offered above each collector's rate for
   // 100,000 requests, with a bucket of six tokens. The rate is in beats.
   task automatic rate_phase();
@@ -895,8 +912,6 @@ module tb_rpt;
     logic [31:0] set[NUM_COLLECTORS];
     longint unsigned start_ns;
     longint unsigned span_ns;
-    real expected;
-    real ratio;
     set[0] = 32'd17179869;  // 0.004 tokens per ns
     set[1] = 32'd42949673;  // 0.01
     set[2] = 32'd85899346;  // 0.02
@@ -916,15 +931,7 @@ module tb_rpt;
     shape(0, 100, 4'hF, 1'b0);
     settle();
     for (int c = 0; c < NUM_COLLECTORS; c++) begin
-      expected = real'(set[c]) * real'(span_ns) / 4294967296.0 + real'(BURST);
-      ratio = real'(sent_beats[c]) / expected;
-      $display(
-          "tb_rpt: collector %0d sent %0d beats in %0d of %0d reports, expected %0.1f (ratio %0.5f)",
-          c, sent_beats[c], sent[c], sent[c] + dropped_token[c], expected, ratio);
-      if (ratio < 0.99 || ratio > 1.01) begin
-        $display("ERROR: collector %0d rate off by more than 1%%", c);
-        errors++;
-      end
+      check_rate(c, set[c], BURST, span_ns);
     end
     if (dropped_full != 0) begin
       $display("ERROR: %0d reports dropped for a full FIFO in the rate run", dropped_full);
@@ -939,8 +946,6 @@ module tb_rpt;
                                     input int unsigned burst, input int unsigned beats_max);
     longint unsigned start_ns;
     longint unsigned span_ns;
-    real expected;
-    real ratio;
     program_collector(c, rate, 8'(burst));
     settle();
     run(2000, 1'b0);
@@ -952,15 +957,7 @@ module tb_rpt;
     span_ns = time_ns - start_ns;
     shape(0, 100, 4'hF, 1'b0);
     settle();
-    expected = real'(rate) * real'(span_ns) / 4294967296.0 + real'(burst);
-    ratio = real'(sent_beats[c]) / expected;
-    $display(
-        "tb_rpt: collector %0d sent %0d beats in %0d of %0d reports, expected %0.1f (ratio %0.5f)",
-        c, sent_beats[c], sent[c], sent[c] + dropped_token[c], expected, ratio);
-    if (ratio < 0.99 || ratio > 1.01) begin
-      $display("ERROR: collector %0d rate off by more than 1%%", c);
-      errors++;
-    end
+    check_rate(c, rate, burst, span_ns);
     if (dropped_full != 0) begin
       $display("ERROR: %0d reports dropped for a full FIFO in the rate run", dropped_full);
       errors++;
