@@ -856,15 +856,15 @@ follow the metadata layout of section 6.2 in wire order. Bypass,
 truncated and parse-error frames leave byte for byte as received.
 
 A header of class IPv4, IPv6, UDP or TCP parsed with fewer than 20, 40, 8
-or 20 bytes is malformed, as is an IPv4 header whose IHL is below 5 or
-whose IHL x 4 bytes run past the end of the frame. The checksum edits of a
-frame with a malformed header are free. The checksum outcome of a
-container written back behind the end of the IP datagram (into Ethernet
-padding) or, for UDP, behind the end of the datagram that its length field
-gives is also free. In a frame that keeps its telemetry block and is
-not given new shim and telemetry header words in step 2, the outcome of a
-container written back over the shim word or telemetry header word 0 is
-free.
+or 20 bytes is malformed, as is an IPv4 header whose IHL is below 5, or
+whose IHL x 4 bytes run past the end of the frame or reach the shim. The
+checksum edits of a frame with a malformed header are free. The checksum
+outcome of a container written back behind the end of the IP datagram
+(into Ethernet padding) or, for UDP, behind the end of the datagram that
+its length field gives is also free. In a frame that keeps its telemetry
+block and is not given new shim and telemetry header words in step 2, the
+outcome of a container written back over the shim word or telemetry header
+word 0 is free.
 
 8. Flow Watch
 =============

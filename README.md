@@ -505,7 +505,6 @@ Each line gives an open item and its reason.
 | Model frame size | The reference model takes frames of at most 144 beats (18,432 bytes). |
 | Token buckets of the model on a large step of `i_time_ns` | A bucket gains at most the tokens of 65,535 ns in one cycle (Datasheet, section 9.2). The model sees the times of requests, not cycles, so it gains the whole step between two requests and can hold more tokens than the block after a step of more than 65,535 ns. The mi_rpt unit tests, the only ones that compare bucket outcomes with the model, step the time by one cycle. |
 | Bucket size in the cycle of a RPT_BURST write | The Datasheet does not give which RPT_BURST caps a bucket in the cycle of its write. The model takes the old size up to the cycle before the write's time and the new size after it. No test writes RPT_RATE or RPT_BURST while requests are offered, so this and the rate change under traffic have run only in the model's self-test. |
-| IPv4 header running past byte 256 | mi_dep sums an IPv4 header for its checksum only up to byte 256, and the model up to IHL x 4 bytes. The two differ only for an IPv4 header whose IHL x 4 bytes run past byte 256, which the Datasheet neither declares free nor rules on, and no test sends one. |
 | Receive slot width | mi_rx still carries the maintenance request beside the header window in its own slot. |
 | Elaboration time (make elab-rtl) | Yosys's `check` pass still takes 148 of the 236 CPU seconds of the behavioural read. `mi_prs_bank` accounts for 4 seconds of it when read alone, and the modules that take the rest have not been found (Implementation, section 6.4). |
 | Hysteresis placement check | top_race_hyst finds where each table write fell among the frames from the reports, with a margin of eight frames on the output timing, so the placement it finds is not exact. |
