@@ -905,12 +905,36 @@ module tb_rpt;
     end
   endtask
 
+  // 100,000 requests offered after 2,000 idle cycles to the collectors of
+  // mask, of at most beats_max beats, with m_axis ready in ready percent of
+  // the cycles, then the FIFO drained. Gives the time the requests took; no
+  // report may be dropped for a full FIFO.
+  task automatic rate_run(input int unsigned ready, input logic [3:0] mask,
+                          input int unsigned beats_max, input bit rotate,
+                          output longint unsigned span_ns);
+    longint unsigned start_ns;
+    settle();
+    run(2000, 1'b0);
+    clear_counts();
+    shape(100, ready, mask, 1'b0);
+    max_beats = beats_max;
+    round_robin = rotate;
+    start_ns = time_ns;
+    run(100_000, 1'b1);
+    span_ns = time_ns - start_ns;
+    shape(0, 100, 4'hF, 1'b0);
+    settle();
+    if (dropped_full != 0) begin
+      $display("ERROR: %0d reports dropped for a full FIFO in the rate run", dropped_full);
+      errors++;
+    end
+  endtask
+
   // Reports of one to six beats offered above each collector's rate for
   // 100,000 requests, with a bucket of six tokens. The rate is in beats.
   task automatic rate_phase();
     localparam int BURST = 6;
     logic [31:0] set[NUM_COLLECTORS];
-    longint unsigned start_ns;
     longint unsigned span_ns;
     set[0] = 32'd17179869;  // 0.004 tokens per ns
     set[1] = 32'd42949673;  // 0.01
@@ -919,23 +943,9 @@ module tb_rpt;
     for (int c = 0; c < NUM_COLLECTORS; c++) begin
       program_collector(c, set[c], 8'(BURST));
     end
-    settle();
-    run(2000, 1'b0);
-    clear_counts();
-    shape(100, 85, 4'hF, 1'b0);
-    max_beats = BURST;
-    round_robin = 1'b1;
-    start_ns = time_ns;
-    run(100_000, 1'b1);
-    span_ns = time_ns - start_ns;
-    shape(0, 100, 4'hF, 1'b0);
-    settle();
+    rate_run(85, 4'hF, BURST, 1'b1, span_ns);
     for (int c = 0; c < NUM_COLLECTORS; c++) begin
       check_rate(c, set[c], BURST, span_ns);
-    end
-    if (dropped_full != 0) begin
-      $display("ERROR: %0d reports dropped for a full FIFO in the rate run", dropped_full);
-      errors++;
     end
   endtask
 
@@ -944,24 +954,10 @@ module tb_rpt;
   // time of the requests.
   task automatic one_collector_rate(input int unsigned c, input logic [31:0] rate,
                                     input int unsigned burst, input int unsigned beats_max);
-    longint unsigned start_ns;
     longint unsigned span_ns;
     program_collector(c, rate, 8'(burst));
-    settle();
-    run(2000, 1'b0);
-    clear_counts();
-    shape(100, 100, 4'(1 << c), 1'b0);
-    max_beats = beats_max;
-    start_ns  = time_ns;
-    run(100_000, 1'b1);
-    span_ns = time_ns - start_ns;
-    shape(0, 100, 4'hF, 1'b0);
-    settle();
+    rate_run(100, 4'(1 << c), beats_max, 1'b0, span_ns);
     check_rate(c, rate, burst, span_ns);
-    if (dropped_full != 0) begin
-      $display("ERROR: %0d reports dropped for a full FIFO in the rate run", dropped_full);
-      errors++;
-    end
   endtask
 
   // First one-beat reports and a bucket of one token, so that every token is
